@@ -1,0 +1,68 @@
+# Loimaa-MC build and test
+
+SHELL      := bash
+BUILD      ?= build
+JOBS       ?= $(shell nproc)
+VERILATOR  ?= verilator
+SLANG      ?= slang
+YOSYS      ?= yosys
+RTL_F      := rtl/lmc.f
+VFLAGS     := --timing --assert -Wall -Wno-fatal -Irtl --x-assign unique --x-initial unique
+UNIT_TESTS := $(notdir $(wildcard dv/unit/*))
+
+.PHONY: all ci lint elab test unit top model mutants formal synth pnr clean
+
+all: lint test elab
+
+ci: lint test elab mutants
+
+# Lint every shipped build: full size and the reduced layout size
+lint:
+	@mkdir -p $(BUILD)/lint
+	@python3 dv/run_suite.py lint
+
+# Elaborate the whole design in Yosys and reject latches, loops and bad drivers
+elab:
+	@mkdir -p $(BUILD)/elab
+	@python3 dv/run_suite.py elab
+
+# Unit and top-level tests
+test:
+	@python3 dv/run_suite.py test
+
+# Build one unit testbench
+$(BUILD)/unit/%/Vtb: $(RTL_F) rtl/*.sv dv/unit/%/*
+	@mkdir -p $(dir $@)
+	$(VERILATOR) --binary $(VFLAGS) --top-module tb_$* -Mdir $(dir $@)obj \
+	  -f dv/unit/$*/files.f -o ../Vtb --build-jobs 2 > $(dir $@)build.log 2>&1 \
+	  || (tail -40 $(dir $@)build.log; exit 1)
+
+# Build the top-level testbench
+$(BUILD)/top/Vtb: $(RTL_F) rtl/*.sv dv/tb/* dv/tests/*.sv
+	@mkdir -p $(dir $@)
+	$(VERILATOR) --binary $(VFLAGS) --top-module tb_top -Mdir $(dir $@)obj \
+	  -f dv/tb/files.f -o ../Vtb --build-jobs $(JOBS) > $(dir $@)build.log 2>&1 \
+	  || (tail -40 $(dir $@)build.log; exit 1)
+
+# Ordering models, outside CI
+model:
+	bash model/run $(BUILD)/model
+
+# Deliberate one-line faults against the tests that must catch them
+mutants:
+	@python3 dv/run_suite.py mutants
+
+# Bounded and unbounded proofs at two layers of two banks
+formal:
+	@python3 dv/run_suite.py formal
+
+# Full-size synthesis and timing, outside CI
+synth:
+	bash syn/run synth $(BUILD)/synth
+
+# Unit-by-unit layout, outside CI
+pnr:
+	bash syn/run pnr $(BUILD)/pnr
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,227 @@
+#!/usr/bin/env python3
+# Check runner for lint, elab, test, formal and mutants
+
+import concurrent.futures
+import json
+import os
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+BUILD = ROOT / os.environ.get("BUILD", "build")
+JOBS = int(os.environ.get("JOBS", os.cpu_count() or 2))
+RESULTS = BUILD / "results"
+
+# Parameter sets of the shipped builds
+SHIPPED_BUILDS = {
+    "full": [],
+    "reduced": ["-GRD_ENTRIES=16", "-GWR_ENTRIES=16"],
+}
+
+# Slang warnings switched off, each with its reason
+SLANG_WAIVERS = {
+}
+
+
+def log(message):
+    print(message, flush=True)
+
+
+def known_failures():
+    table = {}
+    path = ROOT / "dv" / "tests" / "known_failures.txt"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                table[name] = reason.strip()
+    return table
+
+
+def run(cmd, log_path, timeout):
+    log_path.parent.mkdir(parents=True, exist_ok=True)
+    start = time.monotonic()
+    with open(log_path, "w") as handle:
+        try:
+            proc = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                  timeout=timeout, shell=isinstance(cmd, str))
+            code = proc.returncode
+        except subprocess.TimeoutExpired:
+            handle.write(f"\nTIMEOUT after {timeout} s\n")
+            code = -1
+    return code, time.monotonic() - start
+
+
+def tool(name):
+    if shutil.which(name) is None:
+        raise SystemExit(f"missing tool: {name}")
+
+
+def rtl_files():
+    return ["-f", "rtl/lmc.f"]
+
+
+def check_lint():
+    tool("verilator")
+    tool("slang")
+    checks = []
+    for build, params in SHIPPED_BUILDS.items():
+        checks.append((f"lint_verilator_{build}",
+                       ["verilator", "--lint-only", "-Wall", "-Irtl", "rtl/lint_waivers.vlt",
+                        *rtl_files(), "--top-module", "lmc_top", *params], None))
+        checks.append((f"lint_slang_{build}",
+                       ["slang", "--top", "lmc_top", "-Irtl", *SLANG_WAIVERS.keys(),
+                        "--error-limit", "50", *rtl_files(), *params], "0 errors, 0 warnings"))
+    return [(name, cmd, 600, needle) for name, cmd, needle in checks]
+
+
+def check_elab():
+    tool("yosys")
+    return [("elab_yosys", ["yosys", "-q", "-l", str(BUILD / "elab" / "yosys.log"), "-s", "syn/elab.ys"],
+             1200, None)]
+
+
+def unit_tests():
+    return sorted(p.name for p in (ROOT / "dv" / "unit").glob("*") if (p / "files.f").exists())
+
+
+def top_tests():
+    path = ROOT / "dv" / "tests" / "list.txt"
+    tests = []
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, *args = line.split()
+                tests.append((name, args))
+    return tests
+
+
+def build(targets):
+    # Build every binary first, in parallel, through make
+    if not targets:
+        return {}
+    log(f"building {len(targets)} testbenches")
+    code, _ = run(["make", "-k", f"-j{max(1, JOBS // 2)}", *targets], BUILD / "logs" / "build.log", 3600)
+    return {t: (ROOT / t).exists() for t in targets}
+
+
+def check_test():
+    tool("verilator")
+    units = unit_tests()
+    tops = top_tests()
+    targets = [f"{BUILD.name}/unit/{u}/Vtb" for u in units]
+    if tops:
+        targets.append(f"{BUILD.name}/top/Vtb")
+    built = build(targets)
+    checks = []
+    for unit in units:
+        binary = f"{BUILD.name}/unit/{unit}/Vtb"
+        if built.get(binary):
+            checks.append((f"unit_{unit}", [binary, "+verilator+seed+1", "+verilator+rand+reset+2"],
+                           900, "TEST PASSED"))
+        else:
+            checks.append((f"unit_{unit}", ["false"], 10, "build failed"))
+    for name, args in tops:
+        binary = f"{BUILD.name}/top/Vtb"
+        if built.get(binary):
+            checks.append((f"top_{name}", [binary, f"+test={name}", "+verilator+rand+reset+2", *args],
+                           900, "TEST PASSED"))
+        else:
+            checks.append((f"top_{name}", ["false"], 10, "build failed"))
+    return checks
+
+
+def check_formal():
+    tool("sby")
+    checks = []
+    for sby in sorted((ROOT / "formal").glob("*.sby")):
+        checks.append((f"formal_{sby.stem}",
+                       ["sby", "-f", "-d", str(BUILD / "formal" / sby.stem), str(sby)], 1800, "DONE (PASS"))
+    return checks
+
+
+def check_mutants():
+    table = ROOT / "dv" / "mutants" / "table.tsv"
+    if not table.exists():
+        raise SystemExit("missing mutant table")
+    return [("mutants", ["python3", "dv/mutants/run.py"], 3600, None)]
+
+
+def execute(group, checks):
+    known = known_failures()
+    passed = failed = 0
+    records = []
+
+    def one(entry):
+        name, cmd, timeout, needle = entry
+        code, elapsed = run(cmd, BUILD / "logs" / group / f"{name}.log", timeout)
+        text = (BUILD / "logs" / group / f"{name}.log").read_text(errors="replace")
+        ok = code == 0 and (needle is None or needle in text)
+        if ok and re.search(r"TEST FAILED|%Error|ERROR:", text):
+            ok = False
+        return name, ok, elapsed
+
+    log(f"running {len(checks)} {group} checks")
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, JOBS)) as pool:
+        for name, ok, elapsed in pool.map(one, checks):
+            if name in known:
+                state = "XPASS" if ok else "KNOWN"
+                log(f"{state:6} {name} ({elapsed:.0f} s): known issue, {known[name]}")
+                records.append({"name": name, "state": state})
+                continue
+            state = "PASS" if ok else "FAIL"
+            passed += ok
+            failed += not ok
+            log(f"{state:6} {name} ({elapsed:.0f} s)")
+            records.append({"name": name, "state": state})
+    RESULTS.mkdir(parents=True, exist_ok=True)
+    (RESULTS / f"{group}.json").write_text(json.dumps(records, indent=1))
+    log(f"{group}: {passed} passed, {failed} failed")
+    return failed
+
+
+def summary():
+    passed = failed = 0
+    for path in sorted(RESULTS.glob("*.json")):
+        for record in json.loads(path.read_text()):
+            passed += record["state"] == "PASS"
+            failed += record["state"] == "FAIL"
+    print(f"{passed} passed, {failed} failed")
+    return failed
+
+
+def main():
+    group = sys.argv[1] if len(sys.argv) > 1 else "test"
+    if group == "summary":
+        sys.exit(1 if summary() else 0)
+    makers = {
+        "lint": check_lint,
+        "elab": check_elab,
+        "test": check_test,
+        "formal": check_formal,
+        "mutants": check_mutants,
+    }
+    try:
+        checks = makers[group]()
+    except SystemExit as reason:
+        RESULTS.mkdir(parents=True, exist_ok=True)
+        (RESULTS / f"{group}.json").write_text(json.dumps([{"name": group, "state": "FAIL"}]))
+        log(f"FAIL   {group}: {reason}")
+        log(f"{group}: 0 passed, 1 failed")
+        sys.exit(1)
+    if not checks:
+        RESULTS.mkdir(parents=True, exist_ok=True)
+        (RESULTS / f"{group}.json").write_text(json.dumps([{"name": group, "state": "FAIL"}]))
+        log(f"FAIL   {group}: nothing to run")
+        sys.exit(1)
+    sys.exit(1 if execute(group, checks) else 0)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,32 @@
+# OpenROAD flow configuration for every Loimaa-MC block
+
+export PLATFORM            = asap7
+export DESIGN_NAME        ?= lmc_top
+export DESIGN_NICKNAME    ?= $(DESIGN_NAME)
+export LMC_ROOT           ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export VERILOG_FILES       = $(addprefix $(LMC_ROOT)/,$(shell grep -v '^\s*\#' $(LMC_ROOT)/rtl/lmc.f))
+export VERILOG_INCLUDE_DIRS = $(LMC_ROOT)/rtl
+export VERILOG_DEFINES     = -DLMC_ASAP7_MACROS
+export VERILOG_TOP_PARAMS ?=
+export SDC_FILE            = $(LMC_ROOT)/syn/constraints.sdc
+
+export SYNTH_HDL_FRONTEND  = slang
+export SYNTH_ARGS          = -noabc
+export ABC_CLOCK_PERIOD_IN_PS = 3000
+
+# Two-port register-file macros of the data buffers
+export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+export GDS_ALLOW_EMPTY     = fake.*
+export MACRO_PLACE_HALO    = 2 2
+
+# Slow and fast corners
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export ADDER_MAP_FILE     :=
+
+export CORE_UTILIZATION   ?= 40
+export PLACE_DENSITY      ?= 0.60
