@@ -288,6 +288,26 @@ module lmc_stack_model
     retrain_wanted = 1'b1;
   endfunction
 
+  // Test interface: slot queries for directed stimulus
+  function automatic bit place_probe(input longint start_cycle, input int unsigned layer,
+                                     input int unsigned group);
+    longint slots [4];
+    if (!frame_locked) begin
+      return 1'b0;
+    end
+    return place_burst(start_cycle, layer, group, slots);
+  endfunction
+
+  // Beat index of the write expected in a cycle and lane, or -1
+  function automatic int expected_write_beat(input longint at, input int unsigned lane);
+    longint global;
+    global = at * beats_per_cycle() + lane;
+    if (lane < beats_per_cycle() && slot_owner.exists(global) && slot_owner[global].write) begin
+      return int'(slot_owner[global].beat);
+    end
+    return -1;
+  endfunction
+
   // Test interface: results
   function automatic int unsigned violations();
     return violation_count;

@@ -120,16 +120,17 @@ module tb_stack_model;
   endtask
 
   // Restart the model and bring it to the state after initialization
-  task automatic start(input int unsigned layers, input bit merged);
+  task automatic start(input int unsigned layers, input bit merged, input bit half_rate = 1'b0);
     rst_n = 1'b0;
     idle_inputs();
     phy_wr_valid = '0;
     frame_period = 0;
     step(3);
     u_stack.configure(layers, merged);
+    timing.half_rate = half_rate;
     u_stack.load_timing(0, timing);
     u_stack.select_set(0);
-    frame_period = (layers > 4 ? layers : 4) / 4;
+    frame_period = (layers > 4 ? layers : 4) / (half_rate ? 2 : 4);
     frame_count  = 0;
     rst_n = 1'b1;
     wait (phy_init_done);
@@ -161,6 +162,90 @@ module tb_stack_model;
     end
     @(negedge clk);
     phy_wr_valid = '0;
+  endtask
+
+  int unsigned legal_layers [3] = '{2, 4, 8};
+
+  // Write a line to the top layer's bank and read it back, checking every beat
+  task automatic legal_round_trip(input int unsigned layers, input bit merged, input bit half);
+    int unsigned layer;
+    int unsigned b_per_cycle;
+    int unsigned written;
+    int unsigned returned;
+    logic [127:0] seen [4];
+    $display("legal round trip: %0d layers, %s, %s rate", layers, merged ? "merged" : "independent",
+             half ? "half" : "full");
+    start(layers, merged, half);
+    layer       = merged ? 0 : layers - 1;
+    b_per_cycle = half ? 2 : 4;
+    row(layer % 2, LMC_ROW_ACT, layer, 2, 9, merged);
+    step(timing.t_rcd);
+
+    // Wait for a cycle whose write slot belongs to the layer
+    written = 0;
+    for (int attempt = 0; attempt < 16 && written == 0; attempt++) begin
+      if (u_stack.place_probe(u_stack.cyc + 1 + timing.wl, layer, 0)) begin
+        col(1'b1, layer, 2, 6);
+        written = 1;
+      end else begin
+        step(1);
+      end
+    end
+    // Drive write beats where the model expects them
+    for (int cycle = 0; cycle < 40; cycle++) begin
+      @(negedge clk);
+      idle_inputs();
+      phy_wr_valid = '0;
+      for (int lane = 0; lane < int'(b_per_cycle); lane++) begin
+        int beat;
+        beat = u_stack.expected_write_beat(u_stack.cyc, lane);
+        if (beat >= 0) begin
+          phy_wr_valid[lane] = 1'b1;
+          phy_wr_data[lane]  = 128'hA000 + beat;
+          phy_wr_check[lane] = 16'(beat);
+          phy_wr_mask[lane]  = 2'b00;
+        end
+      end
+    end
+    @(negedge clk);
+    phy_wr_valid = '0;
+
+    // Read back
+    for (int attempt = 0; attempt < 16; attempt++) begin
+      if (u_stack.place_probe(u_stack.cyc + 1 + timing.rl, layer, 0)) begin
+        col(1'b0, layer, 2, 6);
+        break;
+      end
+      step(1);
+    end
+    step(1);
+    returned = 0;
+    for (int cycle = 0; cycle < 60; cycle++) begin
+      @(posedge clk);
+      for (int lane = 0; lane < LMC_LANES; lane++) begin
+        if (phy_rd_valid[lane]) begin
+          if (returned < 4) begin
+            seen[returned] = phy_rd_data[lane];
+          end
+          returned++;
+        end
+      end
+    end
+    if (returned != 4) begin
+      $display("  %0d read beats returned", returned);
+      failures++;
+    end else begin
+      for (int beat = 0; beat < 4; beat++) begin
+        if (seen[beat] != 128'hA000 + beat) begin
+          $display("  beat %0d returned %h", beat, seen[beat]);
+          failures++;
+        end
+      end
+    end
+    if (u_stack.violations() != 0) begin
+      $display("  legal round trip gave %0d violations", u_stack.violations());
+      failures++;
+    end
   endtask
 
   initial begin
@@ -217,6 +302,15 @@ module tb_stack_model;
     if (u_stack.violations() != 0) begin
       $display("  legal sequence gave %0d violations", u_stack.violations());
       failures++;
+    end
+
+    // Legal bursts in every organization and rate, read back beat by beat
+    foreach (legal_layers[index]) begin
+      for (int merged = 0; merged < 2; merged++) begin
+        for (int half = 0; half < 2; half++) begin
+          legal_round_trip(legal_layers[index], merged, half);
+        end
+      end
     end
 
     // Illegal commands, one per case
