@@ -44,6 +44,17 @@ package lmc_pkg;
   localparam int unsigned LMC_SPARE_IDX_W  = 5;
   localparam int unsigned LMC_MR_ENTRIES   = 8;
   localparam int unsigned LMC_COPY_SLOTS   = 4;
+  localparam int unsigned LMC_ERR_LOG_ENTRIES = 8;
+
+  // Initialization and training steps reported to the register block
+  localparam logic [3:0] LMC_INIT_WAIT_START   = 4'd0;
+  localparam logic [3:0] LMC_INIT_WAIT_PHY     = 4'd1;
+  localparam logic [3:0] LMC_INIT_MODE_REGS    = 4'd2;
+  localparam logic [3:0] LMC_INIT_TRAINING     = 4'd3;
+  localparam logic [3:0] LMC_INIT_REFRESH      = 4'd4;
+  localparam logic [3:0] LMC_INIT_DONE         = 4'd5;
+  localparam logic [3:0] LMC_INIT_RETRAIN_PREP = 4'd6;
+  localparam logic [3:0] LMC_INIT_RETRAINING   = 4'd7;
 
   // Map select value that yields a constant zero bit
   localparam logic [LMC_BLOCK_SEL_W-1:0] LMC_MAP_SEL_ZERO = '1;
@@ -318,6 +329,7 @@ package lmc_pkg;
     logic [9:0]  pd_idle;
     logic        sr_enable;
     logic [15:0] sr_idle;
+    logic        sr_request;
   } lmc_power_cfg_t;
 
   // Patrol scrub

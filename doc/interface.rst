@@ -1,0 +1,2479 @@
+===================================
+Loimaa-MC interface specification
+===================================
+
+Loimaa-MC is one channel of a controller for a stacked DRAM of two, four or
+eight layers that share a 128-bit time-sliced TSV data bus. An AXI4 slave port
+with 512-bit data feeds one request pipeline, a 64-entry read queue and a
+64-entry write queue, and a first-ready scheduler that drives a decoded-command
+interface to the PHY. A data-slot engine places every 64-byte burst in the TSV
+slots of its layer and reassembles read data. SECDED ECC, refresh, power
+states, in-service reconfiguration and live row sparing sit around that path.
+Software programs the controller through an APB register block in its own
+clock domain.
+
+This document gives everything you see at the ports and registers. The
+transaction-level reference model and the behavioral stack model are written
+from it, and where the RTL disagrees with it, this document decides which is
+fixed. The arrangement of layers and slots follows the paper "Simultaneous
+Multi Layer Access: A High Bandwidth and Low Cost 3D-Stacked Memory Interface"
+(Sections "Cascaded-IO" and "Rank Organizations with Multiple Layers").
+
+Overview
+========
+
+::
+
+                 +--------------------------------------------------------------+
+   AXI4 slave -->| lmc_axi_host --> lmc_addr_map --> lmc_cmd_queue              |
+   (512 bit)  <--|  (split, R order)  (map, sparing)   (64 RD, 64 WR, buffers)  |
+                 |        ^               ^      ^            |                 |
+                 |        |        lmc_scrub  lmc_reconfig_seq v                |
+                 |        |        (patrol)   (commit, switch, lmc_scheduler ---+--> row slots 0, 1
+                 |        |                    copy, swap)     |  lmc_bank_timing|--> column slot
+                 |        +------ lmc_slot_engine <------------+                 |
+                 |                (slots, ECC, reassembly) <---------------------+<-> data lanes 0..3
+                 |  lmc_refresh_power     lmc_phy_if (init, training, rate) <----+<-> init, training
+   APB (pclk) -->| lmc_apb_cdc --> lmc_regs (config, status, counters, irq) -----+--> irq
+                 +--------------------------------------------------------------+
+
+Every read, write, scrub and copy request passes the one request pipeline at
+one access per cycle. The order in which accesses leave it is the memory order
+of the controller (see `Ordering`_). Each cycle the scheduler can issue two
+row commands and one column command.
+
+Maximum sizes are top-level parameters. Formal runs use smaller values, so
+nothing in this document assumes the defaults unless it says so.
+
+.. list-table:: Top-level parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``LAYERS_MAX``
+     - 8
+     - Largest layer count the build supports
+   * - ``BANKS_PER_LAYER``
+     - 16
+     - Banks per layer, in 4 bank groups (bank number = 4 x group + bank in group)
+   * - ``RD_ENTRIES``, ``WR_ENTRIES``
+     - 64, 64
+     - Read and write queue entries
+   * - ``SPARE_ENTRIES``
+     - 32
+     - Row-sparing table entries
+
+The AXI ID width (8), address width (40) and data width (512) are fixed.
+
+Clocks and resets
+=================
+
+The core clock ``clk`` (333 MHz, 3.0 ns) runs the AXI port, every queue and
+engine, every configuration, status and counter flop, and the PHY interface.
+The APB clock ``pclk`` (up to 200 MHz) is asynchronous to it and runs only the
+APB slave. An APB transfer crosses to the core with a four-phase
+request/acknowledge handshake through two-flop synchronizers. The ``irq``
+output is in the ``clk`` domain.
+
+Each domain has an active-low asynchronous reset, ``rst_n`` for the core and
+``preset_n`` for APB. You may assert and remove either one at any time. The
+top level synchronizes the removal, so the core leaves reset at the second
+rising edge of ``clk`` after ``rst_n`` rises, and the APB slave at the second
+rising edge of ``pclk`` after ``preset_n`` rises. "The first cycle after reset"
+below means the first cycle in which the domain is out of reset.
+
+Core reset
+----------
+
+A core reset clears every queue, engine, register, counter and the sparing
+table, abandons every AXI transaction and any pending commit, and leaves the
+DRAM contents undefined. The APB side learns of it through a synchronizer whose
+flops the core reset clears asynchronously, so a core reset of any length,
+even shorter than a ``pclk`` period, is seen by the APB side. The core never
+carries out, after a reset, an APB request that was raised before it.
+
+.. list-table:: Ports during a core reset and in the first cycle after it
+   :header-rows: 1
+
+   * - Port group
+     - During core reset
+     - First cycle after it
+   * - AXI ``*ready``, ``axi_bvalid``, ``axi_rvalid``
+     - Low
+     - Low. The ready signals stay low until initialization completes
+       (``STATUS.INIT_DONE``)
+   * - PHY ``phy_row_valid``, ``phy_col_valid``, ``phy_wr_valid``
+     - Low
+     - Low until initialization starts
+   * - ``phy_frame_start``, ``phy_train_req``, ``phy_retrain_ack``,
+       ``phy_rate_req``, ``phy_rate_half``
+     - Low
+     - Low until initialization starts
+   * - PHY inputs
+     - Ignored
+     - Ignored until initialization starts
+   * - ``irq``
+     - Low
+     - Low
+   * - APB
+     - Every transfer completes with ``PSLVERR`` and has no effect
+     - See the window below
+
+Near the edges of a core reset the APB side may still see the core in its old
+state. The window is counted in rising edges of ``pclk``.
+
+.. list-table:: APB transfers around a core reset
+   :header-rows: 1
+
+   * - Transfer
+     - Outcome
+   * - Completes before ``rst_n`` falls
+     - Normal
+   * - Completes at one of the first 3 ``pclk`` edges after ``rst_n`` falls
+     - Either normal (its effect happened before the reset, which then clears
+       it) or ``PSLVERR``
+   * - Completes later while ``rst_n`` is low
+     - ``PSLVERR``, no effect
+   * - Access phase starts at one of the first 6 ``pclk`` edges after
+       ``rst_n`` rises
+     - Either ``PSLVERR`` with no effect, or carried out normally
+   * - Access phase starts later
+     - Normal
+
+A transfer that returns ``PSLVERR`` outside these windows because of the reset
+has had no effect. A register write that completes normally inside the first
+window is undone by the reset, so you can treat every transfer in that window
+as having no lasting effect.
+
+APB reset
+---------
+
+An APB reset alone abandons the APB transfer in flight and leaves every
+register, every pending commit and the AXI and PHY traffic untouched. During
+it ``apb_pready``, ``apb_pslverr`` and ``apb_prdata`` are low.
+
+The address, write data and direction of a transfer sit in ``pclk`` flops
+without reset, and they stay unchanged until the core has seen the request
+fall. After an APB reset that wait also covers a request that rose just before
+the reset and that the core may still be about to see. A write that an APB reset interrupts therefore takes effect either
+completely or not at all, and an interrupted read has no effect because no
+register has a read side effect. After ``preset_n`` is removed a new transfer
+may start in the first cycle. Its access phase is extended (``apb_pready``
+low) until the abandoned handshake has returned to idle, by at most 8 ``pclk``
+cycles, and it then proceeds normally.
+
+Top-level ports
+===============
+
+Widths use the package constants: layer 3 bits, bank 4 bits, row 16 bits,
+column 6 bits. Every port other than the APB group and ``pclk``/``preset_n``
+is synchronous to ``clk``.
+
+Clock and reset ports
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 8 64
+
+   * - Name
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Core clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Core reset, active low, asynchronous
+   * - ``pclk``
+     - in
+     - 1
+     - APB clock
+   * - ``preset_n``
+     - in
+     - 1
+     - APB reset, active low, asynchronous
+
+AXI4 slave
+----------
+
+The port follows AXI4 with these choices. Bursts may be INCR (up to 256
+beats), WRAP or FIXED, of any size up to 64 bytes, and INCR bursts may start
+unaligned. A burst must not cross a 4 KB boundary. ``axi_awlock`` and
+``axi_arlock`` are accepted and treated as normal accesses (a response is never
+EXOKAY). Cache and protection attributes are ignored. ``axi_*qos`` at or above
+``SCHED.QOS_THRESHOLD`` puts the access in the high QoS class. W beats may
+arrive before their AW and are held. The host port splits every burst into
+accesses of one 64-byte aligned line each. Consecutive beats in one line may
+share an access, and every beat of a FIXED burst is an access of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 8 64
+
+   * - Name
+     - Dir
+     - Width
+     - Meaning
+   * - ``axi_awid``
+     - in
+     - 8
+     - Write ID
+   * - ``axi_awaddr``
+     - in
+     - 40
+     - Write byte address
+   * - ``axi_awlen``
+     - in
+     - 8
+     - Beats minus one
+   * - ``axi_awsize``
+     - in
+     - 3
+     - Bytes per beat, log2 (0 to 6)
+   * - ``axi_awburst``
+     - in
+     - 2
+     - FIXED 0, INCR 1, WRAP 2
+   * - ``axi_awlock``
+     - in
+     - 1
+     - Exclusive, handled as normal
+   * - ``axi_awcache``
+     - in
+     - 4
+     - Ignored
+   * - ``axi_awprot``
+     - in
+     - 3
+     - Ignored
+   * - ``axi_awqos``
+     - in
+     - 4
+     - QoS, compared with ``SCHED.QOS_THRESHOLD``
+   * - ``axi_awvalid``, ``axi_awready``
+     - in, out
+     - 1, 1
+     - Write address handshake
+   * - ``axi_wdata``
+     - in
+     - 512
+     - Write data, byte lanes as in AXI
+   * - ``axi_wstrb``
+     - in
+     - 64
+     - Byte strobes
+   * - ``axi_wlast``
+     - in
+     - 1
+     - Last beat of the burst
+   * - ``axi_wvalid``, ``axi_wready``
+     - in, out
+     - 1, 1
+     - Write data handshake
+   * - ``axi_bid``
+     - out
+     - 8
+     - Response ID
+   * - ``axi_bresp``
+     - out
+     - 2
+     - OKAY 0, SLVERR 2, DECERR 3
+   * - ``axi_bvalid``, ``axi_bready``
+     - out, in
+     - 1, 1
+     - Write response handshake
+   * - ``axi_arid``
+     - in
+     - 8
+     - Read ID
+   * - ``axi_araddr``
+     - in
+     - 40
+     - Read byte address
+   * - ``axi_arlen``, ``axi_arsize``, ``axi_arburst``
+     - in
+     - 8, 3, 2
+     - As for writes
+   * - ``axi_arlock``, ``axi_arcache``, ``axi_arprot``
+     - in
+     - 1, 4, 3
+     - As for writes
+   * - ``axi_arqos``
+     - in
+     - 4
+     - As for writes
+   * - ``axi_arvalid``, ``axi_arready``
+     - in, out
+     - 1, 1
+     - Read address handshake
+   * - ``axi_rid``
+     - out
+     - 8
+     - Read data ID
+   * - ``axi_rdata``
+     - out
+     - 512
+     - Read data
+   * - ``axi_rresp``
+     - out
+     - 2
+     - OKAY 0, SLVERR 2, DECERR 3, per beat
+   * - ``axi_rlast``
+     - out
+     - 1
+     - Last beat of the burst
+   * - ``axi_rvalid``, ``axi_rready``
+     - out, in
+     - 1, 1
+     - Read data handshake
+
+APB slave
+---------
+
+The slave follows APB3 with a 12-bit byte address and 32-bit data. Transfers
+always have wait states because they cross to the core.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 8 64
+
+   * - Name
+     - Dir
+     - Width
+     - Meaning
+   * - ``apb_psel``
+     - in
+     - 1
+     - Select
+   * - ``apb_penable``
+     - in
+     - 1
+     - Access phase
+   * - ``apb_pwrite``
+     - in
+     - 1
+     - Write when high
+   * - ``apb_paddr``
+     - in
+     - 12
+     - Byte address, bits 1:0 must be zero
+   * - ``apb_pwdata``
+     - in
+     - 32
+     - Write data
+   * - ``apb_prdata``
+     - out
+     - 32
+     - Read data, zero on a write or an error
+   * - ``apb_pready``
+     - out
+     - 1
+     - Transfer complete
+   * - ``apb_pslverr``
+     - out
+     - 1
+     - Error, valid with ``apb_pready``
+
+PHY row-command slots
+---------------------
+
+Two row slots, index 0 and 1, are presented every cycle. Each carries a
+decoded command for one cycle when its valid bit is high. In the independent
+organization slot 0 carries commands to even layers and slot 1 to odd layers.
+In the merged organization, and for every command with ``phy_row_all_layers``
+high, only slot 0 is used, and slot 1 is idle in that cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 8 64
+
+   * - Name
+     - Dir
+     - Width
+     - Meaning
+   * - ``phy_row_valid``
+     - out
+     - 2
+     - Slot carries a command
+   * - ``phy_row_op``
+     - out
+     - 2 x 4
+     - Command, encoded below
+   * - ``phy_row_all_layers``
+     - out
+     - 2
+     - Command goes to every layer (merged rank, channel-wide commands).
+       ``phy_row_layer`` is then zero
+   * - ``phy_row_layer``
+     - out
+     - 2 x 3
+     - Target layer
+   * - ``phy_row_bank``
+     - out
+     - 2 x 4
+     - Bank for ACT, PRE, REFPB
+   * - ``phy_row_addr``
+     - out
+     - 2 x 16
+     - Row for ACT
+   * - ``phy_row_mr_addr``
+     - out
+     - 2 x 8
+     - Mode register for MRW
+   * - ``phy_row_mr_data``
+     - out
+     - 2 x 8
+     - Mode register data for MRW
+
+Fields that a command does not use are zero.
+
+.. list-table:: Row command encoding
+   :header-rows: 1
+
+   * - ``phy_row_op``
+     - Command
+     - Scope
+   * - 0
+     - NOP
+     -
+   * - 1
+     - ACT (activate)
+     - Bank
+   * - 2
+     - PRE (precharge)
+     - Bank
+   * - 3
+     - PREA (precharge all)
+     - Layer, or every layer
+   * - 4
+     - REFPB (per-bank refresh)
+     - Bank
+   * - 5
+     - REFAB (all-bank refresh)
+     - Layer, or every layer
+   * - 6
+     - PDE (power-down entry)
+     - Channel (``phy_row_all_layers`` high)
+   * - 7
+     - PDX (power-down exit)
+     - Channel
+   * - 8
+     - SRE (self-refresh entry)
+     - Channel
+   * - 9
+     - SRX (self-refresh exit)
+     - Channel
+   * - 10
+     - MRW (mode-register write)
+     - Channel
+
+Values 11 to 15 are never driven.
+
+PHY column-command slot
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 8 64
+
+   * - Name
+     - Dir
+     - Width
+     - Meaning
+   * - ``phy_col_valid``
+     - out
+     - 1
+     - A column command is presented
+   * - ``phy_col_write``
+     - out
+     - 1
+     - WR when high, RD when low
+   * - ``phy_col_auto_pre``
+     - out
+     - 1
+     - Auto-precharge after this access
+   * - ``phy_col_layer``
+     - out
+     - 3
+     - Layer (independent), zero when merged
+   * - ``phy_col_layer_group``
+     - out
+     - 1
+     - Layer group of a merged eight-layer burst (layers 0 to 3 or 4 to 7),
+       zero otherwise
+   * - ``phy_col_bank``
+     - out
+     - 4
+     - Bank
+   * - ``phy_col_addr``
+     - out
+     - 6
+     - Column (64-byte unit)
+
+PHY data lanes
+--------------
+
+Each cycle carries up to four beats, one per lane. At the half-rate point only
+lanes 0 and 1 are used and lanes 2 and 3 have valid low. A beat holds two
+64-bit words with eight check bits each: data bits 63:0 and check bits 7:0 form
+the lower word, data bits 127:64 and check bits 15:8 the upper word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 8 64
+
+   * - Name
+     - Dir
+     - Width
+     - Meaning
+   * - ``phy_wr_data``
+     - out
+     - 4 x 128
+     - Write beat per lane
+   * - ``phy_wr_check``
+     - out
+     - 4 x 16
+     - Check bits of the write beat
+   * - ``phy_wr_mask``
+     - out
+     - 4 x 2
+     - Word mask, bit 0 lower word, bit 1 upper word. A word whose bit is high
+       is not written
+   * - ``phy_wr_valid``
+     - out
+     - 4
+     - Lane carries a write beat
+   * - ``phy_rd_data``
+     - in
+     - 4 x 128
+     - Read beat per lane
+   * - ``phy_rd_check``
+     - in
+     - 4 x 16
+     - Check bits of the read beat
+   * - ``phy_rd_valid``
+     - in
+     - 4
+     - Lane carries a read beat
+
+Frame start
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 8 64
+
+   * - Name
+     - Dir
+     - Width
+     - Meaning
+   * - ``phy_frame_start``
+     - out
+     - 1
+     - High in the first cycle of every slot frame (see `Data slots`_)
+
+Initialization, training and rate change
+----------------------------------------
+
+Every signal below is a level unless the table says pulse. A pulse is high for
+exactly one cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 8 64
+
+   * - Name
+     - Dir
+     - Width
+     - Meaning
+   * - ``phy_init_done``
+     - in
+     - 1
+     - PHY and stack are powered up and ready for the first command
+   * - ``phy_train_req``
+     - out
+     - 1
+     - Controller requests training (initialization)
+   * - ``phy_train_ack``
+     - in
+     - 1
+     - PHY is training, from acceptance until ``phy_train_done``
+   * - ``phy_train_done``
+     - in
+     - 1
+     - Pulse, training requested by the controller has finished
+   * - ``phy_retrain_req``
+     - in
+     - 1
+     - PHY requests training
+   * - ``phy_retrain_ack``
+     - out
+     - 1
+     - Controller has quiesced and hands the stack to the PHY
+   * - ``phy_retrain_done``
+     - in
+     - 1
+     - Pulse, training requested by the PHY has finished
+   * - ``phy_rate_req``
+     - out
+     - 1
+     - Controller requests the rate given by ``phy_rate_half``
+   * - ``phy_rate_half``
+     - out
+     - 1
+     - Target rate, high for half rate (2 beats per cycle)
+   * - ``phy_rate_ack``
+     - in
+     - 1
+     - PHY runs at the requested rate
+
+Temperature rate and interrupt
+------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 8 64
+
+   * - Name
+     - Dir
+     - Width
+     - Meaning
+   * - ``phy_temp_rate``
+     - in
+     - 2
+     - Refresh rate multiplier: 0 normal, 1 twice, 2 and 3 four times
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, high while any enabled interrupt status bit is set
+
+Data slots
+==========
+
+The TSV bus carries one beat per slot. Slots belong to layers in a fixed round
+robin, bottom layer first. With ``L`` layers, slot ``s`` of a frame belongs to
+layer ``s mod L``. With ``B`` beats per cycle (4 at full rate, 2 at half rate),
+slot ``s`` of a frame is lane ``s mod B`` of frame cycle ``s / B`` (integer
+division).
+
+A frame is ``max(L, 4)`` slots long, so it lasts ``max(L, 4) / B`` cycles.
+With two layers a frame holds two turns of the round robin, otherwise one.
+``phy_frame_start`` is high in frame cycle 0 of every frame. Frames run back to
+back from the cycle after ``INIT.START`` is accepted, with the locked layer
+count and the rate of the selected timing set. At a timing-set switch a new
+frame starts in the first cycle with the new set active (see
+`Timing-set and rate switch`_). Slot numbers below always count from the
+start of the frame.
+
+.. list-table:: Layer of each lane, full rate (4 beats per cycle)
+   :header-rows: 1
+
+   * - Layers
+     - Frame cycles
+     - Cycle 0, lanes 0 to 3
+     - Cycle 1, lanes 0 to 3
+   * - 2
+     - 1
+     - 0 1 0 1
+     -
+   * - 4
+     - 1
+     - 0 1 2 3
+     -
+   * - 8
+     - 2
+     - 0 1 2 3
+     - 4 5 6 7
+
+.. list-table:: Layer of each lane, half rate (2 beats per cycle, lanes 0 and 1)
+   :header-rows: 1
+
+   * - Layers
+     - Frame cycles
+     - Cycle 0
+     - Cycle 1
+     - Cycle 2
+     - Cycle 3
+   * - 2
+     - 2
+     - 0 1
+     - 0 1
+     -
+     -
+   * - 4
+     - 2
+     - 0 1
+     - 2 3
+     -
+     -
+   * - 8
+     - 4
+     - 0 1
+     - 2 3
+     - 4 5
+     - 6 7
+
+Bursts
+------
+
+A 64-byte line is four beats. Beat ``i`` carries bytes ``16i`` to ``16i + 15``
+of the line, that is words ``2i`` (lower) and ``2i + 1`` (upper).
+
+A read command presented in cycle ``t`` has its burst start in cycle
+``t + RL``, and a write command in cycle ``t + WL``. RL and WL are fields of
+the active timing set. The first beat takes the slot of that cycle given
+below, and the command may only be presented in a cycle ``t`` for which that
+slot exists. So with eight layers at full rate a command to a layer, or to a
+merged layer group, may go only every other cycle, and at half rate with
+merged layers only in every second cycle.
+
+.. list-table:: Burst placement
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Organization
+     - First slot
+     - Beat ``i``
+   * - Independent
+     - The lowest lane of cycle ``t + RL`` (or ``t + WL``) that belongs to the
+       command's layer
+     - Slot ``s + i L``, counting on into later frames. Every beat is in the
+       command's own layer
+   * - Merged
+     - Slot ``4g`` of the frame, where ``g`` is ``phy_col_layer_group``
+       (always 0 with two or four layers). That slot must lie in cycle
+       ``t + RL`` (or ``t + WL``)
+     - Slot ``s + i``. With 4 layers layer ``i`` carries beat ``i``. With 2
+       layers layers 0, 1, 0, 1 carry beats 0 to 3. With 8 layers layer
+       ``4g + i`` carries beat ``i``, where ``g`` is the layer group
+
+In the merged organization with eight layers the address map supplies the
+layer group as the lowest column bit, so ``phy_col_layer_group`` equals bit 0
+of ``phy_col_addr``. Every layer of the merged rank, or every layer of the
+group, sees the same bank, row and column.
+
+The cycles from the first beat of a burst to its last are its span ``D``. The
+timing rules use it.
+
+.. list-table:: Burst span D in cycles
+   :header-rows: 1
+
+   * - Organization and layers
+     - Full rate
+     - Half rate
+   * - Merged, any
+     - 0
+     - 1
+   * - Independent, 2
+     - 1
+     - 3
+   * - Independent, 4
+     - 3
+     - 6
+   * - Independent, 8
+     - 6
+     - 12
+
+No two bursts may use the same slot, whatever their direction. In the
+independent organization this slot occupancy, not tCCD, spaces the column
+commands to one layer. Because at most one column command is presented per
+cycle and every burst starts exactly RL or WL after it, the beats in any one
+cycle carry distinct beat indices.
+
+Write beats carry ``phy_wr_valid`` in exactly their slots. The PHY returns
+every read beat with ``phy_rd_valid`` in exactly its slot, and the controller
+finds the owner and beat index of each read beat from its command's cycle, RL
+and the placement above. A ``phy_rd_valid`` in a slot that no read burst
+expects, or a missing one in a slot that a read burst expects, is a PHY data
+error (see `Errors`_). It shifts no other beat. At half rate the controller
+ignores lanes 2 and 3 of the read interface.
+
+Direction gaps
+--------------
+
+Slots on the bus are numbered continuously across frames (``cB + lane`` for
+cycle ``c``). After a read beat in slot ``n`` no write beat may use slots
+``n + 1`` to ``n + G_rw``. After a write beat in slot ``n`` no read beat may use
+slots ``n + 1`` to ``n + G_wr``. G_rw and G_wr are timing-set fields counted in
+slots, and beats of one direction need no gap.
+
+DRAM timing
+===========
+
+The stack model checks every command against the rules below. Every rule has
+the form "command X to scope S at least N cycles after command Y to scope S'",
+and takes its values from the timing set that is active when X is presented.
+Cycles are ``clk`` cycles at the ports, and a command counts in the cycle it is
+presented. Two row commands in one cycle go to different layers (even and odd),
+so no rule relates them.
+
+In the independent organization each layer is a rank of ``BANKS_PER_LAYER``
+banks. In the merged organization all layers form one rank, every ACT, PRE,
+PREA and refresh is presented once with ``phy_row_all_layers`` high, and
+"layer" below means the rank. A command with ``phy_row_all_layers`` high in the
+independent organization counts as the same command to every layer.
+
+State rules
+-----------
+
+* ACT goes to a precharged bank. RD and WR go to an open bank and access its
+  open row. PRE goes to an open bank. PREA may find any mix of open and
+  precharged banks.
+* A column command with ``phy_col_auto_pre`` high closes its bank. The bank
+  takes the precharge at ``tp = max(t + tRTP, tACT + tRAS)`` after a read at
+  cycle ``t`` and at ``tp = max(t + WL + D + tWR, tACT + tRAS)`` after a write,
+  where ``tACT`` is the cycle of the bank's last ACT. No PRE goes to that bank
+  afterwards, and its next ACT is at least ``tp + tRP``.
+* REFPB goes to a precharged bank, and always to the bank at the layer's
+  refresh pointer (see `Refresh`_). REFAB, MRW, SRE go only with every bank of
+  their scope precharged. PDE may go with banks open.
+* No RD or WR goes to a layer while it is refreshing with REFAB, and no command
+  goes while the channel is in power-down or self-refresh except the exit
+  command.
+
+Timing rules
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 24 24 38
+
+   * - Command X
+     - Scope S
+     - After command Y to scope S'
+     - At least
+   * - ACT
+     - bank
+     - ACT, same bank
+     - tRC
+   * - ACT
+     - bank
+     - PRE or PREA, same bank
+     - tRP
+   * - ACT
+     - bank
+     - REFPB, same bank
+     - tRFCpb
+   * - ACT or REFPB
+     - bank
+     - ACT or REFPB, other bank of the same layer and bank group
+     - tRRD_L
+   * - ACT or REFPB
+     - bank
+     - ACT or REFPB, bank of another bank group in the same layer
+     - tRRD_S
+   * - ACT or REFPB
+     - layer
+     - the fourth ACT or REFPB before it to the same layer
+     - tFAW
+   * - RD, WR
+     - bank
+     - ACT, same bank
+     - tRCD
+   * - PRE
+     - bank
+     - ACT, same bank
+     - tRAS
+   * - PRE
+     - bank
+     - RD, same bank
+     - tRTP
+   * - PRE
+     - bank
+     - WR, same bank
+     - WL + D + tWR
+   * - PREA
+     - layer
+     - ACT, RD or WR to any bank of the layer
+     - as PRE for each open bank
+   * - REFPB
+     - bank
+     - PRE or PREA, same bank
+     - tRP
+   * - REFPB
+     - bank
+     - REFPB, same bank
+     - tRFCpb
+   * - REFAB
+     - layer
+     - PRE or PREA of each bank of the layer
+     - tRP
+   * - REFAB
+     - layer
+     - REFPB to any bank of the layer
+     - tRFCpb
+   * - any command
+     - layer
+     - REFAB, same layer
+     - tRFCab
+   * - RD (WR)
+     - layer, merged only
+     - RD (WR), same bank group
+     - tCCD_L
+   * - RD (WR)
+     - layer, merged only
+     - RD (WR), other bank group
+     - tCCD_S
+   * - RD
+     - layer
+     - WR, same layer, same bank group
+     - WL + D + tWTR_L
+   * - RD
+     - layer
+     - WR, same layer, other bank group
+     - WL + D + tWTR_S
+   * - any command
+     - channel
+     - MRW
+     - tMRD
+   * - MRW, SRE
+     - channel
+     - PRE or PREA of each bank
+     - tRP
+   * - PDE, SRE
+     - channel
+     - RD to any layer
+     - RL + D + 1
+   * - PDE, SRE
+     - channel
+     - WR to any layer
+     - WL + D + 1
+   * - MRW, PDE, SRE
+     - channel
+     - REFPB or REFAB
+     - tRFCpb or tRFCab
+   * - PDX
+     - channel
+     - PDE
+     - tCKE
+   * - any command
+     - channel
+     - PDX
+     - tXP
+   * - SRX
+     - channel
+     - SRE
+     - tCKESR
+   * - any command
+     - channel
+     - SRX
+     - tXS
+
+Between PDE and PDX the only command is PDX, and between SRE and SRX the only
+command is SRX. No data beat is on the bus in either state.
+
+Default timing sets
+-------------------
+
+Set 0 is the full-rate point and set 1 the half-rate point. The figures are
+the reset values of the timing-set registers, in ``clk`` cycles at 3.0 ns
+unless the unit says slots. Set 1 keeps every core timing at least as long as
+set 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Timing
+     - Register field
+     - Set 0
+     - Set 1
+   * - beats per cycle
+     - ``TSn_LAT.HALF_RATE``
+     - 4 (0)
+     - 2 (1)
+   * - tRCD
+     - ``TSn_ROW.T_RCD``
+     - 5
+     - 6
+   * - tRP
+     - ``TSn_ROW.T_RP``
+     - 5
+     - 6
+   * - tRAS
+     - ``TSn_ROW.T_RAS``
+     - 11
+     - 12
+   * - tRC
+     - ``TSn_ROW.T_RC``
+     - 16
+     - 18
+   * - tRRD_S
+     - ``TSn_ACT.T_RRD_S``
+     - 2
+     - 2
+   * - tRRD_L
+     - ``TSn_ACT.T_RRD_L``
+     - 2
+     - 3
+   * - tFAW
+     - ``TSn_ACT.T_FAW``
+     - 10
+     - 12
+   * - tCCD_S
+     - ``TSn_COL.T_CCD_S``
+     - 1
+     - 2
+   * - tCCD_L
+     - ``TSn_COL.T_CCD_L``
+     - 2
+     - 2
+   * - tRTP
+     - ``TSn_COL.T_RTP``
+     - 3
+     - 3
+   * - tWR
+     - ``TSn_COL.T_WR``
+     - 5
+     - 6
+   * - tWTR_S
+     - ``TSn_TURN.T_WTR_S``
+     - 1
+     - 1
+   * - tWTR_L
+     - ``TSn_TURN.T_WTR_L``
+     - 3
+     - 3
+   * - G_rw
+     - ``TSn_TURN.GAP_RW``
+     - 2 slots
+     - 2 slots
+   * - G_wr
+     - ``TSn_TURN.GAP_WR``
+     - 2 slots
+     - 2 slots
+   * - RL
+     - ``TSn_LAT.RL``
+     - 12
+     - 14
+   * - WL
+     - ``TSn_LAT.WL``
+     - 6
+     - 7
+   * - tREFI
+     - ``TSn_REFI.T_REFI``
+     - 1300
+     - 1300
+   * - tRFCpb
+     - ``TSn_RFC.T_RFCPB``
+     - 44
+     - 44
+   * - tRFCab
+     - ``TSn_RFC.T_RFCAB``
+     - 87
+     - 87
+   * - tXP
+     - ``TSn_PWR.T_XP``
+     - 3
+     - 3
+   * - tCKE
+     - ``TSn_PWR.T_CKE``
+     - 3
+     - 3
+   * - tMRD
+     - ``TSn_PWR.T_MRD``
+     - 3
+     - 3
+   * - tXS
+     - ``TSn_SREF.T_XS``
+     - 90
+     - 90
+   * - tCKESR
+     - ``TSn_SREF.T_CKESR``
+     - 5
+     - 5
+
+Refresh
+=======
+
+Per-bank refresh is the default. Each layer (the rank when merged) has a
+refresh timer, a bank pointer and a refresh debt. The pointer starts at bank 0
+and every REFPB to the layer goes to the bank it points at and then advances
+it by one, wrapping after the last bank. REFAB leaves it unchanged.
+
+The debt counts refreshes owed. It starts at zero in the cycle of the layer's
+REFAB at the end of initialization, and the timer starts counting in the next
+cycle. Whenever the timer has counted one interval the debt rises by one and
+the timer starts the next interval. Each REFPB to the layer lowers the debt by
+one. In this mode REFAB is used only at initialization. The interval in cycles
+is
+
+``I = tREFI / (BANKS_PER_LAYER x 2^r)`` (integer division, a shift)
+
+where ``r`` is 0, 1 or 2 for ``phy_temp_rate`` 0, 1 and 2 or 3, sampled when
+the interval starts, and tREFI is taken from the active timing set. With the
+set 0 default and 16 banks, I is 81, 40 or 20 cycles.
+
+With ``REFRESH.ALL_BANK`` set, the interval is ``tREFI / 2^r`` and each REFAB
+to the layer lowers the debt by one. A commit that changes ``ALL_BANK`` keeps
+each debt as a count in the new unit. REFAB with ``phy_row_all_layers`` high
+lowers the debt of every layer.
+
+The debt stays between -8 (eight refreshes pulled in) and 8 (eight postponed).
+A refresh is polite while the debt is between 1 and 5. A polite refresh waits
+until its bank (every bank of the layer for REFAB) has no queued request, and
+the controller may also pull a refresh in while the debt is between -7 and 0
+and the bank is idle. At a debt of 6 the refresh is forced. The scheduler then opens
+no new row in the bank and precharges it. Before it starts the refresh it
+first serves every queued request to that bank that would pass the age cap
+before the refresh ends, so a forced refresh cannot push a request past the
+bound in `Performance targets`_. Because forcing starts two intervals before
+the limit, that service still leaves the debt at 8 or below.
+
+While the channel is in self-refresh the stack refreshes itself, so every
+timer stops from the SRE cycle to the SRX cycle and every debt is held
+unchanged. A layer whose refresh was forced at SRE gets that refresh before
+any other command to it after tXS. While ``REFRESH.ENABLE`` is clear the
+timers also stop and the debts are held. The current debts are readable in
+``REF_DEBT0`` and ``REF_DEBT1``.
+
+The stack model computes the same timers from the same start. It checks that
+every layer's debt stays within -8 and 8, and that REFPB follows the bank
+pointer. Because the controller may sample ``phy_temp_rate`` up to 2 cycles
+late, the model accepts a debt one beyond a limit during the interval in which
+``phy_temp_rate`` changed.
+
+Power-down and self-refresh
+---------------------------
+
+With ``POWER.PD_ENABLE`` set, the controller enters power-down (PDE) when, for
+``POWER.PD_IDLE`` consecutive cycles, the queues and request pipeline have
+been empty, ``axi_arvalid`` and ``axi_awvalid`` have been low, and no refresh
+is forced and no commit, switch, sparing copy or training is in progress. Rows
+may stay open. The controller presents PDX at most one cycle after the first
+cycle with ``axi_arvalid`` or ``axi_awvalid`` high, or tCKE after PDE if that
+is later, so tXP overlaps the request pipeline. It also leaves power-down for a forced refresh, a commit,
+a sparing copy, training or self-refresh entry. The refresh timers keep
+running in power-down, and the page idle timer does not.
+
+Self-refresh is entered when ``CTRL.SR_REQ`` is set by software, when
+``POWER.SR_ENABLE`` is set and the same idle condition as for power-down has
+held for ``SR_IDLE.SR_IDLE`` cycles, or by the sequencer during a switch. The
+controller leaves power-down and precharges every bank first. It leaves
+self-refresh when ``CTRL.SR_REQ`` is cleared (software entry), at most one
+cycle after ``axi_arvalid`` or ``axi_awvalid`` is seen high or tCKESR after
+SRE if that is later (idle entry), or when the sequencer is done. While in self-refresh the AXI port keeps accepting
+requests until the queues fill.
+
+Registers
+=========
+
+Registers are 32 bits wide at 4-byte aligned offsets of a 12-bit APB address
+space. Bits not listed read as zero and ignore writes. No register has a read
+side effect. Every register belongs to one commit class.
+
+.. list-table:: Commit classes
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Class
+     - Behaviour
+   * - static
+     - Written directly before initialization. Locked from the cycle
+       ``INIT.START`` is accepted until the next core reset
+   * - shadow
+     - Writes go to a shadow copy and the logic uses an active copy. Reads
+       return the shadow. ``COMMIT.GO`` copies shadows to actives at the safe
+       point of the group (see below). ``INIT.START`` commits every shadow at
+       once
+   * - live
+     - Acts on the logic when written
+   * - status
+     - Read-only
+   * - command
+     - Write-only bits that act once when written with 1. They read as zero
+
+.. list-table:: Shadow groups and their safe points
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Group
+     - Safe point
+   * - Scheduler, page, refresh, power, scrub (``SCHED``, ``AGE_CAP``,
+       ``PAGE``, ``REFRESH``, ``POWER``, ``SR_IDLE``, ``SCRUB``,
+       ``SCRUB_INTERVAL``)
+     - The next cycle boundary
+   * - Inactive timing set and its mode-register table
+     - At once
+   * - Address map (``MAP_*``)
+     - When the request pipeline and both queues are empty. The AXI ready
+       signals are held low from the commit request until then
+   * - Timing-set select (``TIMING_SEL``)
+     - Runs the switch sequence when ``SEL`` differs from the active select
+       (see `Timing-set and rate switch`_)
+
+A group counts as changed when any of its registers was written since the last
+commit, even with its old value. One commit changes every changed field in the
+same cycle, so a commit that includes the address map or the timing-set select
+waits for the latest safe point among its groups. ``STATUS.COMMIT_PENDING`` is
+high from the ``COMMIT.GO`` write until that cycle, and ``INT_STATUS.COMMIT_DONE``
+is set in it. After ``INIT.START`` the registers of the active timing set and
+its mode-register table are locked while that set is active, and while a switch
+runs both sets are locked.
+
+An access returns ``PSLVERR`` and has no effect in these cases:
+
+* the address is not in the map below, or ``apb_paddr[1:0]`` is not zero;
+* a write to a status register;
+* a write to a static register after ``INIT.START``;
+* a write to a locked timing-set or mode-register-table register;
+* a write to any shadow register, or to ``COMMIT``, while a commit is pending;
+* ``COMMIT.GO`` before ``INIT.START``, or ``INIT.START`` a second time;
+* ``SPARE_CMD`` while a sparing copy runs, with both bits set, or with
+  ``COPY`` before initialization is done;
+* ``BOOT.LAYERS_LOG2`` written with 0 or with a value above
+  log2(``LAYERS_MAX``);
+* any transfer while the core is in reset (see `Clocks and resets`_).
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 10 20 14 56
+
+   * - Offset
+     - Register
+     - Class
+     - Purpose
+   * - 0x000
+     - ``PARAMS``
+     - status
+     - Build sizes
+   * - 0x004
+     - ``QUEUES``
+     - status
+     - Queue sizes
+   * - 0x008
+     - ``STATUS``
+     - status
+     - Controller state
+   * - 0x00C
+     - ``CTRL``
+     - live
+     - Software self-refresh request
+   * - 0x010
+     - ``INIT``
+     - command
+     - Start initialization
+   * - 0x014
+     - ``COMMIT``
+     - command
+     - Commit shadows
+   * - 0x018
+     - ``CLEAR``
+     - command
+     - Clear counters, pop or empty the error log
+   * - 0x020
+     - ``BOOT``
+     - static
+     - Layer count and organization
+   * - 0x030, 0x034
+     - ``REF_DEBT0``, ``REF_DEBT1``
+     - status
+     - Refresh debt per layer
+   * - 0x040 to 0x060
+     - ``MAP_*``
+     - shadow
+     - Address map
+   * - 0x080, 0x084, 0x088
+     - ``SCHED``, ``AGE_CAP``, ``PAGE``
+     - shadow
+     - Scheduler and page policy
+   * - 0x0A0, 0x0A4, 0x0A8
+     - ``REFRESH``, ``POWER``, ``SR_IDLE``
+     - shadow
+     - Refresh and power states
+   * - 0x0B0, 0x0B4
+     - ``SCRUB``, ``SCRUB_INTERVAL``
+     - shadow
+     - Patrol scrub
+   * - 0x0C0
+     - ``TIMING_SEL``
+     - shadow
+     - Timing-set select
+   * - 0x100 to 0x120
+     - ``TS0_*``
+     - shadow
+     - Timing set 0
+   * - 0x140 to 0x160
+     - ``TS1_*``
+     - shadow
+     - Timing set 1
+   * - 0x200 to 0x21C
+     - ``MR0_0`` to ``MR0_7``
+     - shadow
+     - Mode-register table of set 0
+   * - 0x220 to 0x23C
+     - ``MR1_0`` to ``MR1_7``
+     - shadow
+     - Mode-register table of set 1
+   * - 0x300 to 0x314
+     - ``SPARE_*``
+     - live, status
+     - Sparing table access
+   * - 0x400 to 0x45C
+     - performance counters
+     - status
+     - Cycles, slots, occupancy
+   * - 0x480 to 0x498
+     - ``ERR_*`` counters
+     - status
+     - Error counters
+   * - 0x500, 0x504, 0x508
+     - ``INT_STATUS``, ``INT_ENABLE``, ``INT_CLEAR``
+     - status, live, command
+     - Interrupts
+   * - 0x600 to 0x60C
+     - ``ERR_LOG_*``
+     - status
+     - Error log head
+
+Control and status
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 8 18 8 42
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - 0x000
+     - ``PARAMS``
+     - 7:0
+     - ``LAYERS_MAX``
+     - 8
+     - ``LAYERS_MAX`` parameter
+   * -
+     -
+     - 15:8
+     - ``BANKS_PER_LAYER``
+     - 16
+     - ``BANKS_PER_LAYER`` parameter
+   * -
+     -
+     - 23:16
+     - ``SPARE_ENTRIES``
+     - 32
+     - ``SPARE_ENTRIES`` parameter
+   * - 0x004
+     - ``QUEUES``
+     - 7:0
+     - ``RD_ENTRIES``
+     - 64
+     - ``RD_ENTRIES`` parameter
+   * -
+     -
+     - 15:8
+     - ``WR_ENTRIES``
+     - 64
+     - ``WR_ENTRIES`` parameter
+   * - 0x008
+     - ``STATUS``
+     - 0
+     - ``INIT_BUSY``
+     - 0
+     - Initialization sequence running
+   * -
+     -
+     - 1
+     - ``INIT_DONE``
+     - 0
+     - Initialization complete, AXI port open
+   * -
+     -
+     - 2
+     - ``COMMIT_PENDING``
+     - 0
+     - A commit waits for its safe point
+   * -
+     -
+     - 3
+     - ``SWITCH_BUSY``
+     - 0
+     - Timing-set switch in progress
+   * -
+     -
+     - 4
+     - ``TIMING_SEL``
+     - 0
+     - Active timing set
+   * -
+     -
+     - 5
+     - ``HALF_RATE``
+     - 0
+     - Active rate is half rate
+   * -
+     -
+     - 6
+     - ``POWER_DOWN``
+     - 0
+     - Channel is in power-down
+   * -
+     -
+     - 7
+     - ``SELF_REFRESH``
+     - 0
+     - Channel is in self-refresh
+   * -
+     -
+     - 8
+     - ``TRAINING``
+     - 0
+     - The stack is handed to the PHY for training
+   * -
+     -
+     - 9
+     - ``SPARE_BUSY``
+     - 0
+     - A sparing copy runs
+   * - 0x00C
+     - ``CTRL``
+     - 0
+     - ``SR_REQ``
+     - 0
+     - Hold the channel in self-refresh while set. Acts only after
+       initialization
+   * - 0x010
+     - ``INIT``
+     - 0
+     - ``START``
+     - 0
+     - Commit every shadow, lock ``BOOT`` and start initialization
+   * - 0x014
+     - ``COMMIT``
+     - 0
+     - ``GO``
+     - 0
+     - Request a commit of the changed shadow groups
+   * - 0x018
+     - ``CLEAR``
+     - 0
+     - ``COUNTERS``
+     - 0
+     - Clear every counter at 0x400 to 0x498
+   * -
+     -
+     - 1
+     - ``LOG_POP``
+     - 0
+     - Drop the head entry of the error log
+   * -
+     -
+     - 2
+     - ``LOG_RESET``
+     - 0
+     - Empty the error log and clear ``ERR_LOG_STATUS.OVERFLOW``
+   * - 0x020
+     - ``BOOT``
+     - 1:0
+     - ``LAYERS_LOG2``
+     - log2(``LAYERS_MAX``)
+     - Layer count is ``2^LAYERS_LOG2`` (2, 4 or 8)
+   * -
+     -
+     - 4
+     - ``MERGED``
+     - 0
+     - Merged organization when set, independent when clear
+   * - 0x030
+     - ``REF_DEBT0``
+     - 4:0, 12:8, 20:16, 28:24
+     - ``LAYER0`` to ``LAYER3``
+     - 0
+     - Refresh debt of layers 0 to 3, two's complement. In the merged
+       organization ``LAYER0`` holds the rank's debt
+   * - 0x034
+     - ``REF_DEBT1``
+     - 4:0, 12:8, 20:16, 28:24
+     - ``LAYER4`` to ``LAYER7``
+     - 0
+     - Refresh debt of layers 4 to 7
+
+Address map
+-----------
+
+The block address is AXI address bits 39:6, so block bit ``k`` is address bit
+``k + 6``. Each DRAM address bit has a 6-bit select. A select ``k`` from 0 to 33
+takes block bit ``k``, and any other value (63 by convention) gives a constant
+zero. An access whose block address is ``2^CAPACITY_LOG2`` or more is outside
+the configured capacity and gets DECERR without a DRAM access. The map must
+send no two blocks below the capacity to one DRAM location, or the results are
+undefined. The controller ignores layer selects at or above ``LAYERS_LOG2``,
+all layer selects in the merged organization, and selects of bank bits that
+the build does not have (they read zero). The reset value maps eight
+independent layers of 16 banks, 65,536 rows and 64 columns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 14 18 10 34
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - 0x040
+     - ``MAP_CAPACITY``
+     - 5:0
+     - ``CAPACITY_LOG2``
+     - 29
+     - Capacity is ``2^CAPACITY_LOG2`` blocks of 64 bytes
+   * - 0x044
+     - ``MAP_LAYER``
+     - 5:0, 13:8, 21:16
+     - ``LAYER0`` to ``LAYER2``
+     - 0, 1, 2
+     - Selects of layer bits 0 to 2
+   * - 0x048
+     - ``MAP_BANK``
+     - 5:0, 13:8
+     - ``BG0``, ``BG1``
+     - 3, 4
+     - Selects of bank-group bits 0 and 1
+   * -
+     -
+     - 21:16, 29:24
+     - ``BA0``, ``BA1``
+     - 5, 6
+     - Selects of bank-in-group bits 0 and 1
+   * - 0x04C
+     - ``MAP_COL0``
+     - 5:0, 13:8, 21:16, 29:24
+     - ``COL0`` to ``COL3``
+     - 7 to 10
+     - Selects of column bits 0 to 3
+   * - 0x050
+     - ``MAP_COL1``
+     - 5:0, 13:8
+     - ``COL4``, ``COL5``
+     - 11, 12
+     - Selects of column bits 4 and 5
+   * - 0x054
+     - ``MAP_ROW0``
+     - 5:0, 13:8, 21:16, 29:24
+     - ``ROW0`` to ``ROW3``
+     - 13 to 16
+     - Selects of row bits 0 to 3
+   * - 0x058
+     - ``MAP_ROW1``
+     - as ``MAP_ROW0``
+     - ``ROW4`` to ``ROW7``
+     - 17 to 20
+     - Selects of row bits 4 to 7
+   * - 0x05C
+     - ``MAP_ROW2``
+     - as ``MAP_ROW0``
+     - ``ROW8`` to ``ROW11``
+     - 21 to 24
+     - Selects of row bits 8 to 11
+   * - 0x060
+     - ``MAP_ROW3``
+     - as ``MAP_ROW0``
+     - ``ROW12`` to ``ROW15``
+     - 25 to 28
+     - Selects of row bits 12 to 15
+
+Scheduler, refresh, power and scrub
+-----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 8 18 8 42
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - 0x080
+     - ``SCHED``
+     - 0
+     - ``IN_ORDER``
+     - 0
+     - Only the oldest entry of the current direction may issue, instead of
+       first-ready FCFS
+   * -
+     -
+     - 14:8
+     - ``WR_HIGH_MARK``
+     - 48
+     - Enter write mode at this write-queue occupancy
+   * -
+     -
+     - 22:16
+     - ``WR_LOW_MARK``
+     - 16
+     - Leave write mode at this occupancy
+   * -
+     -
+     - 27:24
+     - ``SWITCH_AFTER``
+     - 4
+     - Column commands still allowed in the current direction once an entry
+       of the other direction is past the age cap
+   * -
+     -
+     - 31:28
+     - ``QOS_THRESHOLD``
+     - 8
+     - ``axi_*qos`` at or above this value is high class
+   * - 0x084
+     - ``AGE_CAP``
+     - 11:0
+     - ``AGE_CAP``
+     - 256
+     - Cycles after enqueue at which an entry is past the cap and goes first.
+       Zero disables the cap
+   * - 0x088
+     - ``PAGE``
+     - 7:0
+     - ``PAGE_IDLE``
+     - 16
+     - Cycles an open row with no queued hit stays open. Zero gives a closed
+       page (auto-precharge on every column command)
+   * - 0x0A0
+     - ``REFRESH``
+     - 0
+     - ``ENABLE``
+     - 1
+     - Refresh timers run
+   * -
+     -
+     - 1
+     - ``ALL_BANK``
+     - 0
+     - All-bank instead of per-bank refresh
+   * - 0x0A4
+     - ``POWER``
+     - 0
+     - ``PD_ENABLE``
+     - 0
+     - Enter power-down when idle
+   * -
+     -
+     - 1
+     - ``SR_ENABLE``
+     - 0
+     - Enter self-refresh when idle
+   * -
+     -
+     - 25:16
+     - ``PD_IDLE``
+     - 32
+     - Idle cycles before power-down
+   * - 0x0A8
+     - ``SR_IDLE``
+     - 15:0
+     - ``SR_IDLE``
+     - 4096
+     - Idle cycles before self-refresh
+   * - 0x0B0
+     - ``SCRUB``
+     - 0
+     - ``ENABLE``
+     - 0
+     - Patrol scrub runs
+   * - 0x0B4
+     - ``SCRUB_INTERVAL``
+     - 19:0
+     - ``INTERVAL``
+     - 16384
+     - Cycles between scrub reads
+   * - 0x0C0
+     - ``TIMING_SEL``
+     - 0
+     - ``SEL``
+     - 0
+     - Timing set used after the next commit
+
+The scheduler enters write mode when the write-queue occupancy reaches
+``WR_HIGH_MARK`` or when no read is ready and a write is, and leaves it at
+``WR_LOW_MARK`` or when no write is ready. The patrol scrub walks the block
+addresses from 0 to ``2^CAPACITY_LOG2 - 1`` and wraps, issuing one read every
+``INTERVAL`` cycles.
+
+Timing sets and mode-register tables
+------------------------------------
+
+Timing set ``n`` (0 or 1) sits at ``0x100 + 0x40 n``. The reset values are
+those of `Default timing sets`_. ``TSn_ROW`` and the other names below mean
+the register of set ``n``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 12 20 40
+
+   * - Offset in set
+     - Register
+     - Bits
+     - Field
+     - Meaning
+   * - 0x00
+     - ``TSn_ROW``
+     - 7:0, 15:8, 23:16, 31:24
+     - ``T_RCD``, ``T_RP``, ``T_RAS``, ``T_RC``
+     - Row timings, cycles
+   * - 0x04
+     - ``TSn_ACT``
+     - 7:0, 15:8, 23:16
+     - ``T_RRD_S``, ``T_RRD_L``, ``T_FAW``
+     - Activate spacing, cycles
+   * - 0x08
+     - ``TSn_COL``
+     - 7:0, 15:8, 23:16, 31:24
+     - ``T_CCD_S``, ``T_CCD_L``, ``T_RTP``, ``T_WR``
+     - Column timings, cycles
+   * - 0x0C
+     - ``TSn_TURN``
+     - 7:0, 15:8, 19:16, 27:24
+     - ``T_WTR_S``, ``T_WTR_L``, ``GAP_RW``, ``GAP_WR``
+     - Write-to-read cycles, direction gaps in slots
+   * - 0x10
+     - ``TSn_LAT``
+     - 5:0, 13:8, 16
+     - ``RL``, ``WL``, ``HALF_RATE``
+     - Latencies in cycles, rate of the set
+   * - 0x14
+     - ``TSn_REFI``
+     - 15:0
+     - ``T_REFI``
+     - Refresh interval of a layer, cycles
+   * - 0x18
+     - ``TSn_RFC``
+     - 9:0, 25:16
+     - ``T_RFCPB``, ``T_RFCAB``
+     - Refresh cycle times
+   * - 0x1C
+     - ``TSn_PWR``
+     - 7:0, 15:8, 23:16
+     - ``T_XP``, ``T_CKE``, ``T_MRD``
+     - Power-down exit, power-down residency, mode-register write
+   * - 0x20
+     - ``TSn_SREF``
+     - 9:0, 25:16
+     - ``T_XS``, ``T_CKESR``
+     - Self-refresh exit, self-refresh residency
+
+The mode-register table of set ``n`` has eight entries at
+``0x200 + 0x20 n + 4 i``. The controller writes every enabled entry, in index
+order, during initialization with that set selected and during a switch to
+that set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 14 8 52
+
+   * - Register
+     - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - ``MRn_i``
+     - 7:0
+     - ``DATA``
+     - 0
+     - Value for ``phy_row_mr_data``
+   * -
+     - 15:8
+     - ``ADDR``
+     - 0
+     - Value for ``phy_row_mr_addr``
+   * -
+     - 16
+     - ``ENABLE``
+     - 0
+     - Entry is written
+
+Sparing table
+-------------
+
+The table has ``SPARE_ENTRIES`` entries. A valid entry sends every access to
+row ``ROW`` of bank ``BANK`` in layer ``LAYER`` to row ``SPARE_ROW`` of the same
+bank and layer. In the merged organization ``LAYER`` is ignored. You stage an
+entry in ``SPARE_TARGET`` and ``SPARE_ROWS`` and then either write it into the
+table at once (``SPARE_CMD.WRITE``) or copy the row live and swap
+(``SPARE_CMD.COPY``, see `Live row sparing`_). A direct write is not ordered
+against traffic, so use it before initialization, or to change an entry whose
+rows have no traffic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 16 8 40
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - 0x300
+     - ``SPARE_INDEX``
+     - 4:0
+     - ``INDEX``
+     - 0
+     - Table entry for the commands and the read-back registers
+   * - 0x304
+     - ``SPARE_TARGET``
+     - 2:0
+     - ``LAYER``
+     - 0
+     - Staged layer
+   * -
+     -
+     - 7:4
+     - ``BANK``
+     - 0
+     - Staged bank
+   * -
+     -
+     - 31
+     - ``VALID``
+     - 0
+     - Staged valid bit, used by ``WRITE``
+   * - 0x308
+     - ``SPARE_ROWS``
+     - 15:0
+     - ``ROW``
+     - 0
+     - Staged failing row
+   * -
+     -
+     - 31:16
+     - ``SPARE_ROW``
+     - 0
+     - Staged spare row
+   * - 0x30C
+     - ``SPARE_CMD``
+     - 0
+     - ``WRITE``
+     - 0
+     - Write the staged entry into entry ``INDEX`` at once
+   * -
+     -
+     - 1
+     - ``COPY``
+     - 0
+     - Copy the staged row to the staged spare row and then make entry
+       ``INDEX`` valid with it
+   * - 0x310
+     - ``SPARE_READ_TARGET``
+     - as ``SPARE_TARGET``
+     - ``LAYER``, ``BANK``, ``VALID``
+     - 0
+     - Entry ``INDEX`` of the table
+   * - 0x314
+     - ``SPARE_READ_ROWS``
+     - as ``SPARE_ROWS``
+     - ``ROW``, ``SPARE_ROW``
+     - 0
+     - Entry ``INDEX`` of the table
+
+Counters
+--------
+
+Every counter is 32 bits, counts from the end of the core reset, saturates at
+its maximum, and returns to zero on ``CLEAR.COUNTERS``. Error counters count
+events, one per line access (see `Errors`_).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 10 60
+
+   * - Offset
+     - Register
+     - Bits
+     - Meaning
+   * - 0x400
+     - ``CYCLES``
+     - 31:0
+     - Core cycles
+   * - 0x404
+     - ``SLOTS``
+     - 31:0
+     - Data slots that passed on the bus, ``B`` per cycle while frames run.
+       Each layer owns ``SLOTS / L`` of them over whole frames
+   * - 0x408
+     - ``RD_OCC``
+     - 6:0, 22:16
+     - ``NOW`` read-queue occupancy, ``MAX`` highest since clear
+   * - 0x40C
+     - ``WR_OCC``
+     - 6:0, 22:16
+     - As ``RD_OCC`` for the write queue
+   * - 0x410
+     - ``RD_OCC_SUM``
+     - 31:0
+     - Sum of the read-queue occupancy over cycles
+   * - 0x414
+     - ``WR_OCC_SUM``
+     - 31:0
+     - Sum of the write-queue occupancy over cycles
+   * - 0x440 + 4l
+     - ``SLOT_DATA_l``
+     - 31:0
+     - Slots of layer ``l`` (0 to 7) that carried a read or write beat
+   * - 0x480
+     - ``ERR_CE``
+     - 31:0
+     - Host, fill and copy reads with a corrected word
+   * - 0x484
+     - ``ERR_UE``
+     - 31:0
+     - Host, fill and copy reads with an uncorrectable word
+   * - 0x488
+     - ``ERR_PHY``
+     - 31:0
+     - PHY data errors
+   * - 0x48C
+     - ``ERR_POISON``
+     - 31:0
+     - Host reads that returned a poisoned word
+   * - 0x490
+     - ``ERR_SCRUB_CE``
+     - 31:0
+     - Scrub reads with a corrected word
+   * - 0x494
+     - ``ERR_SCRUB_UE``
+     - 31:0
+     - Scrub reads with an uncorrectable word
+   * - 0x498
+     - ``ERR_DECERR``
+     - 31:0
+     - Accesses answered with DECERR
+
+The slot use of layer ``l`` is ``SLOT_DATA_l x L / SLOTS``.
+
+Interrupts
+----------
+
+``INT_STATUS``, ``INT_ENABLE`` and ``INT_CLEAR`` share one bit layout. A status
+bit is set by its event and stays set until software writes 1 to the same bit
+of ``INT_CLEAR``. An event in the same cycle as the clear wins. ``irq`` is high
+while ``INT_STATUS & INT_ENABLE`` is not zero. Both reset to zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - Bit
+     - Field
+     - Set when
+   * - 0
+     - ``INIT_DONE``
+     - Initialization completes
+   * - 1
+     - ``COMMIT_DONE``
+     - A commit (including a switch) has taken effect
+   * - 2
+     - ``SPARE_DONE``
+     - A sparing copy has swapped its table entry
+   * - 3
+     - ``CE``
+     - An event of kind CE or SCRUB_CE is logged
+   * - 4
+     - ``UE``
+     - An event of kind UE, SCRUB_UE or POISON is logged
+   * - 5
+     - ``PHY_ERR``
+     - An event of kind PHY is logged
+   * - 6
+     - ``LOG_OVERFLOW``
+     - An event finds the error log full
+   * - 7
+     - ``RETRAIN_DONE``
+     - Training requested by the PHY has finished
+
+The offsets are 0x500 (``INT_STATUS``, status), 0x504 (``INT_ENABLE``, live,
+read and write) and 0x508 (``INT_CLEAR``, command).
+
+Error log
+---------
+
+The log is a queue of 8 entries. Every error event (see `Errors`_) appends one
+entry. When the log is full the event is dropped from the log (it is still
+counted) and ``OVERFLOW`` is set. The registers below show the oldest entry,
+and read as zero when the log is empty.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 10 14 48
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Meaning
+   * - 0x600
+     - ``ERR_LOG_STATUS``
+     - 3:0
+     - ``COUNT``
+     - Entries held, 0 to 8
+   * -
+     -
+     - 8
+     - ``OVERFLOW``
+     - An event was dropped since the last ``CLEAR.LOG_RESET``
+   * - 0x604
+     - ``ERR_LOG_INFO``
+     - 2:0
+     - ``KIND``
+     - CE 1, UE 2, PHY 3, POISON 4, SCRUB_CE 5, SCRUB_UE 6
+   * -
+     -
+     - 15:8
+     - ``WORDS``
+     - Words of the line with this kind of error, bit ``w`` for word ``w``
+   * - 0x608
+     - ``ERR_LOG_ADDR``
+     - 2:0
+     - ``LAYER``
+     - Layer of the access (0 when merged)
+   * -
+     -
+     - 7:4
+     - ``BANK``
+     - Bank of the access
+   * -
+     -
+     - 13:8
+     - ``COL``
+     - Column of the access
+   * - 0x60C
+     - ``ERR_LOG_ROW``
+     - 15:0
+     - ``ROW``
+     - Row accessed, the spare row where the access was spared
+
+Ordering
+========
+
+Memory order
+------------
+
+Every access (one 64-byte line of a burst, see `AXI4 slave`_) takes one place
+in a single total order, the memory order, when it leaves the request
+pipeline. Host reads and writes, fill reads, scrub reads and write-backs, and
+copy reads and writes all take places in it. Accesses that get DECERR take no
+place. The places obey these rules:
+
+#. Host write accesses take places in AW handshake order, and the accesses of
+   one burst in beat order.
+#. Host read accesses take places in AR handshake order, and the accesses of
+   one burst in beat order.
+#. A write access takes its place after its AW handshake and the W beats that
+   carry its bytes, and before the B handshake of its burst.
+#. A read access takes its place after its AR handshake and before the first R
+   beat that it serves.
+
+Reads and writes interleave in any order that these rules allow.
+
+Each 64-bit word of a line holds either eight data bytes or the poisoned
+state. A write changes exactly its strobed bytes:
+
+* a word with all eight strobes set takes the new bytes and leaves the
+  poisoned state;
+* a word with no strobe set is unchanged, and the controller masks it at the
+  PHY;
+* a word with some strobes set takes the new bytes and keeps its other bytes,
+  unless the word was poisoned or uncorrectable at the write's place, in which
+  case it is poisoned.
+
+A read returns, for every word of its line, the state left by the writes
+before it in memory order. A line with a poisoned or uncorrectable word is
+returned with SLVERR (see `Errors`_). A line that was never written after a
+core reset has undefined contents and status.
+
+What the ports allow
+--------------------
+
+For a reference model, number the host write accesses to one line from 1 in
+memory order, which is their AW order. For a read access ``r`` of that line let
+
+* ``lo`` be the highest number of a write whose burst's B handshake came in a
+  cycle before the AR handshake of ``r``, or 0 if there is none;
+* ``hi`` be the highest number of a write whose W beats for the line had all
+  been handshaken in a cycle before the R handshake of the beat that ``r``
+  serves, or 0 if there is none.
+
+The allowed results of ``r`` are the line states after the first ``k`` writes,
+for every ``k`` from ``lo`` to ``hi``. So a read whose AR handshake follows a
+write's B handshake returns that write's data, and a read that overlaps a write
+returns either the whole old line or the whole new line, never a mix. In
+addition, two reads take places in AR order, so a later read never sees an
+older state of the line than an earlier read. A model that checks only the
+``lo`` to ``hi`` range accepts a superset of the allowed behaviour.
+
+Meeting points
+--------------
+
+The table gives the outcome wherever two requests meet on one address or
+resource. Every outcome follows from the memory order above, and none changes
+the set of allowed read results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Case
+     - Outcome
+   * - Write after write, same line
+     - Bytes are applied in AW order. A write may merge byte by byte into an
+       older write still queued for the line. Merging is invisible at the ports
+   * - Read after write, same line
+     - The read returns the line with every older write applied, whether those
+       writes are still queued or not. A read that matches a queued write is
+       served from the write queue and never goes to DRAM
+   * - Read after a write entry with unstrobed or partly strobed words
+     - The entry first completes its line from the stored data (a fill), then
+       forwards. The read sees, for every byte the write did not strobe, its
+       value after the older writes. The write still masks its unstrobed words
+       at the PHY
+   * - Write after read, same line
+     - The read returns the old line. The write never overtakes it
+   * - Partial write (fill read)
+     - The fill supplies the bytes of partly strobed words that no write in
+       the entry strobed, with their value after every older write, queued or
+       in DRAM. A fill that finds an uncorrectable word poisons that word of
+       the entry (see `ECC`_)
+   * - Poisoned word
+     - Every later read of the word, forwarded or from DRAM, returns SLVERR
+       until a write strobes all eight bytes of the word. Copies and
+       write-backs carry the poison along
+   * - Scrub read and write-back
+     - A scrub read that meets a queued write to its line is dropped. A scrub
+       read that finds correctable words writes back only those words,
+       corrected, unless a write to the line took its place after the scrub
+       read, in which case the write-back is dropped. Scrub never changes what
+       a read may return. It only removes single-bit errors from DRAM
+   * - Copy read and copy write (live sparing)
+     - A copy read sees every older write to its line, queued or in DRAM. The
+       copy write writes the corrected line to the spare row, with
+       uncorrectable words poisoned
+   * - Host write to the row being copied
+     - A column already copied is written to both rows (mirror). A column with
+       a copy in flight is written to the source row and its copy restarts
+       after the write. A column not yet reached is written to the source row
+       only. After four restarts of one column, further writes to that column
+       are held at the sparing stage until its copy completes, and host
+       requests behind a held write wait too
+   * - Copy request behind a held write
+     - Copy-engine requests bypass the held write, so the copy that releases it
+       always proceeds. Host requests keep their order
+   * - Swap
+     - The sparing entry becomes valid in the cycle after the copy writes of
+       all columns have taken their places. Every access that takes a place after that cycle goes
+       to the spare row, every access before it to the source row. No read
+       returns stale data across the swap
+   * - Timing-set switch, training, power states
+     - Queued requests stay queued and keep their order. Nothing is lost or
+       duplicated
+   * - Address-map commit
+     - Takes effect with the queues and pipeline empty. Data written under the
+       old map stays where the old map put it, so a reference model that does
+       not model the map treats every line as undefined after a map change
+   * - Different lines
+     - Free. Only the AXI ID rules below relate their responses
+   * - R channel
+     - R beats of one ID return in AR order, and the beats of a burst in order.
+       Beats of different IDs may interleave in any order, down to single
+       beats
+   * - B channel
+     - B responses of one ID return in AW order. Responses of different IDs
+       may return in any order
+
+Bit flips that the stack model makes in stored data take their place in memory
+order when they are made. To keep the expected result exact, flip bits only in
+lines that have no access in flight. A word with one flipped bit may be
+cleaned by a scrub write-back at any time, so until the word is written the
+reference model must accept it as either flipped or clean.
+
+Rules settled by the ordering models
+------------------------------------
+
+The ordering models had not settled any rule beyond the table above when this
+revision was written.
+
+Errors
+======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Condition
+     - Response
+   * - Access at or beyond the configured capacity
+     - DECERR, with no DRAM access. On a read burst every beat of such an
+       access returns DECERR with zero data. On a write burst B is DECERR if
+       any access of the burst is beyond the capacity, and the accesses within
+       it are written normally. Each such access counts in ``ERR_DECERR``, but
+       is not logged and raises no interrupt
+   * - Uncorrectable or poisoned word in the line of a read
+     - SLVERR on every R beat that the access serves. The data of such a beat
+       is undefined
+   * - PHY data error on a read
+     - SLVERR on the read whose beat was missing. A beat with no owner is only
+       logged
+   * - Any write within capacity
+     - OKAY. Writes are posted, so an error found later (for example by a fill)
+       is logged but never returned on B
+   * - Exclusive access
+     - OKAY, never EXOKAY
+   * - APB errors
+     - ``PSLVERR`` as listed in `Registers`_
+
+Every error event is counted in its counter, appended to the error log and
+sets its interrupt status bit. One line access gives at most one event. Its
+kind is the first that applies in this order, and its word mask marks the
+words of that kind:
+
+#. PHY: a read beat was missing, or a valid beat had no owner. The mask marks
+   the two words of each missing beat. For a beat with no owner the mask is
+   zero and the address fields are zero except ``LAYER``, which is the owner of
+   the slot.
+#. UE or SCRUB_UE: a word decoded as uncorrectable, other than the poison
+   pattern.
+#. POISON: a host read returned a poisoned word, from DRAM (syndrome equal to
+   the poison pattern) or forwarded from a write entry.
+#. CE or SCRUB_CE: a word was corrected.
+
+Scrub reads give the SCRUB kinds, and host, fill and copy reads the others. A
+scrub, fill or copy read that finds the poison pattern logs nothing for that
+word, because the poison is already known and is carried along. The logged
+address is the DRAM address accessed, so for a spared row it is the
+spare row. A fill or copy read that finds a missing beat treats the words of
+that beat as uncorrectable.
+
+ECC
+===
+
+Each 64-bit word has eight check bits of a SECDED (72,64) Hsiao code. Data bit
+``i`` of word ``w`` of a line is bit ``64w + i`` of the line, so byte ``8w + i / 8``
+and bit ``i mod 8`` in AXI byte order.
+
+Each data bit has an 8-bit column of the H matrix. The columns are all 56
+values of weight 3 in increasing order for data bits 0 to 55, followed by the
+first eight values of weight 5 in increasing order for data bits 56 to 63.
+Check bit ``j`` is the even parity of the data bits whose column has bit ``j``
+set, and its own column is the unit vector ``1 << j``. This gives these masks,
+where bit ``i`` of mask ``j`` is set when data bit ``i`` takes part in check
+bit ``j``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check bit
+     - Data mask
+   * - 0
+     - 0xDF04225844B12CB7
+   * - 1
+     - 0xEF0844A88952555B
+   * - 2
+     - 0xF710893112649A6D
+   * - 3
+     - 0x7B2111C22388E38E
+   * - 4
+     - 0xBD421E043C0F03F0
+   * - 5
+     - 0x3E83E007C00FFC00
+   * - 6
+     - 0xC0FC0007FFF00000
+   * - 7
+     - 0x00FFFFF800000000
+
+On a read the syndrome is the stored check bits XOR the check bits computed
+from the stored data.
+
+* A zero syndrome means no error.
+* A syndrome equal to a data bit's column, or of weight one, is a single-bit
+  error. The data bit is flipped back (a check-bit error leaves the data
+  unchanged), and the word counts as corrected.
+* Any other syndrome is uncorrectable.
+
+A poisoned word is written as the codeword of its data bits, which are
+undefined, with check bits 0 and 1 inverted. Its syndrome is therefore 0x03,
+which every later read decodes as uncorrectable and a host read reports as
+POISON. A genuine double error in check bits 0
+and 1 looks the same. Note that a single bit flipped in a poisoned word can
+give a syndrome of weight one or equal to a column, and is then decoded as a
+corrected word. The stack model decodes exactly as above, so it predicts that
+case too.
+
+A corrected word is returned with OKAY and its corrected data, and is counted
+and logged as CE. Only scrub writes corrected data back to DRAM. An
+uncorrectable word makes its line return SLVERR and is counted and logged as
+UE. Forwarded data is already corrected, so a forwarded read logs no new CE.
+
+Reconfiguration and sparing
+===========================
+
+Commit
+------
+
+You change the configuration by writing shadow registers and then
+``COMMIT.GO``. The commit classes and safe points are in `Registers`_. While
+the commit waits, the controller keeps serving traffic with the active
+configuration, except that an address-map commit holds the AXI ready signals
+low until the pipeline and queues have drained.
+
+Timing-set and rate switch
+--------------------------
+
+A commit whose ``TIMING_SEL.SEL`` differs from the active select runs this
+sequence. It waits until ``CTRL.SR_REQ`` is clear and no training is in
+progress.
+
+#. The scheduler stops issuing activates. Column commands already issued
+   complete, and queued requests stay queued.
+#. The controller leaves power-down if it is in it, and every bank is
+   precharged.
+#. SRE is presented.
+#. If the two sets differ in ``HALF_RATE``, the controller sets
+   ``phy_rate_half`` to the new rate and raises ``phy_rate_req`` in the cycle
+   after SRE. The PHY raises ``phy_rate_ack`` once it runs at the new rate.
+   The controller lowers ``phy_rate_req`` in the cycle after it first sees the
+   acknowledge, and the PHY then lowers ``phy_rate_ack``. ``phy_rate_half``
+   changes only in the cycle ``phy_rate_req`` rises.
+#. The new set becomes active in a single cycle, at most 2 cycles after
+   ``phy_rate_ack`` is first high, or after SRE when the rate does not change.
+   Every other field of the same commit changes in the same cycle, which is
+   frame cycle 0 of a new frame (``phy_frame_start`` high).
+#. SRX is presented once tCKESR has passed since SRE and ``phy_rate_ack`` is
+   low.
+#. After tXS the controller writes every enabled entry of the new set's
+   mode-register table, in index order and tMRD apart.
+#. Normal scheduling resumes. ``STATUS.SWITCH_BUSY`` clears and
+   ``INT_STATUS.COMMIT_DONE`` is set.
+
+Because every timing rule uses the set active when its later command is
+presented, tCKESR, tXS and tMRD above are those of the new set. The
+refresh debt is held through the self-refresh, and a refresh that was forced at
+SRE comes first after tXS. Refresh debt and writes above the watermark do not
+delay the switch. The overhead beyond tCKESR and tXS has the budget given in
+`Performance targets`_, and time the PHY spends in the rate change beyond
+tCKESR counts against it.
+
+Live row sparing
+----------------
+
+``SPARE_CMD.COPY`` copies the staged row to the staged spare row of the same
+layer and bank while traffic runs, and then makes table entry ``INDEX`` valid
+with it. The staged row must not be the row or the spare row of another valid
+entry.
+
+The copy engine walks the columns of the row from 0 to 63. Each column is one
+copy read of the source row and, when its line returns, one copy write of the
+corrected line to the spare row, with uncorrectable words poisoned. Up to four
+columns may have a copy read enqueued and their copy write not yet enqueued.
+Copy requests use the DRAM address directly and bypass the sparing lookup.
+
+While the copy runs, the sparing stage of the request pipeline handles every
+host write to the source row by its column:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Column state
+     - Host write
+   * - Copy write enqueued
+     - Written to the source and the spare row (mirror)
+   * - Copy read enqueued, copy write not yet
+     - Written to the source row. The column's copy restarts, so the line
+       returned by the earlier copy read is discarded and a new copy read
+       takes its place after the write
+   * - Copy read enqueued and already restarted four times
+     - Held at the sparing stage, with the host requests behind it, until the
+       column's copy write is enqueued. Copy requests bypass the held write
+   * - Not reached yet
+     - Written to the source row
+
+Host reads of the source row go to the source row until the swap. In the cycle
+after the copy writes of all columns have taken their places, the table entry
+becomes valid, every later access to the row goes to the spare row,
+``STATUS.SPARE_BUSY`` clears and ``INT_STATUS.SPARE_DONE`` is set.
+
+Initialization and training
+===========================
+
+After a core reset the controller waits for software. You write ``BOOT``, the
+address map, the other shadow registers, both timing sets and the mode-register
+tables, and then ``INIT.START``. The controller then runs this sequence with
+``STATUS.INIT_BUSY`` set:
+
+#. Every shadow is committed and ``BOOT`` is locked. ``phy_rate_half`` takes
+   the ``HALF_RATE`` of the selected set, and frames start in the next cycle.
+#. The controller waits for ``phy_init_done``. The stack is then idle with
+   every bank precharged, outside power-down and self-refresh.
+#. Every enabled entry of the selected set's mode-register table is written
+   with MRW (``phy_row_all_layers`` high), in index order, tMRD apart, the first
+   in the cycle after ``phy_init_done`` is seen.
+#. ``phy_train_req`` rises tMRD after the last MRW. The PHY raises
+   ``phy_train_ack`` while it trains and pulses ``phy_train_done`` when it has
+   finished, lowering ``phy_train_ack`` no later than that cycle. The
+   controller lowers ``phy_train_req`` in the next cycle and presents no
+   command while it is high.
+#. REFAB goes to every layer at once (``phy_row_all_layers`` high) in the
+   cycle after ``phy_train_done``. The refresh timers start from it.
+#. After tRFCab ``STATUS.INIT_DONE`` and ``INT_STATUS.INIT_DONE`` are set,
+   ``STATUS.INIT_BUSY`` clears, and the AXI port opens.
+
+The PHY may request training at any time after initialization by raising
+``phy_retrain_req`` and holding it until it pulses ``phy_retrain_done``. The
+controller stops issuing activates, lets issued column commands complete,
+leaves power-down or self-refresh, precharges every bank and refreshes until
+every layer's debt is 0 or below. It then raises ``phy_retrain_ack`` and sets
+``STATUS.TRAINING``, and presents no command while the acknowledge is high. In
+the cycle after ``phy_retrain_done`` it lowers ``phy_retrain_ack``, resumes
+and sets ``INT_STATUS.RETRAIN_DONE``. The refresh timers keep running, so the
+PHY must finish within 8 refresh intervals to keep the debt within its limit.
+A request that arrives during a switch is served after it.
+
+Performance targets
+===================
+
+The tests measure these figures. The wait of a request is counted from its AR
+handshake (read) or the handshake of its last W beat (write) to its column
+command at the PHY, or to the first R beat for a forwarded read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 48 34
+
+   * - Target
+     - Conditions
+     - Figure
+   * - Slot use
+     - Four independent layers at full rate, set 0 defaults, uniformly random
+       64-byte reads across the capacity, 64 outstanding, refresh on, default
+       page policy
+     - At least 85% of the slots carry data
+   * - Read latency
+     - Idle row-hit read (queues empty, row open), power-down enabled and its
+       idle time passed, full rate, four and eight layers, both organizations
+     - First RVALID at most 12 cycles after the AR handshake, not counting RL
+   * - Timing-set switch
+     - Full traffic, a second instance on the same APB bus running its own
+       traffic
+     - From the cycle after the ``COMMIT.GO`` write completes to the first
+       ACT, RD or WR after SRX, at most tCKESR + tXS + 300 cycles. No request
+       lost, duplicated or reordered within an ID. The second instance
+       completes as many accesses as in a run without the switch
+   * - Row sparing
+     - One row copied and swapped under random traffic
+     - No stale read, and no request waits longer than ``AGE_CAP`` + 64 cycles
+
+The page idle timer closes rows during the idle time before power-down, so a
+row-hit latency test sets ``PAGE_IDLE`` above that idle time. The latency is
+also measured and reported at half rate. With eight independent layers at half rate the burst span alone is 12 cycles
+plus up to 3 cycles of waiting for the layer's slot, so that configuration
+cannot meet the 12-cycle figure and is reported as a known miss.
