@@ -1,0 +1,241 @@
+// Read tags and per-ID return order
+
+module lmc_host_read_tags
+  import lmc_pkg::*;
+(
+  input  logic                        clk,
+  input  logic                        rst_n,
+  input  logic                        split_tags_alloc,
+  input  logic [LMC_AXI_ID_WIDTH-1:0] split_tags_id,
+  input  logic [7:0]                  split_tags_last_beat,
+  input  logic                        split_tags_burst_end,
+  input  logic                        split_tags_decerr,
+  output logic                        tags_split_available,
+  output logic [LMC_TAG_IDX_W-1:0]    tags_split_tag,
+  input  logic                        data_tags_complete,
+  input  logic [LMC_TAG_IDX_W-1:0]    data_tags_complete_tag,
+  input  lmc_resp_e                   data_tags_complete_resp,
+  input  logic                        data_tags_select_enable,
+  output logic                        tags_data_pick_valid,
+  output logic [LMC_TAG_IDX_W-1:0]    tags_data_pick_tag,
+  output logic [LMC_AXI_ID_WIDTH-1:0] tags_data_pick_id,
+  output logic [7:0]                  tags_data_pick_last_beat,
+  output logic                        tags_data_pick_burst_end,
+  output lmc_resp_e                   tags_data_pick_resp,
+  input  logic [LMC_TAG_IDX_W-1:0]    data_tags_bypass_tag,
+  output logic                        tags_data_bypass_head,
+  output logic [LMC_AXI_ID_WIDTH-1:0] tags_data_bypass_id,
+  output logic [7:0]                  tags_data_bypass_last_beat,
+  output logic                        tags_data_bypass_burst_end,
+  input  logic                        data_tags_bypass_fire
+);
+
+  localparam int unsigned TAGS = LMC_HOST_READS;
+  localparam int unsigned IDS  = 1 << LMC_AXI_ID_WIDTH;
+
+  // Tag state, tags free from the pick onwards
+  logic [TAGS-1:0]                        free_q;
+  logic [TAGS-1:0]                        done_q;
+  logic [TAGS-1:0]                        head_q;
+  logic [TAGS-1:0]                        next_valid_q;
+  logic [TAGS-1:0][LMC_TAG_IDX_W-1:0]     next_tag_q;
+  logic [TAGS-1:0][LMC_AXI_ID_WIDTH-1:0]  id_q;
+  logic [TAGS-1:0][7:0]                   last_beat_q;
+  logic [TAGS-1:0]                        burst_end_q;
+  lmc_resp_e [TAGS-1:0]                   resp_q;
+
+  // Newest tag of every ID that has not left for the R channel
+  logic [IDS-1:0]                         tail_valid_q;
+  logic [IDS-1:0][LMC_TAG_IDX_W-1:0]      tail_tag_q;
+
+  // Hand out the lowest free tag
+  always_comb begin
+    tags_split_tag = '0;
+    for (int index = TAGS - 1; index >= 0; index--) begin
+      if (free_q[index]) begin
+        tags_split_tag = LMC_TAG_IDX_W'(index);
+      end
+    end
+  end
+
+  assign tags_split_available = |free_q;
+
+  // Round-robin pick among heads whose data is in the buffer
+  logic [TAGS-1:0]          eligible;
+  logic [TAGS-1:0]          eligible_upper;
+  logic [LMC_TAG_IDX_W-1:0] pick_pointer_q;
+  logic [LMC_TAG_IDX_W-1:0] pick_upper;
+  logic [LMC_TAG_IDX_W-1:0] pick_any;
+
+  assign eligible = head_q & done_q;
+
+  always_comb begin
+    for (int unsigned index = 0; index < TAGS; index++) begin
+      eligible_upper[index] = eligible[index] && (index >= 32'(pick_pointer_q));
+    end
+  end
+
+  always_comb begin
+    pick_upper = '0;
+    pick_any   = '0;
+    for (int index = TAGS - 1; index >= 0; index--) begin
+      if (eligible_upper[index]) begin
+        pick_upper = LMC_TAG_IDX_W'(index);
+      end
+      if (eligible[index]) begin
+        pick_any = LMC_TAG_IDX_W'(index);
+      end
+    end
+  end
+
+  assign tags_data_pick_valid     = |eligible;
+  assign tags_data_pick_tag       = (|eligible_upper) ? pick_upper : pick_any;
+  assign tags_data_pick_id        = id_q[tags_data_pick_tag];
+  assign tags_data_pick_last_beat = last_beat_q[tags_data_pick_tag];
+  assign tags_data_pick_burst_end = burst_end_q[tags_data_pick_tag];
+  assign tags_data_pick_resp      = resp_q[tags_data_pick_tag];
+
+  // Look up a completion that may bypass the buffer
+  assign tags_data_bypass_head      = head_q[data_tags_bypass_tag];
+  assign tags_data_bypass_id        = id_q[data_tags_bypass_tag];
+  assign tags_data_bypass_last_beat = last_beat_q[data_tags_bypass_tag];
+  assign tags_data_bypass_burst_end = burst_end_q[data_tags_bypass_tag];
+
+  // Retire a tag when its line leaves for the R channel
+  logic                        select_fire;
+  logic                        retire_fire;
+  logic [LMC_TAG_IDX_W-1:0]    retire_tag;
+  logic [LMC_AXI_ID_WIDTH-1:0] retire_id;
+  logic                        retire_next_valid;
+  logic [LMC_TAG_IDX_W-1:0]    retire_next_tag;
+
+  assign select_fire       = tags_data_pick_valid && data_tags_select_enable;
+  assign retire_fire       = select_fire || data_tags_bypass_fire;
+  assign retire_tag        = data_tags_bypass_fire ? data_tags_bypass_tag : tags_data_pick_tag;
+  assign retire_id         = id_q[retire_tag];
+  assign retire_next_valid = next_valid_q[retire_tag];
+  assign retire_next_tag   = next_tag_q[retire_tag];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_pointer_q <= '0;
+    end else if (select_fire) begin
+      pick_pointer_q <= tags_data_pick_tag + LMC_TAG_IDX_W'(1);
+    end
+  end
+
+  // Link a new tag behind the newest one of its ID
+  logic                     link_tail_valid;
+  logic [LMC_TAG_IDX_W-1:0] link_tail_tag;
+  logic                     link_behind;
+
+  assign link_tail_tag   = tail_tag_q[split_tags_id];
+  assign link_tail_valid = tail_valid_q[split_tags_id]
+                           && !(retire_fire && (retire_tag == link_tail_tag));
+  assign link_behind     = split_tags_alloc && link_tail_valid;
+
+  // Update every tag
+  for (genvar tag = 0; tag < TAGS; tag++) begin : g_tag
+    logic alloc_here;
+    logic retire_here;
+    logic complete_here;
+    logic promote_here;
+    logic link_here;
+
+    assign alloc_here    = split_tags_alloc && (tags_split_tag == LMC_TAG_IDX_W'(tag));
+    assign retire_here   = retire_fire && (retire_tag == LMC_TAG_IDX_W'(tag));
+    assign complete_here = data_tags_complete
+                           && (data_tags_complete_tag == LMC_TAG_IDX_W'(tag));
+    assign promote_here  = retire_fire && retire_next_valid
+                           && (retire_next_tag == LMC_TAG_IDX_W'(tag));
+    assign link_here     = link_behind && (link_tail_tag == LMC_TAG_IDX_W'(tag));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        free_q[tag] <= 1'b1;
+      end else if (alloc_here) begin
+        free_q[tag] <= 1'b0;
+      end else if (retire_here) begin
+        free_q[tag] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        done_q[tag] <= 1'b0;
+        resp_q[tag] <= LMC_RESP_OKAY;
+      end else if (alloc_here) begin
+        done_q[tag] <= split_tags_decerr;
+        resp_q[tag] <= split_tags_decerr ? LMC_RESP_DECERR : LMC_RESP_OKAY;
+      end else if (complete_here) begin
+        done_q[tag] <= 1'b1;
+        resp_q[tag] <= data_tags_complete_resp;
+      end else if (retire_here) begin
+        done_q[tag] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_q[tag] <= 1'b0;
+      end else if (alloc_here) begin
+        head_q[tag] <= !link_behind;
+      end else if (retire_here) begin
+        head_q[tag] <= 1'b0;
+      end else if (promote_here) begin
+        head_q[tag] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        next_valid_q[tag] <= 1'b0;
+      end else if (alloc_here || retire_here) begin
+        next_valid_q[tag] <= 1'b0;
+      end else if (link_here) begin
+        next_valid_q[tag] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (link_here) begin
+        next_tag_q[tag] <= tags_split_tag;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (alloc_here) begin
+        id_q[tag]        <= split_tags_id;
+        last_beat_q[tag] <= split_tags_last_beat;
+        burst_end_q[tag] <= split_tags_burst_end;
+      end
+    end
+  end
+
+  // Update the tail of every ID
+  for (genvar id = 0; id < IDS; id++) begin : g_id
+    logic alloc_here;
+    logic retire_here;
+
+    assign alloc_here  = split_tags_alloc && (split_tags_id == LMC_AXI_ID_WIDTH'(id));
+    assign retire_here = retire_fire && (retire_id == LMC_AXI_ID_WIDTH'(id))
+                         && (tail_tag_q[id] == retire_tag);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tail_valid_q[id] <= 1'b0;
+      end else if (alloc_here) begin
+        tail_valid_q[id] <= 1'b1;
+      end else if (retire_here) begin
+        tail_valid_q[id] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (alloc_here) begin
+        tail_tag_q[id] <= tags_split_tag;
+      end
+    end
+  end
+
+endmodule
