@@ -1,0 +1,403 @@
+// Reconfiguration sequencer
+
+module lmc_reconfig_seq
+  import lmc_pkg::*;
+(
+  input logic                 clk,
+  input logic                 rst_n,
+  input lmc_cfg_t             cfg,
+  input logic                 init_all_done,
+  input lmc_commit_req_t      regs_seq_commit,
+  output logic                seq_regs_commit_apply,
+  output logic                seq_regs_busy,
+  input lmc_spare_wr_t        regs_seq_spare_start,
+  output logic                seq_regs_spare_done,
+  input logic                 host_seq_idle,
+  input logic                 map_seq_idle,
+  input logic                 queue_seq_empty,
+  output logic                seq_host_hold,
+  output logic                seq_sched_quiesce,
+  input logic                 sched_all_quiesced,
+  output lmc_row_cmd_t        seq_sched_cmd,
+  input logic                 sched_seq_ready,
+  input lmc_cmd_issue_t       sched_all_cmd,
+  input logic                 bank_pwr_selfrefresh,
+  output logic                seq_pwr_block,
+  output logic                phy_rate_req,
+  output logic                phy_rate_half,
+  input logic                 phy_rate_ack,
+  output lmc_int_req_t        seq_map_copy_req,
+  output logic                seq_map_copy_valid,
+  input logic                 map_seq_copy_ready,
+  output lmc_copy_window_t    seq_map_copy_window,
+  output lmc_spare_wr_t       seq_map_spare_wr,
+  input logic                 map_seq_copy_restart,
+  input logic [LMC_COL_W-1:0] map_seq_restart_col,
+  input lmc_rd_cpl_t          slot_all_cpl,
+  input lmc_rd_fwd_t          queue_all_fwd
+);
+
+  typedef enum logic [3:0] {
+    SEQ_IDLE     = 4'd0,
+    SEQ_HOLD     = 4'd1,
+    SEQ_QUIESCE  = 4'd2,
+    SEQ_PDX      = 4'd3,
+    SEQ_SRE      = 4'd4,
+    SEQ_SR_WAIT  = 4'd5,
+    SEQ_RATE_REQ = 4'd6,
+    SEQ_APPLY    = 4'd7,
+    SEQ_SRX      = 4'd8,
+    SEQ_MRW      = 4'd9,
+    SEQ_END      = 4'd10
+  } lmc_seq_state_e;
+
+  // Consecutive idle cycles an address-map commit waits for
+  // A scrub line between its completion and its write-back, or a request
+  // moving between two pipeline registers, can leave every idle flag high for
+  // a cycle or two, so one idle cycle is not enough.
+  localparam int unsigned IDLE_STREAK = 4;
+
+  // Cycles a quiesce request is held before power state and quiesced count
+  localparam int unsigned QUIESCE_SETTLE = 3;
+
+  localparam int unsigned MRW_INDEX_W = $clog2(LMC_MR_ENTRIES);
+  localparam logic [MRW_INDEX_W-1:0] MRW_LAST = MRW_INDEX_W'(LMC_MR_ENTRIES - 1);
+
+  lmc_seq_state_e             state_q;
+  lmc_seq_state_e             state_d;
+  logic                       commit_map_q;
+  logic                       new_set_q;
+  logic                       commit_latch;
+  logic                       abort_q;
+  logic                       abort_set;
+  logic [2:0]                 streak_q;
+  logic [1:0]                 settle_q;
+  logic [MRW_INDEX_W-1:0]     mrw_index_q;
+  logic                       mrw_index_en;
+  logic                       hold_q;
+  logic                       quiesce_q;
+  logic                       powerdown_q;
+  logic                       selfrefresh_q;
+  logic                       rate_req_q;
+  logic                       rate_half_q;
+  logic                       rate_start;
+  logic                       rate_target;
+  logic                       apply;
+  logic                       idle_all;
+  logic                       copy_seq_quiet;
+  logic                       rate_change;
+  logic                       active_half;
+  lmc_mrw_t                   mrw_entry;
+  logic                       row0_valid;
+  lmc_row_op_e                row0_op;
+  logic                       sre_issue;
+  logic                       cmd_accept;
+  logic                       apply_ready;
+
+  // Copy engine
+  lmc_seq_copy u_copy (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .regs_seq_spare_start (regs_seq_spare_start),
+    .seq_regs_spare_done  (seq_regs_spare_done),
+    .seq_copy_pause       (hold_q),
+    .copy_seq_quiet       (copy_seq_quiet),
+    .seq_map_copy_req     (seq_map_copy_req),
+    .seq_map_copy_valid   (seq_map_copy_valid),
+    .map_seq_copy_ready   (map_seq_copy_ready),
+    .seq_map_copy_window  (seq_map_copy_window),
+    .seq_map_spare_wr     (seq_map_spare_wr),
+    .map_seq_copy_restart (map_seq_copy_restart),
+    .map_seq_restart_col  (map_seq_restart_col),
+    .slot_all_cpl         (slot_all_cpl),
+    .queue_all_fwd        (queue_all_fwd)
+  );
+
+  // Safe-point inputs
+  assign idle_all    = host_seq_idle && map_seq_idle && queue_seq_empty && copy_seq_quiet;
+  assign active_half = cfg.timing[cfg.timing_sel].half_rate;
+  assign rate_change = cfg.timing[new_set_q].half_rate != rate_half_q;
+  assign mrw_entry   = cfg.mrw[new_set_q][mrw_index_q];
+  assign cmd_accept  = seq_sched_cmd.valid && sched_seq_ready;
+  assign apply_ready = regs_seq_commit.valid && bank_pwr_selfrefresh && (!commit_map_q || idle_all);
+
+  // Track power-down and self-refresh from the issued commands
+  assign row0_valid = sched_all_cmd.row[0].valid;
+  assign row0_op    = sched_all_cmd.row[0].op;
+  assign sre_issue  = row0_valid && row0_op == LMC_ROW_SRE;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      powerdown_q   <= 1'b0;
+      selfrefresh_q <= 1'b0;
+    end else if (row0_valid) begin
+      if (row0_op == LMC_ROW_PDE) begin
+        powerdown_q <= 1'b1;
+      end else if (row0_op == LMC_ROW_PDX) begin
+        powerdown_q <= 1'b0;
+      end
+      if (row0_op == LMC_ROW_SRE) begin
+        selfrefresh_q <= 1'b1;
+      end else if (row0_op == LMC_ROW_SRX) begin
+        selfrefresh_q <= 1'b0;
+      end
+    end
+  end
+
+  // Commit sequence
+  always_comb begin
+    state_d      = state_q;
+    apply        = 1'b0;
+    commit_latch = 1'b0;
+    abort_set    = 1'b0;
+    rate_start   = 1'b0;
+    rate_target  = rate_half_q;
+    unique case (state_q)
+      SEQ_IDLE: begin
+        if (regs_seq_commit.valid) begin
+          commit_latch = 1'b1;
+          if (regs_seq_commit.map_change) begin
+            state_d = SEQ_HOLD;
+          end else if (regs_seq_commit.switch_set) begin
+            state_d = init_all_done ? SEQ_QUIESCE : SEQ_IDLE;
+          end else begin
+            apply   = 1'b1;
+            state_d = SEQ_END;
+          end
+        end
+      end
+      SEQ_HOLD: begin
+        if (streak_q == 3'(IDLE_STREAK) && idle_all) begin
+          if (regs_seq_commit.switch_set) begin
+            state_d = init_all_done ? SEQ_QUIESCE : SEQ_HOLD;
+          end else begin
+            apply   = regs_seq_commit.valid;
+            state_d = SEQ_END;
+          end
+        end
+      end
+      SEQ_QUIESCE: begin
+        if (settle_q == 2'(QUIESCE_SETTLE)) begin
+          if (powerdown_q) begin
+            state_d = SEQ_PDX;
+          end else if (selfrefresh_q) begin
+            state_d = SEQ_SR_WAIT;
+          end else if (sched_all_quiesced) begin
+            state_d = SEQ_SRE;
+          end
+        end
+      end
+      SEQ_PDX: begin
+        if (cmd_accept) begin
+          state_d = SEQ_QUIESCE;
+        end
+      end
+      SEQ_SRE: begin
+        if (cmd_accept) begin
+          state_d = SEQ_SR_WAIT;
+        end
+      end
+      SEQ_SR_WAIT: begin
+        if (selfrefresh_q || sre_issue) begin
+          if (commit_map_q && !idle_all) begin
+            abort_set = 1'b1;
+            state_d   = SEQ_SRX;
+          end else if (rate_change) begin
+            rate_start  = !phy_rate_ack;
+            rate_target = cfg.timing[new_set_q].half_rate;
+            state_d     = phy_rate_ack ? SEQ_SR_WAIT : SEQ_RATE_REQ;
+          end else if (apply_ready) begin
+            apply   = 1'b1;
+            state_d = SEQ_SRX;
+          end else begin
+            state_d = SEQ_APPLY;
+          end
+        end
+      end
+      SEQ_RATE_REQ: begin
+        if (phy_rate_ack) begin
+          state_d = abort_q ? SEQ_SRX : SEQ_APPLY;
+        end
+      end
+      SEQ_APPLY: begin
+        if (!selfrefresh_q) begin
+          state_d = SEQ_QUIESCE;
+        end else if (apply_ready) begin
+          apply   = 1'b1;
+          state_d = SEQ_SRX;
+        end else if ((!regs_seq_commit.valid || (commit_map_q && !idle_all)) && !phy_rate_ack) begin
+          // Undo the rate change so the stack leaves self-refresh as it entered
+          abort_set = 1'b1;
+          if (rate_half_q != active_half) begin
+            rate_start  = 1'b1;
+            rate_target = active_half;
+            state_d     = SEQ_RATE_REQ;
+          end else begin
+            state_d = SEQ_SRX;
+          end
+        end
+      end
+      SEQ_SRX: begin
+        if (cmd_accept) begin
+          state_d = abort_q ? SEQ_END : SEQ_MRW;
+        end
+      end
+      SEQ_MRW: begin
+        if ((!mrw_entry.enable || cmd_accept) && mrw_index_q == MRW_LAST) begin
+          state_d = SEQ_END;
+        end
+      end
+      SEQ_END: begin
+        state_d = SEQ_IDLE;
+      end
+      default: begin
+        state_d = SEQ_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= SEQ_IDLE;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  // Latch what the pending commit changes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_map_q <= 1'b0;
+      new_set_q    <= 1'b0;
+    end else if (commit_latch) begin
+      commit_map_q <= regs_seq_commit.map_change;
+      new_set_q    <= regs_seq_commit.new_set;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+    end else if (abort_set) begin
+      abort_q <= 1'b1;
+    end else if (state_q == SEQ_END) begin
+      abort_q <= 1'b0;
+    end
+  end
+
+  // Count consecutive idle cycles while the host is held
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      streak_q <= '0;
+    end else if (state_q != SEQ_HOLD || !idle_all) begin
+      streak_q <= '0;
+    end else if (streak_q != 3'(IDLE_STREAK)) begin
+      streak_q <= streak_q + 1'b1;
+    end
+  end
+
+  // Count cycles since quiesce was requested
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q <= '0;
+    end else if (state_q != SEQ_QUIESCE) begin
+      settle_q <= '0;
+    end else if (settle_q != 2'(QUIESCE_SETTLE)) begin
+      settle_q <= settle_q + 1'b1;
+    end
+  end
+
+  // Walk the new set's mode-register table
+  assign mrw_index_en = (state_q == SEQ_MRW) && (!mrw_entry.enable || cmd_accept);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mrw_index_q <= '0;
+    end else if (mrw_index_en) begin
+      mrw_index_q <= mrw_index_q + 1'b1;
+    end
+  end
+
+  // Hold, quiesce and power block
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q    <= 1'b0;
+      quiesce_q <= 1'b0;
+    end else begin
+      if (state_d == SEQ_HOLD) begin
+        hold_q <= 1'b1;
+      end else if (state_d == SEQ_END || state_d == SEQ_IDLE) begin
+        hold_q <= 1'b0;
+      end
+      if (state_d == SEQ_QUIESCE) begin
+        quiesce_q <= 1'b1;
+      end else if (state_d == SEQ_END || state_d == SEQ_IDLE) begin
+        quiesce_q <= 1'b0;
+      end
+    end
+  end
+
+  // Rate-change handshake
+  // The rate output follows the active set outside a switch, so the PHY can
+  // take its starting rate from it, and moves only when a request rises.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rate_req_q  <= 1'b0;
+      rate_half_q <= 1'b0;
+    end else begin
+      if (rate_start) begin
+        rate_req_q <= 1'b1;
+      end else if (phy_rate_ack) begin
+        rate_req_q <= 1'b0;
+      end
+      if (rate_start) begin
+        rate_half_q <= rate_target;
+      end else if (state_q == SEQ_IDLE) begin
+        rate_half_q <= active_half;
+      end
+    end
+  end
+
+  // Self-refresh entry and exit, power-down exit and mode-register writes
+  // SRX waits for the rate acknowledge to fall so the PHY has settled first.
+  always_comb begin
+    seq_sched_cmd            = '0;
+    seq_sched_cmd.all_layers = 1'b1;
+    unique case (state_q)
+      SEQ_PDX: begin
+        seq_sched_cmd.valid = 1'b1;
+        seq_sched_cmd.op    = LMC_ROW_PDX;
+      end
+      SEQ_SRE: begin
+        seq_sched_cmd.valid = 1'b1;
+        seq_sched_cmd.op    = LMC_ROW_SRE;
+      end
+      SEQ_SRX: begin
+        seq_sched_cmd.valid = !phy_rate_ack;
+        seq_sched_cmd.op    = LMC_ROW_SRX;
+      end
+      SEQ_MRW: begin
+        seq_sched_cmd.valid   = mrw_entry.enable;
+        seq_sched_cmd.op      = LMC_ROW_MRW;
+        seq_sched_cmd.mr_addr = mrw_entry.addr;
+        seq_sched_cmd.mr_data = mrw_entry.data;
+      end
+      default: begin
+        seq_sched_cmd.op = LMC_ROW_NOP;
+      end
+    endcase
+  end
+
+  assign seq_regs_commit_apply = apply;
+  assign seq_regs_busy         = (state_q != SEQ_IDLE);
+  assign seq_host_hold         = hold_q;
+  assign seq_sched_quiesce     = quiesce_q;
+  assign seq_pwr_block         = quiesce_q;
+  assign phy_rate_req          = rate_req_q;
+  assign phy_rate_half         = rate_half_q;
+
+  // Fields the sequencer does not look at
+  logic unused_inputs;
+  assign unused_inputs = ^{cfg, sched_all_cmd};
+
+endmodule
