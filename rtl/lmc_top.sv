@@ -588,6 +588,7 @@ module lmc_top
     .seq_regs_busy         (seq_regs_busy),
     .regs_seq_spare_start  (regs_seq_spare_start),
     .seq_regs_spare_done   (seq_regs_spare_done),
+    .init_all_done         (init_all_done),
     .host_seq_idle         (host_seq_idle),
     .map_seq_idle          (map_seq_idle),
     .queue_seq_empty       (queue_seq_empty),

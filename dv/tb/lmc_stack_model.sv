@@ -168,6 +168,7 @@ module lmc_stack_model
   int unsigned  init_count;
   int unsigned  train_count;
   bit           train_busy;
+  bit           train_req_seen;
   int unsigned  retrain_count;
   bit           retrain_wanted;
   int unsigned  rate_count;
@@ -403,6 +404,7 @@ module lmc_stack_model
     slot_beats.delete();
     cfg_pending_set   = -1;
     train_busy        = 1'b0;
+    train_req_seen    = 1'b0;
     rate_busy         = 1'b0;
     rate_changed      = 1'b0;
   endfunction
@@ -1040,7 +1042,7 @@ module lmc_stack_model
 
     // Training at initialization
     train_done_r = 1'b0;
-    if (phy_train_req && !train_busy && !train_ack_r) begin
+    if (phy_train_req && !train_req_seen && !train_busy && !train_ack_r) begin
       train_busy  = 1'b1;
       train_count = 0;
     end
@@ -1053,6 +1055,8 @@ module lmc_stack_model
         train_busy     = 1'b0;
       end
     end
+
+    train_req_seen = phy_train_req;
 
     // Training asked by the PHY
     retrain_done_r = 1'b0;
