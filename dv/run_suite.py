@@ -150,7 +150,9 @@ def check_mutants():
     table = ROOT / "dv" / "mutants" / "table.tsv"
     if not table.exists():
         raise SystemExit("missing mutant table")
-    return [("mutants", ["python3", "dv/mutants/run.py"], 3600, None)]
+    # The mutant runner records one result per mutant itself
+    code = subprocess.run(["python3", "dv/mutants/run.py"], cwd=ROOT).returncode
+    sys.exit(code)
 
 
 def execute(group, checks):
