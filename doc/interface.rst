@@ -2415,17 +2415,19 @@ tables, and then ``INIT.START``. The controller then runs this sequence with
 #. The controller waits for ``phy_init_done``. The stack is then idle with
    every bank precharged, outside power-down and self-refresh.
 #. Every enabled entry of the selected set's mode-register table is written
-   with MRW (``phy_row_all_layers`` high), in index order, tMRD apart, the first
-   in the cycle after ``phy_init_done`` is seen.
+   with MRW (``phy_row_all_layers`` high), in index order, at least tMRD
+   apart, after ``phy_init_done`` is seen.
 #. ``phy_train_req`` rises tMRD after the last MRW. The PHY raises
    ``phy_train_ack`` while it trains and pulses ``phy_train_done`` when it has
    finished, lowering ``phy_train_ack`` no later than that cycle. The
    controller lowers ``phy_train_req`` in the next cycle and presents no
    command while it is high.
-#. REFAB goes to every layer at once (``phy_row_all_layers`` high) in the
-   cycle after ``phy_train_done``. The refresh timers start from it.
-#. After tRFCab ``STATUS.INIT_DONE`` and ``INT_STATUS.INIT_DONE`` are set,
-   ``STATUS.INIT_BUSY`` clears, and the AXI port opens.
+#. REFAB goes to every layer at once (``phy_row_all_layers`` high) after
+   ``phy_train_done``. The refresh timers start from it.
+#. In the cycle after the REFAB, ``STATUS.INIT_DONE`` and
+   ``INT_STATUS.INIT_DONE`` are set, ``STATUS.INIT_BUSY`` clears, and the AXI
+   port opens. Requests may queue at once, and the first command to the stack
+   follows the REFAB by tRFCab as the timing rules require.
 
 The PHY may request training at any time after initialization by raising
 ``phy_retrain_req`` and holding it until it pulses ``phy_retrain_done``. The
