@@ -1114,14 +1114,14 @@ each debt as a count in the new unit. REFAB with ``phy_row_all_layers`` high
 lowers the debt of every layer.
 
 The debt stays between -8 (eight refreshes pulled in) and 8 (eight postponed).
-A refresh is polite while the debt is between 1 and 5. A polite refresh waits
+A refresh is polite while the debt is between 1 and 4. A polite refresh waits
 until its bank (every bank of the layer for REFAB) has no queued request, and
 the controller may also pull a refresh in while the debt is between -7 and 0
-and the bank is idle. At a debt of 6 the refresh is forced. The scheduler then opens
+and the bank is idle. At a debt of 5 the refresh is forced. The scheduler then opens
 no new row in the bank and precharges it. Before it starts the refresh it
 first serves every queued request to that bank that would pass the age cap
 before the refresh ends, so a forced refresh cannot push a request past the
-bound in `Performance targets`_. Because forcing starts two intervals before
+bound in `Performance targets`_. Because forcing starts three intervals before
 the limit, that service still leaves the debt at 8 or below.
 
 While the channel is in self-refresh the stack refreshes itself, so every

@@ -556,6 +556,8 @@ module lmc_top
     .bank_pwr_powerdown   (bank_pwr_powerdown),
     .bank_pwr_selfrefresh (bank_pwr_selfrefresh),
     .seq_pwr_block        (seq_pwr_block),
+    .seq_sched_quiesce    (seq_sched_quiesce),
+    .init_sched_quiesce   (init_sched_quiesce),
     .ref_sched_req        (ref_sched_req),
     .pwr_sched_cmd        (pwr_sched_cmd),
     .sched_pwr_ready      (sched_pwr_ready),

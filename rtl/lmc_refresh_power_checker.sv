@@ -1,0 +1,108 @@
+// Refresh and power checker
+
+module lmc_refresh_power_checker
+  import lmc_pkg::*;
+#(
+  parameter int unsigned LAYERS_MAX = LMC_LAYERS_MAX
+) (
+  input logic                              clk,
+  input logic                              rst_n,
+  // verilator lint_off UNUSEDSIGNAL
+  // The checker reads only the fields its properties need
+  input lmc_cfg_t                          cfg,
+  input logic                              bank_pwr_powerdown,
+  input logic                              bank_pwr_selfrefresh,
+  input logic                              seq_pwr_block,
+  input lmc_ref_req_t [LMC_LAYERS_MAX-1:0] ref_sched_req,
+  input lmc_row_cmd_t                      pwr_sched_cmd,
+  // verilator lint_on UNUSEDSIGNAL
+  input logic                              pwr_sched_quiesce,
+  input logic [LMC_LAYERS_MAX-1:0][4:0]    pwr_regs_debt,
+  input logic [1:0]                        pwr_regs_state
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Remember the last cycle's view
+  logic                               selfrefresh_q;
+  logic                               block_q;
+  logic [LMC_LAYERS_MAX-1:0][4:0]     debt_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      selfrefresh_q <= 1'b0;
+      block_q       <= 1'b0;
+      debt_q        <= '0;
+    end else begin
+      selfrefresh_q <= bank_pwr_selfrefresh;
+      block_q       <= seq_pwr_block;
+      debt_q        <= pwr_regs_debt;
+    end
+  end
+
+  // Debt stays within the postponement and pull-in limits
+  for (genvar l = 0; l < LAYERS_MAX; l++) begin : g_layer
+    logic signed [4:0] debt;
+    logic              used;
+
+    assign debt = signed'(pwr_regs_debt[l]);
+    assign used = cfg.boot.merged ? (l == 0) : (l < (1 << cfg.boot.layers_log2));
+
+    a_debt_bound : assert property ((debt <= 5'sd8) && (debt >= -5'sd8))
+      else $error("layer %0d refresh debt %0d out of bounds", l, debt);
+
+    a_forced_at_limit : assert property (ref_sched_req[l].forced |-> ref_sched_req[l].valid)
+      else $error("layer %0d forced request without valid", l);
+
+    a_unused_layer_quiet : assert property (!used |-> !ref_sched_req[l].valid && (debt == '0))
+      else $error("unused layer %0d requests refresh", l);
+
+    // The stack refreshes itself, so the debt holds through self-refresh
+    a_debt_held : assert property (
+      (selfrefresh_q && bank_pwr_selfrefresh) |-> (pwr_regs_debt[l] == debt_q[l])
+    ) else $error("layer %0d debt changed in self-refresh", l);
+  end
+
+  // Power command requests
+  logic entry_request;
+
+  assign entry_request = pwr_sched_cmd.valid
+                         && ((pwr_sched_cmd.op == LMC_ROW_PDE) || (pwr_sched_cmd.op == LMC_ROW_SRE));
+
+  a_cmd_kind : assert property (
+    pwr_sched_cmd.valid
+    |-> ((pwr_sched_cmd.op == LMC_ROW_PDE) || (pwr_sched_cmd.op == LMC_ROW_PDX)
+         || (pwr_sched_cmd.op == LMC_ROW_SRE) || (pwr_sched_cmd.op == LMC_ROW_SRX))
+        && pwr_sched_cmd.all_layers
+  ) else $error("unexpected power command %0d", pwr_sched_cmd.op);
+
+  a_no_entry_when_blocked : assert property ((block_q && seq_pwr_block) |-> !entry_request)
+    else $error("power-state entry requested while the sequencer owns the stack");
+
+  a_quiesce_for_sre : assert property (
+    pwr_sched_quiesce |-> !bank_pwr_powerdown && !bank_pwr_selfrefresh
+  ) else $error("quiesce requested in a power state");
+
+  a_state_code : assert property (pwr_regs_state != 2'd3)
+    else $error("invalid power state code");
+
+endmodule
+
+bind lmc_refresh_power lmc_refresh_power_checker #(
+  .LAYERS_MAX (LAYERS_MAX)
+) u_lmc_refresh_power_checker (
+  .clk                  (clk),
+  .rst_n                (rst_n),
+  .cfg                  (cfg),
+  .bank_pwr_powerdown   (bank_pwr_powerdown),
+  .bank_pwr_selfrefresh (bank_pwr_selfrefresh),
+  .seq_pwr_block        (seq_pwr_block),
+  .ref_sched_req        (ref_sched_req),
+  .pwr_sched_cmd        (pwr_sched_cmd),
+  .pwr_sched_quiesce    (pwr_sched_quiesce),
+  .pwr_regs_debt        (pwr_regs_debt),
+  .pwr_regs_state       (pwr_regs_state)
+);
