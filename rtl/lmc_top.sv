@@ -296,7 +296,11 @@ module lmc_top
   );
 
   lmc_regs #(
-    .SPARE_ENTRIES (SPARE_ENTRIES)
+    .LAYERS_MAX      (LAYERS_MAX),
+    .BANKS_PER_LAYER (BANKS_PER_LAYER),
+    .RD_ENTRIES      (RD_ENTRIES),
+    .WR_ENTRIES      (WR_ENTRIES),
+    .SPARE_ENTRIES   (SPARE_ENTRIES)
   ) u_regs (
     .clk                   (clk),
     .rst_n                 (core_rst_n),
