@@ -2199,8 +2199,52 @@ reference model must accept it as either flipped or clean.
 Rules settled by the ordering models
 ------------------------------------
 
-The ordering models had not settled any rule beyond the table above when this
-revision was written.
+The two Murphi models of the request pipeline and queues settled these rules.
+Each is part of the specification, and each counterexample the models found
+is a directed test.
+
+#. A read matches only write entries whose write command has not issued.
+   Otherwise it goes to DRAM behind the issued writes.
+#. A read that matches a selected entry forwards from it.
+#. An entry closed by a forward or by selection never reopens to merging.
+#. An entry is freed only when its write has issued, no forward pins it and
+   no fill is pending.
+#. An entry fills when a strobed word is partial, or when a read pins it while
+   bytes are missing. The fill supplies only the missing bytes, and the word
+   mask at the PHY stays as the host wrote it.
+#. A fill read counts as a read for the write-after-read rule. A newer write
+   entry of the line waits until that fill has read its data.
+#. A fill poisons only words the entry lacked. Only a write covering the whole
+   word clears the poison, and bytes merged into a poisoned word stay
+   poisoned.
+#. Copy requests carry their column's restart count. A stale copy write is
+   dropped at the sparing stage, and stale copy data is dropped by the copy
+   engine.
+#. The sparing stage owns each column's copy state and updates it in pipeline
+   order, bypassed copy requests included. A host write restarts a copy only
+   when the copy read has already passed the stage.
+#. Once a column reaches the restart limit, every host write to it is held
+   until its copy write passes.
+#. While a write is held, copy requests go from the input arbiter straight to
+   the enqueue stage, and host requests keep their order.
+#. A mirror write leaves the sparing stage in two cycles, spare row first, and
+   the spare half takes the write's place in memory order.
+#. The table entry turns to the spare row in the cycle after the last copy
+   write is enqueued, never when the copy engine sends it.
+#. A scrub read is dropped when an unissued write entry holds its line. The
+   write-back is dropped after a later host or mirror write to the line, or
+   while a copy of its row runs, and it writes only the corrected words.
+#. The enqueue stage sees the same cycle's selection, so it never merges into
+   an entry selected in that cycle.
+#. The enqueue stage holds a write to an entry while a merge into it is
+   pending or one of its read-modify-writes is in flight.
+#. A fill taken from an older entry also reserves a holding line.
+#. The second read port of the write buffer serves, in order of priority, a
+   fill read-modify-write, a merge read-modify-write, a fill from an older
+   entry, and a forward.
+
+What the models cover, their sizes and their counterexamples are listed in
+the guide "Ordering models" that comes with them.
 
 Errors
 ======
