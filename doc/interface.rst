@@ -208,8 +208,10 @@ unaligned. A burst must not cross a 4 KB boundary. ``axi_awlock`` and
 EXOKAY). Cache and protection attributes are ignored. ``axi_*qos`` at or above
 ``SCHED.QOS_THRESHOLD`` puts the access in the high QoS class. W beats may
 arrive before their AW and are held. The host port splits every burst into
-accesses of one 64-byte aligned line each. Consecutive beats in one line may
-share an access, and every beat of a FIXED burst is an access of its own.
+accesses of one 64-byte aligned line each. Consecutive beats that fall in
+one line share one access, so a FIXED burst is one access, and a WRAP burst
+that starts inside a line and wraps back into it gives that line two
+accesses. ``ERR_DECERR`` counts accesses.
 
 .. list-table::
    :header-rows: 1
