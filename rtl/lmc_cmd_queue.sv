@@ -1,0 +1,663 @@
+// Command queues and write data buffer
+
+module lmc_cmd_queue
+  import lmc_pkg::*;
+#(
+    parameter int unsigned RD_ENTRIES = LMC_RD_ENTRIES,
+    parameter int unsigned WR_ENTRIES = LMC_WR_ENTRIES
+) (
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the organization and the age cap are read here
+    input  lmc_cfg_t                                           cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    input  lmc_req_t                                           map_queue_req,
+    input  logic                                               map_queue_valid,
+    output logic                                               queue_map_ready,
+    output logic                                               queue_host_wr_ack,
+    output lmc_rd_fwd_t                                        queue_all_fwd,
+    input  logic                                               host_queue_fwd_ready,
+    output lmc_sched_ent_t [   RD_ENTRIES-1:0]                 queue_sched_rd_ent,
+    output lmc_sched_ent_t [   WR_ENTRIES-1:0]                 queue_sched_wr_ent,
+    output logic           [   RD_ENTRIES-1:0][RD_ENTRIES-1:0] queue_sched_rd_older,
+    output logic           [   WR_ENTRIES-1:0][WR_ENTRIES-1:0] queue_sched_wr_older,
+    output logic           [              6:0]                 queue_sched_wr_count,
+    input  lmc_pick_t                                          sched_queue_pick,
+    input  lmc_cmd_issue_t                                     sched_all_cmd,
+    input  logic           [LMC_BANKS_MAX-1:0]                 bank_all_open,
+    input  logic           [LMC_BANKS_MAX-1:0][ LMC_ROW_W-1:0] bank_all_open_row,
+    output lmc_wr_line_t                                       queue_slot_wline,
+    output logic                                               queue_slot_rtag_valid,
+    output lmc_ret_tag_t                                       queue_slot_rtag,
+    input  lmc_rd_cpl_t                                        slot_all_cpl,
+    output logic                                               queue_seq_empty,
+    output lmc_err_event_t                                     queue_regs_err,
+    output logic           [              6:0]                 queue_regs_rd_count,
+    output logic           [              6:0]                 queue_regs_wr_count
+);
+
+  localparam int unsigned RD_IDX_W = (RD_ENTRIES > 1) ? $clog2(RD_ENTRIES) : 1;
+  localparam int unsigned WR_IDX_W = (WR_ENTRIES > 1) ? $clog2(WR_ENTRIES) : 1;
+  localparam int unsigned COUNT_W = $clog2(RD_ENTRIES + 1);
+  localparam int unsigned FILL_LINES = 4;
+  localparam int unsigned HOLD_W = $clog2(FILL_LINES);
+  localparam int unsigned BYTES_PER_WORD = LMC_AXI_STRB_WIDTH / LMC_WORDS;
+
+  // Enqueue stage
+  logic                                                            ready_q;
+  logic                                                            accept;
+  logic                                                            mirror_valid_q;
+  logic                                                            mirror_go;
+  logic                                                            mirror_valid_next;
+  lmc_req_t                                                        mirror_req_q;
+  logic                                                            enq_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // The block address and mirror row are not needed past the mirror register
+  lmc_req_t                                                        enq_req;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                                            enq_is_read;
+  logic                                                            enq_is_write;
+  logic                                                            enq_is_scrub_rd;
+  logic                                                            enq_is_scrub_wb;
+  logic           [         LMC_WORDS-1:0]                         enq_word_any;
+  logic           [         LMC_WORDS-1:0]                         enq_word_full;
+  logic                                                            enq_partial;
+  logic           [    LMC_BANK_IDX_W-1:0]                         enq_bank;
+  lmc_row_state_e                                                  enq_row_state;
+
+  // Scrub write-back watch
+  logic                                                            watch_valid_q;
+  logic                                                            watch_dirty_q;
+  lmc_dram_addr_t                                                  watch_addr_q;
+
+  // Read entries
+  logic           [        RD_ENTRIES-1:0]                         rd_line_eq;
+  logic           [        RD_ENTRIES-1:0]                         rd_first_free;
+  logic           [        RD_ENTRIES-1:0]                         rd_alloc;
+  logic           [        RD_ENTRIES-1:0]                         rd_alloc_next;
+  logic           [        RD_ENTRIES-1:0]                         rd_fwd;
+  logic           [        RD_ENTRIES-1:0]                         rd_drop;
+  logic           [        RD_ENTRIES-1:0]                         rd_picked;
+  logic           [        RD_ENTRIES-1:0]                         rd_war;
+  logic           [        RD_ENTRIES-1:0]                         rd_src_ready;
+  logic           [        RD_ENTRIES-1:0][          WR_IDX_W-1:0] rd_link;
+  lmc_ret_tag_t   [        RD_ENTRIES-1:0]                         rd_tag;
+  logic           [        RD_ENTRIES-1:0]                         rd_dram;
+  logic           [        RD_ENTRIES-1:0]                         rd_match;
+  logic                                                            rd_alloc_valid;
+  logic                                                            rd_alloc_fwd;
+  logic                                                            rd_alloc_drop;
+  logic                                                            rd_alloc_src_ready;
+  logic           [        RD_ENTRIES-1:0]                         war_set;
+
+  // Write entries
+  logic           [        WR_ENTRIES-1:0]                         wr_line_eq;
+  logic           [        WR_ENTRIES-1:0]                         wr_first_free;
+  logic           [          WR_IDX_W-1:0]                         wr_first_free_index;
+  logic           [        WR_ENTRIES-1:0]                         wr_alloc;
+  logic           [        WR_ENTRIES-1:0]                         wr_alloc_next;
+  logic           [        WR_ENTRIES-1:0]                         wr_picked;
+  logic           [        WR_ENTRIES-1:0]                         wr_issued;
+  logic           [        WR_ENTRIES-1:0]                         wr_newest;
+  logic           [        WR_ENTRIES-1:0]                         wr_closed;
+  logic           [        WR_ENTRIES-1:0]                         wr_waw;
+  logic           [        WR_ENTRIES-1:0][          WR_IDX_W-1:0] wr_waw_index;
+  logic           [        WR_ENTRIES-1:0]                         wr_waw_ready;
+  logic           [        WR_ENTRIES-1:0]                         wr_filled;
+  logic           [        WR_ENTRIES-1:0]                         wr_complete;
+  logic           [        WR_ENTRIES-1:0]                         wr_needs_fill;
+  logic           [        WR_ENTRIES-1:0][LMC_AXI_STRB_WIDTH-1:0] wr_strb;
+  logic           [        WR_ENTRIES-1:0][         LMC_WORDS-1:0] wr_written;
+  logic           [        WR_ENTRIES-1:0][         LMC_WORDS-1:0] wr_full;
+  logic           [        WR_ENTRIES-1:0][         LMC_WORDS-1:0] wr_poison;
+  lmc_dram_addr_t [        WR_ENTRIES-1:0]                         wr_addr;
+  // verilator lint_off UNUSEDSIGNAL
+  // Pins, counters and buffer write stages are read by the bound checker
+  logic           [        WR_ENTRIES-1:0]                         wr_pinned;
+  logic           [        WR_ENTRIES-1:0][           COUNT_W-1:0] wr_pin_count;
+  logic           [        WR_ENTRIES-1:0][           COUNT_W-1:0] wr_war_count;
+  logic                                                            enq_write_m1;
+  logic                                                            fill_write_m1;
+  // verilator lint_on UNUSEDSIGNAL
+  logic           [        WR_ENTRIES-1:0]                         wr_live;
+  logic           [        WR_ENTRIES-1:0]                         wr_match;
+  logic           [        WR_ENTRIES-1:0]                         wr_match_newest;
+  logic           [        WR_ENTRIES-1:0]                         wr_open;
+  logic           [          WR_IDX_W-1:0]                         wr_newest_index;
+  logic                                                            wr_newest_complete;
+  logic                                                            enq_wr_drop;
+  logic                                                            enq_wr_merge;
+  logic                                                            wr_alloc_valid;
+  logic                                                            wr_alloc_view_valid;
+  logic                                                            wr_alloc_waw;
+  logic           [           COUNT_W-1:0]                         wr_alloc_war_count;
+  logic           [        WR_ENTRIES-1:0]                         wr_supersede;
+  logic           [        WR_ENTRIES-1:0]                         enq_hit;
+  logic           [LMC_AXI_STRB_WIDTH-1:0]                         merge_keep;
+  logic           [         LMC_WORDS-1:0]                         merge_rmw;
+
+  // Fill holding lines
+  logic           [        WR_ENTRIES-1:0]                         entry_hold;
+  logic           [        WR_ENTRIES-1:0]                         entry_fill_ready;
+  logic           [        WR_ENTRIES-1:0][            HOLD_W-1:0] entry_line;
+  logic                                                            copy_request;
+  logic           [          WR_IDX_W-1:0]                         copy_source;
+  logic                                                            copy_grant;
+  logic                                                            merge_request;
+  logic                                                            merge_grant;
+  logic                                                            fill_write_valid;
+  logic           [          WR_IDX_W-1:0]                         fill_write_line;
+  logic           [         LMC_WORDS-1:0]                         fill_write_words;
+  logic           [LMC_AXI_STRB_WIDTH-1:0]                         fill_write_keep;
+  logic           [     LMC_LINE_BITS-1:0]                         fill_data_m1;
+  logic                                                            fill_done_valid;
+  logic           [          WR_IDX_W-1:0]                         fill_done_index;
+  logic           [         LMC_WORDS-1:0]                         fill_done_bad;
+  logic                                                            fill_poison_valid;
+  logic           [         LMC_WORDS-1:0]                         fill_poison_words;
+  logic                                                            hold_busy;
+  logic                                                            merge_pending_next;
+
+  // Forwarding
+  logic                                                            fwd_request;
+  logic           [          WR_IDX_W-1:0]                         fwd_line;
+  logic                                                            fwd_grant;
+  logic                                                            fwd_retire_valid;
+  logic           [          RD_IDX_W-1:0]                         fwd_retire_index;
+  logic                                                            unpin_valid;
+  logic           [          WR_IDX_W-1:0]                         unpin_index;
+  logic                                                            fwd_busy;
+  logic                                                            fwd_denied;
+
+  // Data buffer ports
+  logic                                                            enq_write_valid;
+  logic           [          WR_IDX_W-1:0]                         enq_write_line;
+  logic                                                            enq_rmw_read;
+  logic                                                            portb_read_valid;
+  logic           [          WR_IDX_W-1:0]                         portb_read_line;
+  logic           [     LMC_LINE_BITS-1:0]                         portb_data_m1;
+  logic           [     LMC_LINE_BITS-1:0]                         issue_data_m1;
+
+  // Pick and issue
+  logic                                                            pick_rd;
+  logic                                                            pick_wr;
+  logic                                                            pick_fill;
+  logic                                                            issue_rd;
+  logic                                                            issue_wr;
+  logic                                                            issue_fill;
+  logic           [          WR_IDX_W-1:0]                         issue_index;
+  logic                                                            wline_valid_q;
+  logic           [         LMC_WORDS-1:0]                         wline_mask_q;
+  logic           [         LMC_WORDS-1:0]                         wline_poison_q;
+  logic                                                            ready_next;
+  logic           [                   6:0]                         rd_count;
+  logic           [                   6:0]                         wr_count;
+  logic           [                   6:0]                         wr_pending;
+
+  // Take the mirror half ahead of new requests, once a write entry is free
+  assign accept = map_queue_valid && ready_q;
+  assign mirror_go = mirror_valid_q && (wr_alloc != '1);
+  assign enq_valid = accept || mirror_go;
+  assign enq_req = mirror_valid_q ? mirror_req_q : map_queue_req;
+
+  assign enq_is_read     = (enq_req.kind == LMC_REQ_HOST_RD) || (enq_req.kind == LMC_REQ_SCRUB_RD) ||
+                           (enq_req.kind == LMC_REQ_COPY_RD);
+  assign enq_is_write    = (enq_req.kind == LMC_REQ_HOST_WR) || (enq_req.kind == LMC_REQ_SCRUB_WB) ||
+                           (enq_req.kind == LMC_REQ_COPY_WR);
+  assign enq_is_scrub_rd = (enq_req.kind == LMC_REQ_SCRUB_RD);
+  assign enq_is_scrub_wb = (enq_req.kind == LMC_REQ_SCRUB_WB);
+
+  always_comb begin
+    for (int word = 0; word < LMC_WORDS; word++) begin
+      enq_word_any[word]  = |enq_req.strb[word*BYTES_PER_WORD+:BYTES_PER_WORD];
+      enq_word_full[word] = &enq_req.strb[word*BYTES_PER_WORD+:BYTES_PER_WORD];
+    end
+  end
+
+  assign enq_partial = ((enq_word_any & ~enq_word_full) != '0);
+
+  // Row state of a new entry against the open-row table
+  assign enq_bank = lmc_bank_index(
+      cfg.boot.merged ? '0 : enq_req.addr.layer, {enq_req.addr.bank_group, enq_req.addr.bank}
+  );
+
+  always_comb begin
+    if (!bank_all_open[enq_bank]) begin
+      enq_row_state = LMC_ROWST_CLOSED;
+    end else if (bank_all_open_row[enq_bank] == enq_req.addr.row) begin
+      enq_row_state = LMC_ROWST_HIT;
+    end else begin
+      enq_row_state = LMC_ROWST_CONFLICT;
+    end
+  end
+
+  // Match the request against both queues
+  assign wr_live         = wr_alloc & ~wr_issued;
+  assign wr_match        = wr_line_eq & wr_live;
+  assign wr_match_newest = wr_match & wr_newest;
+  assign wr_open         = wr_match_newest & ~wr_picked & ~wr_closed;
+  assign rd_dram         = rd_alloc & ~rd_fwd & ~rd_drop & ~rd_picked;
+  assign rd_match        = rd_line_eq & rd_dram;
+  assign enq_hit         = enq_valid ? wr_match_newest : '0;
+
+  always_comb begin
+    wr_newest_index = '0;
+    for (int entry = 0; entry < WR_ENTRIES; entry++) begin
+      if (wr_match_newest[entry]) begin
+        wr_newest_index = WR_IDX_W'(entry);
+      end
+    end
+  end
+
+  assign wr_newest_complete = wr_complete[wr_newest_index] ||
+                              (fill_done_valid && (fill_done_index == wr_newest_index));
+
+  // A read forwards from the newest entry of its line. When that entry is
+  // already selected, its write issues next cycle and the read goes to DRAM
+  // behind it instead. A scrub read that meets a write entry is dropped.
+  assign rd_alloc_valid = enq_valid && enq_is_read;
+  assign rd_alloc_drop = enq_is_scrub_rd && (wr_match != '0);
+  assign rd_alloc_fwd = !enq_is_scrub_rd && ((wr_match_newest & ~wr_picked) != '0);
+  assign rd_alloc_src_ready = wr_newest_complete;
+
+  // Writes merge into the open entry of their line or take a new entry
+  assign enq_wr_drop = enq_is_write &&
+                       ((enq_word_any == '0) ||
+                        (enq_is_scrub_wb && !(watch_valid_q && !watch_dirty_q &&
+                                              (watch_addr_q == enq_req.addr))));
+  assign enq_wr_merge = enq_valid && enq_is_write && !enq_wr_drop && (wr_open != '0);
+  assign wr_alloc_valid = enq_valid && enq_is_write && !enq_wr_drop && (wr_open == '0);
+  assign wr_alloc_waw = (wr_match_newest != '0) && !(issue_wr && (issue_index == wr_newest_index));
+  assign wr_supersede = wr_alloc_valid ? wr_match : '0;
+  assign war_set = wr_alloc_valid ? (rd_match & ~rd_war) : '0;
+
+  always_comb begin
+    wr_alloc_war_count = '0;
+    for (int entry = 0; entry < RD_ENTRIES; entry++) begin
+      wr_alloc_war_count = wr_alloc_war_count + COUNT_W'(war_set[entry]);
+    end
+  end
+
+  assign wr_alloc_view_valid = (wr_match == '0) && (rd_match == '0) && !enq_partial;
+
+  // Words of a merge that keep stored bytes need the stored word first
+  assign merge_keep = wr_strb[wr_newest_index] | {LMC_AXI_STRB_WIDTH{wr_filled[wr_newest_index]}};
+
+  always_comb begin
+    for (int word = 0; word < LMC_WORDS; word++) begin
+      merge_rmw[word] = enq_word_any[word] && !enq_word_full[word] &&
+                        ((merge_keep[word*BYTES_PER_WORD+:BYTES_PER_WORD] &
+                          ~enq_req.strb[word*BYTES_PER_WORD+:BYTES_PER_WORD]) != '0);
+    end
+  end
+
+  assign enq_write_valid = enq_wr_merge || wr_alloc_valid;
+  assign enq_write_line  = enq_wr_merge ? wr_newest_index : wr_first_free_index;
+  assign enq_rmw_read    = enq_wr_merge && (merge_rmw != '0);
+
+  // Read port B: merge reads first, then fill merges in cycles without
+  // enqueue, then copies into holding lines, then forwards
+  assign merge_grant = merge_request && !enq_valid;
+  assign copy_grant  = copy_request && !enq_rmw_read && !merge_grant;
+  assign fwd_grant   = fwd_request && !enq_rmw_read && !merge_grant && !copy_request;
+
+  always_comb begin
+    portb_read_valid = enq_rmw_read || merge_grant || copy_grant || fwd_grant;
+    if (enq_rmw_read) begin
+      portb_read_line = wr_newest_index;
+    end else if (merge_grant) begin
+      portb_read_line = fill_write_line;
+    end else if (copy_grant) begin
+      portb_read_line = copy_source;
+    end else begin
+      portb_read_line = fwd_line;
+    end
+  end
+
+  // Mirror half and scrub watch
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mirror_valid_q <= 1'b0;
+      watch_valid_q  <= 1'b0;
+      watch_dirty_q  <= 1'b0;
+    end else begin
+      mirror_valid_q <= mirror_valid_next;
+      if (enq_valid && enq_is_scrub_rd && !rd_alloc_drop) begin
+        watch_valid_q <= 1'b1;
+        watch_dirty_q <= 1'b0;
+      end else if (enq_valid && enq_is_scrub_wb) begin
+        watch_valid_q <= 1'b0;
+      end else if (enq_valid && enq_is_write && (enq_req.addr == watch_addr_q)) begin
+        watch_dirty_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept && map_queue_req.mirror) begin
+      mirror_req_q          <= map_queue_req;
+      mirror_req_q.addr.row <= map_queue_req.mirror_row;
+      mirror_req_q.mirror   <= 1'b0;
+    end
+    if (enq_valid && enq_is_scrub_rd && !rd_alloc_drop) begin
+      watch_addr_q <= enq_req.addr;
+    end
+  end
+
+  assign mirror_valid_next = (accept && enq_is_write && map_queue_req.mirror) ||
+                             (mirror_valid_q && !mirror_go);
+
+  // Ready stays low for a mirror half, a pending fill merge or a starved
+  // port B user, and needs one free entry in each queue beyond this cycle
+  always_comb begin
+    logic rd_room;
+    logic wr_room;
+    rd_room = ((~rd_alloc & ~((enq_valid && enq_is_read) ? rd_first_free : '0)) != '0);
+    wr_room = ((~wr_alloc & ~((enq_valid && enq_is_write) ? wr_first_free : '0)) != '0);
+    ready_next = rd_room && wr_room && !mirror_valid_next &&
+                 !merge_pending_next && !fwd_denied && !(copy_request && !copy_grant);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= ready_next;
+    end
+  end
+
+  assign queue_map_ready = ready_q;
+
+  // Decode the pick of this cycle and the command issued in it
+  assign pick_rd = sched_queue_pick.valid && (sched_queue_pick.src == LMC_SRC_READ);
+  assign pick_wr = sched_queue_pick.valid && (sched_queue_pick.src == LMC_SRC_WRITE);
+  assign pick_fill = sched_queue_pick.valid && (sched_queue_pick.src == LMC_SRC_FILL);
+  assign issue_rd    = sched_all_cmd.col.valid && !sched_all_cmd.col.write &&
+                       (sched_all_cmd.col_src == LMC_SRC_READ);
+  assign issue_fill  = sched_all_cmd.col.valid && !sched_all_cmd.col.write &&
+                       (sched_all_cmd.col_src == LMC_SRC_FILL);
+  assign issue_wr    = sched_all_cmd.col.valid && sched_all_cmd.col.write &&
+                       (sched_all_cmd.col_src == LMC_SRC_WRITE);
+  assign issue_index = sched_all_cmd.col_entry[WR_IDX_W-1:0];
+
+  // Read entries
+  lmc_queue_rd_entries #(
+      .RD_ENTRIES(RD_ENTRIES),
+      .WR_ENTRIES(WR_ENTRIES)
+  ) u_rd_entries (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg_merged          (cfg.boot.merged),
+      .cfg_age_cap         (cfg.sched.age_cap),
+      .enq_addr            (enq_req.addr),
+      .rd_line_eq          (rd_line_eq),
+      .alloc_valid         (rd_alloc_valid),
+      .alloc_fwd           (rd_alloc_fwd),
+      .alloc_drop          (rd_alloc_drop),
+      .alloc_link          (wr_newest_index),
+      .alloc_src_ready     (rd_alloc_src_ready),
+      .alloc_tag           (enq_req.tag),
+      .alloc_qos_high      (enq_req.qos_high),
+      .alloc_row_state     (enq_row_state),
+      .rd_first_free       (rd_first_free),
+      .war_set             (war_set),
+      .war_link            (wr_first_free_index),
+      .src_done_valid      (fill_done_valid),
+      .src_done_index      (fill_done_index),
+      .pick_valid          (pick_rd),
+      .pick_index          (sched_queue_pick.entry[RD_IDX_W-1:0]),
+      .issue_valid         (issue_rd),
+      .issue_index         (sched_all_cmd.col_entry[RD_IDX_W-1:0]),
+      .fwd_retire_valid    (fwd_retire_valid),
+      .fwd_retire_index    (fwd_retire_index),
+      .sched_all_cmd       (sched_all_cmd),
+      .rd_alloc            (rd_alloc),
+      .rd_alloc_next       (rd_alloc_next),
+      .rd_fwd              (rd_fwd),
+      .rd_drop             (rd_drop),
+      .rd_picked           (rd_picked),
+      .rd_war              (rd_war),
+      .rd_src_ready        (rd_src_ready),
+      .rd_link             (rd_link),
+      .rd_tag              (rd_tag),
+      .queue_sched_rd_ent  (queue_sched_rd_ent),
+      .queue_sched_rd_older(queue_sched_rd_older)
+  );
+
+  // Write entries
+  lmc_queue_wr_entries #(
+      .RD_ENTRIES(RD_ENTRIES),
+      .WR_ENTRIES(WR_ENTRIES)
+  ) u_wr_entries (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg_merged          (cfg.boot.merged),
+      .cfg_age_cap         (cfg.sched.age_cap),
+      .enq_addr            (enq_req.addr),
+      .wr_line_eq          (wr_line_eq),
+      .enq_hit             (enq_hit),
+      .alloc_valid         (wr_alloc_valid),
+      .alloc_view_valid    (wr_alloc_view_valid),
+      .alloc_strb          (enq_req.strb),
+      .alloc_poison        (enq_req.poison),
+      .alloc_qos_high      (enq_req.qos_high),
+      .alloc_row_state     (enq_row_state),
+      .alloc_waw           (wr_alloc_waw),
+      .alloc_waw_index     (wr_newest_index),
+      .alloc_waw_ready     (wr_newest_complete),
+      .alloc_war_count     (wr_alloc_war_count),
+      .alloc_supersede     (wr_supersede),
+      .wr_first_free       (wr_first_free),
+      .wr_first_free_index (wr_first_free_index),
+      .merge_valid         (enq_wr_merge),
+      .merge_index         (wr_newest_index),
+      .merge_strb          (enq_req.strb),
+      .merge_poison        (enq_req.poison),
+      .merge_qos_high      (enq_req.qos_high),
+      .pin_inc_valid       (rd_alloc_valid && rd_alloc_fwd),
+      .pin_inc_index       (wr_newest_index),
+      .pin_dec_valid       (unpin_valid),
+      .pin_dec_index       (unpin_index),
+      .war_dec_valid       (issue_rd && rd_war[sched_all_cmd.col_entry[RD_IDX_W-1:0]]),
+      .war_dec_index       (rd_link[sched_all_cmd.col_entry[RD_IDX_W-1:0]]),
+      .fill_done_valid     (fill_done_valid),
+      .fill_done_index     (fill_done_index),
+      .fill_done_bad       (fill_done_bad),
+      .entry_hold          (entry_hold),
+      .entry_fill_ready    (entry_fill_ready),
+      .pick_valid          (pick_wr),
+      .pick_index          (sched_queue_pick.entry[WR_IDX_W-1:0]),
+      .issue_valid         (issue_wr),
+      .issue_index         (issue_index),
+      .sched_all_cmd       (sched_all_cmd),
+      .wr_alloc            (wr_alloc),
+      .wr_alloc_next       (wr_alloc_next),
+      .wr_picked           (wr_picked),
+      .wr_issued           (wr_issued),
+      .wr_newest           (wr_newest),
+      .wr_pinned           (wr_pinned),
+      .wr_closed           (wr_closed),
+      .wr_waw              (wr_waw),
+      .wr_waw_index        (wr_waw_index),
+      .wr_waw_ready        (wr_waw_ready),
+      .wr_filled           (wr_filled),
+      .wr_complete         (wr_complete),
+      .wr_needs_fill       (wr_needs_fill),
+      .wr_strb             (wr_strb),
+      .wr_written          (wr_written),
+      .wr_full             (wr_full),
+      .wr_poison           (wr_poison),
+      .wr_addr             (wr_addr),
+      .wr_pin_count        (wr_pin_count),
+      .wr_war_count        (wr_war_count),
+      .queue_sched_wr_ent  (queue_sched_wr_ent),
+      .queue_sched_wr_older(queue_sched_wr_older)
+  );
+
+  // Fill holding lines
+  lmc_queue_fill #(
+      .WR_ENTRIES(WR_ENTRIES),
+      .FILL_LINES(FILL_LINES)
+  ) u_fill (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .wr_needs_fill     (wr_needs_fill),
+      .wr_waw            (wr_waw),
+      .wr_waw_index      (wr_waw_index),
+      .wr_waw_ready      (wr_waw_ready),
+      .wr_strb           (wr_strb),
+      .wr_full           (wr_full),
+      .wr_poison         (wr_poison),
+      .entry_hold        (entry_hold),
+      .entry_fill_ready  (entry_fill_ready),
+      .entry_line        (entry_line),
+      .pick_valid        (pick_fill),
+      .pick_index        (sched_queue_pick.entry[WR_IDX_W-1:0]),
+      .slot_all_cpl      (slot_all_cpl),
+      .copy_request      (copy_request),
+      .copy_source       (copy_source),
+      .copy_grant        (copy_grant),
+      .portb_data_m1     (portb_data_m1),
+      .merge_request     (merge_request),
+      .merge_grant       (merge_grant),
+      .fill_write_valid  (fill_write_valid),
+      .fill_write_line   (fill_write_line),
+      .fill_write_words  (fill_write_words),
+      .fill_write_keep   (fill_write_keep),
+      .fill_data_m1      (fill_data_m1),
+      .fill_done_valid   (fill_done_valid),
+      .fill_done_index   (fill_done_index),
+      .fill_done_bad     (fill_done_bad),
+      .fill_poison_valid (fill_poison_valid),
+      .fill_poison_words (fill_poison_words),
+      .hold_busy         (hold_busy),
+      .merge_pending_next(merge_pending_next)
+  );
+
+  // Forwarding
+  lmc_queue_forward #(
+      .RD_ENTRIES(RD_ENTRIES),
+      .WR_ENTRIES(WR_ENTRIES)
+  ) u_forward (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .rd_alloc            (rd_alloc),
+      .rd_fwd              (rd_fwd),
+      .rd_drop             (rd_drop),
+      .rd_src_ready        (rd_src_ready),
+      .rd_link             (rd_link),
+      .rd_tag              (rd_tag),
+      .wr_poison           (wr_poison),
+      .portb_request       (fwd_request),
+      .portb_line          (fwd_line),
+      .portb_grant         (fwd_grant),
+      .portb_data_m1       (portb_data_m1),
+      .retire_valid        (fwd_retire_valid),
+      .retire_index        (fwd_retire_index),
+      .unpin_valid         (unpin_valid),
+      .unpin_index         (unpin_index),
+      .queue_all_fwd       (queue_all_fwd),
+      .host_queue_fwd_ready(host_queue_fwd_ready),
+      .fwd_busy            (fwd_busy),
+      .fwd_denied          (fwd_denied)
+  );
+
+  // Write data buffer
+  lmc_queue_data_buffer #(
+      .WR_ENTRIES(WR_ENTRIES)
+  ) u_data_buffer (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .enq_write_valid (enq_write_valid),
+      .enq_write_line  (enq_write_line),
+      .enq_write_words (enq_word_any),
+      .enq_write_rmw   (enq_wr_merge ? merge_rmw : '0),
+      .enq_write_strb  (enq_req.strb),
+      .enq_write_data  (enq_req.data),
+      .fill_write_valid(fill_write_valid),
+      .fill_write_line (fill_write_line),
+      .fill_write_words(fill_write_words),
+      .fill_write_keep (fill_write_keep),
+      .fill_data_m1    (fill_data_m1),
+      .portb_read_valid(portb_read_valid),
+      .portb_read_line (portb_read_line),
+      .portb_data_m1   (portb_data_m1),
+      .issue_read_valid(issue_wr),
+      .issue_read_line (issue_index),
+      .issue_data_m1   (issue_data_m1),
+      .enq_write_m1    (enq_write_m1),
+      .fill_write_m1   (fill_write_m1)
+  );
+
+  // Read tags and write lines the cycle after issue
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_slot_rtag_valid <= 1'b0;
+      queue_slot_rtag       <= '0;
+      wline_valid_q         <= 1'b0;
+      wline_mask_q          <= '0;
+      wline_poison_q        <= '0;
+    end else begin
+      queue_slot_rtag_valid <= issue_rd || issue_fill;
+      if (issue_rd) begin
+        queue_slot_rtag <= rd_tag[sched_all_cmd.col_entry[RD_IDX_W-1:0]];
+      end else if (issue_fill) begin
+        queue_slot_rtag.kind  <= LMC_RET_FILL;
+        queue_slot_rtag.index <= LMC_TAG_IDX_W'(entry_line[issue_index]);
+      end
+      wline_valid_q <= issue_wr;
+      if (issue_wr) begin
+        wline_mask_q   <= ~wr_written[issue_index];
+        wline_poison_q <= wr_poison[issue_index];
+      end
+    end
+  end
+
+  always_comb begin
+    queue_slot_wline.valid     = wline_valid_q;
+    queue_slot_wline.word_mask = wline_mask_q;
+    queue_slot_wline.poison    = wline_poison_q;
+    queue_slot_wline.data      = issue_data_m1;
+  end
+
+  // Count occupancy after this cycle
+  always_comb begin
+    rd_count   = '0;
+    wr_count   = '0;
+    wr_pending = '0;
+    for (int entry = 0; entry < RD_ENTRIES; entry++) begin
+      rd_count = rd_count + 7'(rd_alloc_next[entry]);
+    end
+    for (int entry = 0; entry < WR_ENTRIES; entry++) begin
+      wr_count   = wr_count + 7'(wr_alloc_next[entry]);
+      wr_pending = wr_pending + 7'(wr_live[entry]);
+    end
+  end
+
+  // Acknowledge, occupancy, empty flag and poison log
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_host_wr_ack    <= 1'b0;
+      queue_regs_rd_count  <= '0;
+      queue_regs_wr_count  <= '0;
+      queue_sched_wr_count <= '0;
+      queue_seq_empty      <= 1'b1;
+      queue_regs_err       <= '0;
+    end else begin
+      queue_host_wr_ack <= accept && (map_queue_req.kind == LMC_REQ_HOST_WR);
+      queue_regs_rd_count <= rd_count;
+      queue_regs_wr_count <= wr_count;
+      queue_sched_wr_count <= wr_pending;
+      queue_seq_empty      <= (rd_alloc_next == '0) && (wr_alloc_next == '0) && !mirror_valid_q &&
+                              !(accept && map_queue_req.mirror) && !fwd_busy && !hold_busy;
+      queue_regs_err.valid <= fill_poison_valid;
+      if (fill_poison_valid) begin
+        queue_regs_err.kind  <= LMC_ERR_POISON;
+        queue_regs_err.addr  <= wr_addr[fill_done_index];
+        queue_regs_err.words <= fill_poison_words;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,302 @@
+// Command queue assertions
+
+module lmc_cmd_queue_checker
+  import lmc_pkg::*;
+#(
+    parameter int unsigned RD_ENTRIES = LMC_RD_ENTRIES,
+    parameter int unsigned WR_ENTRIES = LMC_WR_ENTRIES,
+    localparam int unsigned RD_IDX_W = (RD_ENTRIES > 1) ? $clog2(RD_ENTRIES) : 1,
+    localparam int unsigned WR_IDX_W = (WR_ENTRIES > 1) ? $clog2(WR_ENTRIES) : 1,
+    localparam int unsigned COUNT_W = $clog2(RD_ENTRIES + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Ports
+    input lmc_req_t                        map_queue_req,
+    input logic                            map_queue_valid,
+    input logic                            queue_map_ready,
+    input lmc_rd_fwd_t                     queue_all_fwd,
+    input logic                            host_queue_fwd_ready,
+    input lmc_sched_ent_t [RD_ENTRIES-1:0] queue_sched_rd_ent,
+    input lmc_sched_ent_t [WR_ENTRIES-1:0] queue_sched_wr_ent,
+    input lmc_pick_t                       sched_queue_pick,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the valid and routing fields of these are checked
+    input lmc_cmd_issue_t                  sched_all_cmd,
+    input lmc_wr_line_t                    queue_slot_wline,
+    input logic                            queue_slot_rtag_valid,
+    input lmc_ret_tag_t                    queue_slot_rtag,
+    input lmc_rd_cpl_t                     slot_all_cpl,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Enqueue stage
+    input logic                  accept,
+    input logic                  enq_valid,
+    input logic                  enq_wr_merge,
+    input logic [  WR_IDX_W-1:0] wr_newest_index,
+    input logic                  rd_alloc_valid,
+    input logic                  wr_alloc_valid,
+    input logic [RD_ENTRIES-1:0] rd_first_free,
+    input logic [WR_ENTRIES-1:0] wr_first_free,
+    input logic [WR_ENTRIES-1:0] enq_hit,
+
+    // Entry state
+    input logic           [RD_ENTRIES-1:0]               rd_alloc,
+    input logic           [RD_ENTRIES-1:0]               rd_fwd,
+    input logic           [RD_ENTRIES-1:0]               rd_drop,
+    input logic           [RD_ENTRIES-1:0]               rd_war,
+    input logic           [RD_ENTRIES-1:0][WR_IDX_W-1:0] rd_link,
+    input logic           [WR_ENTRIES-1:0]               wr_alloc,
+    input logic           [WR_ENTRIES-1:0]               wr_live,
+    input logic           [WR_ENTRIES-1:0]               wr_newest,
+    input logic           [WR_ENTRIES-1:0]               wr_picked,
+    input logic           [WR_ENTRIES-1:0]               wr_pinned,
+    input logic           [WR_ENTRIES-1:0]               wr_closed,
+    input logic           [WR_ENTRIES-1:0]               wr_complete,
+    input logic           [WR_ENTRIES-1:0]               wr_needs_fill,
+    input lmc_dram_addr_t [WR_ENTRIES-1:0]               wr_addr,
+    input logic           [WR_ENTRIES-1:0][ COUNT_W-1:0] wr_pin_count,
+    input logic           [WR_ENTRIES-1:0][ COUNT_W-1:0] wr_war_count,
+
+    // Buffer ports and issue
+    input logic                enq_write_m1,
+    input logic                fill_write_m1,
+    input logic                enq_rmw_read,
+    input logic                merge_grant,
+    input logic                copy_grant,
+    input logic                fwd_grant,
+    input logic                fwd_retire_valid,
+    input logic [RD_IDX_W-1:0] fwd_retire_index,
+    input logic                issue_rd,
+    input logic                issue_wr,
+    input logic                issue_fill,
+    input logic [WR_IDX_W-1:0] issue_index
+);
+
+  localparam int unsigned FILL_TAGS = 1 << LMC_TAG_IDX_W;
+
+  logic                 open_conflict;
+  logic                 newest_conflict;
+  logic                 pin_mismatch;
+  logic                 war_mismatch;
+  logic                 pick_write_ready;
+  logic                 pick_fill_ready;
+  logic                 pick_read_ready;
+  logic [FILL_TAGS-1:0] fill_outstanding;
+  logic [         31:0] reads_accepted;
+  logic [         31:0] reads_retired;
+  logic                 fill_forward_source_complete;
+
+  // One open and one newest entry per line
+  always_comb begin
+    open_conflict   = 1'b0;
+    newest_conflict = 1'b0;
+    for (int first = 0; first < WR_ENTRIES; first++) begin
+      for (int second = first + 1; second < WR_ENTRIES; second++) begin
+        if (wr_addr[first] == wr_addr[second]) begin
+          if (wr_live[first] && wr_live[second] && wr_newest[first] && wr_newest[second]) begin
+            newest_conflict = 1'b1;
+          end
+          if (wr_live[first] && wr_live[second] && !wr_picked[first] && !wr_picked[second] &&
+              !wr_closed[first] && !wr_closed[second]) begin
+            open_conflict = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Pin and wait counts agree with the read entries that cause them
+  always_comb begin
+    pin_mismatch = 1'b0;
+    war_mismatch = 1'b0;
+    for (int entry = 0; entry < WR_ENTRIES; entry++) begin
+      int pins;
+      int waits;
+      pins  = 0;
+      waits = 0;
+      for (int read = 0; read < RD_ENTRIES; read++) begin
+        if (rd_alloc[read] && (rd_link[read] == WR_IDX_W'(entry))) begin
+          if (rd_fwd[read]) begin
+            pins++;
+          end else if (!rd_drop[read] && rd_war[read]) begin
+            waits++;
+          end
+        end
+      end
+      if (int'(wr_pin_count[entry]) != pins) begin
+        pin_mismatch = 1'b1;
+      end
+      if (int'(wr_war_count[entry]) != waits) begin
+        war_mismatch = 1'b1;
+      end
+    end
+  end
+
+  // Readiness of the picked entry
+  assign pick_write_ready = queue_sched_wr_ent[sched_queue_pick.entry[WR_IDX_W-1:0]].valid &&
+                            !queue_sched_wr_ent[sched_queue_pick.entry[WR_IDX_W-1:0]].fill &&
+                            !wr_needs_fill[sched_queue_pick.entry[WR_IDX_W-1:0]] &&
+                            !enq_hit[sched_queue_pick.entry[WR_IDX_W-1:0]];
+  assign pick_fill_ready  = queue_sched_wr_ent[sched_queue_pick.entry[WR_IDX_W-1:0]].valid &&
+                            queue_sched_wr_ent[sched_queue_pick.entry[WR_IDX_W-1:0]].fill &&
+                            !enq_hit[sched_queue_pick.entry[WR_IDX_W-1:0]];
+  assign pick_read_ready = queue_sched_rd_ent[sched_queue_pick.entry[RD_IDX_W-1:0]].valid;
+
+  assign fill_forward_source_complete = !fwd_retire_valid || rd_drop[fwd_retire_index] ||
+                                        wr_complete[rd_link[fwd_retire_index]];
+
+  // Fill tags given out and not yet returned
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_outstanding <= '0;
+      reads_accepted   <= '0;
+      reads_retired    <= '0;
+    end else begin
+      if (queue_slot_rtag_valid && (queue_slot_rtag.kind == LMC_RET_FILL)) begin
+        fill_outstanding[queue_slot_rtag.index] <= 1'b1;
+      end
+      if (slot_all_cpl.valid && (slot_all_cpl.tag.kind == LMC_RET_FILL)) begin
+        fill_outstanding[slot_all_cpl.tag.index] <= 1'b0;
+      end
+      reads_accepted <= reads_accepted + 32'(rd_alloc_valid);
+      reads_retired  <= reads_retired + 32'(issue_rd) + 32'(fwd_retire_valid);
+    end
+  end
+
+  // Input handshake
+  a_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    map_queue_valid && !queue_map_ready |=> map_queue_valid && $stable(
+      map_queue_req
+  ));
+
+  a_mirror_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept && map_queue_req.mirror &&
+    ((map_queue_req.kind == LMC_REQ_HOST_WR) || (map_queue_req.kind == LMC_REQ_COPY_WR))
+    |=> !queue_map_ready);
+
+  // Host forwards held until taken
+  a_forward_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_all_fwd.valid && (queue_all_fwd.tag.kind == LMC_RET_HOST) && !host_queue_fwd_ready
+    |=> queue_all_fwd.valid && $stable(
+      queue_all_fwd
+  ));
+
+  // Free lists never overfill
+  a_read_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_alloc_valid |-> $onehot(
+      rd_first_free
+  ) && ((rd_first_free & rd_alloc) == '0));
+
+  a_write_room :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_alloc_valid |-> $onehot(
+      wr_first_free
+  ) && ((wr_first_free & wr_alloc) == '0));
+
+  // Every accepted read sits in exactly one entry until issue or forward
+  a_read_conservation :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'($countones(
+      rd_alloc
+  )) == reads_accepted - reads_retired);
+
+  // Ordering tables
+  a_one_open_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) !open_conflict);
+
+  a_one_newest_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) !newest_conflict);
+
+  a_pin_count :
+  assert property (@(posedge clk) disable iff (!rst_n) !pin_mismatch);
+
+  a_war_count :
+  assert property (@(posedge clk) disable iff (!rst_n) !war_mismatch);
+
+  a_merge_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    enq_wr_merge |-> wr_live[wr_newest_index] && !wr_picked[wr_newest_index] &&
+                     !wr_pinned[wr_newest_index] && !wr_closed[wr_newest_index] &&
+                     !(sched_queue_pick.valid && (sched_queue_pick.src == LMC_SRC_WRITE) &&
+                       (sched_queue_pick.entry[WR_IDX_W-1:0] == wr_newest_index)));
+
+  a_pinned_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) ((wr_alloc & wr_pinned & ~wr_closed) == '0));
+
+  a_pinned_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_alloc & wr_pinned) != '0 |=> ((($past(
+      wr_alloc & wr_pinned
+  )) & ~wr_alloc) == '0));
+
+  a_forward_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_forward_source_complete);
+
+  // Picks only of ready entries, never with a merge or fill pending
+  a_pick_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_queue_pick.valid && (sched_queue_pick.src == LMC_SRC_WRITE) |-> pick_write_ready);
+
+  a_pick_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_queue_pick.valid && (sched_queue_pick.src == LMC_SRC_FILL) |-> pick_fill_ready);
+
+  a_pick_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_queue_pick.valid && (sched_queue_pick.src == LMC_SRC_READ) |-> pick_read_ready);
+
+  a_issue_follows_pick :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_all_cmd.col.valid |-> $past(
+      sched_queue_pick.valid
+  ) && ($past(
+      sched_queue_pick.src
+  ) == sched_all_cmd.col_src) && ($past(
+      sched_queue_pick.entry
+  ) == sched_all_cmd.col_entry));
+
+  a_issue_write_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_wr |-> wr_live[issue_index] && !wr_needs_fill[issue_index]);
+
+  // Buffer ports
+  a_one_buffer_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(enq_write_m1 && fill_write_m1));
+
+  a_one_portb_user :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {enq_rmw_read, merge_grant, copy_grant, fwd_grant}
+  ));
+
+  // Outputs one cycle after issue
+  a_wline_after_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_slot_wline.valid == $past(issue_wr));
+
+  a_rtag_after_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_slot_rtag_valid == $past(
+      issue_rd || issue_fill
+  ));
+
+  // Fill data only for a fill in flight
+  a_fill_return_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_all_cpl.valid && (slot_all_cpl.tag.kind == LMC_RET_FILL)
+    |-> fill_outstanding[slot_all_cpl.tag.index]);
+
+  a_fill_tag_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_slot_rtag_valid && (queue_slot_rtag.kind == LMC_RET_FILL)
+    |-> !fill_outstanding[queue_slot_rtag.index]);
+
+  // The enqueue stage never runs without a request
+  a_enqueue_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (rd_alloc_valid || wr_alloc_valid || enq_wr_merge) |-> enq_valid);
+
+endmodule
+
+bind lmc_cmd_queue lmc_cmd_queue_checker #(
+    .RD_ENTRIES(RD_ENTRIES),
+    .WR_ENTRIES(WR_ENTRIES)
+) u_checker (.*);
