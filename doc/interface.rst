@@ -2207,7 +2207,8 @@ is a directed test.
 
 #. A read matches only write entries whose write command has not issued.
    Otherwise it goes to DRAM behind the issued writes.
-#. A read that matches a selected entry forwards from it.
+#. A read that matches an entry already selected for its write command goes
+   to DRAM behind that write, which issues in the next cycle.
 #. An entry closed by a forward or by selection never reopens to merging.
 #. An entry is freed only when its write has issued, no forward pins it and
    no fill is pending.
@@ -2216,9 +2217,9 @@ is a directed test.
    mask at the PHY stays as the host wrote it.
 #. A fill read counts as a read for the write-after-read rule. A newer write
    entry of the line waits until that fill has read its data.
-#. A fill poisons only words the entry lacked. Only a write covering the whole
-   word clears the poison, and bytes merged into a poisoned word stay
-   poisoned.
+#. A fill that finds an uncorrectable word poisons that word unless one write
+   of the entry strobed the whole word. Only a write covering the whole word
+   clears the poison, and bytes merged into a poisoned word stay poisoned.
 #. Copy requests carry their column's restart count. A stale copy write is
    dropped at the sparing stage, and stale copy data is dropped by the copy
    engine.
@@ -2236,14 +2237,15 @@ is a directed test.
 #. A scrub read is dropped when an unissued write entry holds its line. The
    write-back is dropped after a later host or mirror write to the line, or
    while a copy of its row runs, and it writes only the corrected words.
-#. The enqueue stage sees the same cycle's selection, so it never merges into
-   an entry selected in that cycle.
-#. The enqueue stage holds a write to an entry while a merge into it is
-   pending or one of its read-modify-writes is in flight.
+#. An entry that the request in the enqueue stage matches is hidden from the
+   scheduler for that cycle, so a merge and a selection never meet on one
+   entry.
+#. Two read-modify-writes of one entry in consecutive cycles see each other
+   through a bypass of the write port.
 #. A fill taken from an older entry also reserves a holding line.
 #. The second read port of the write buffer serves, in order of priority, a
-   fill read-modify-write, a merge read-modify-write, a fill from an older
-   entry, and a forward.
+   merge read-modify-write, a fill read-modify-write in a cycle with no
+   enqueue, a fill from an older entry, and a forward.
 
 What the models cover, their sizes and their counterexamples are listed in
 the guide "Ordering models" that comes with them.
