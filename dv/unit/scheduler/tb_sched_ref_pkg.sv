@@ -1,0 +1,680 @@
+// Scheduler testbench reference model
+
+package tb_sched_ref_pkg;
+  import lmc_pkg::*;
+  import tb_sched_bank_pkg::*;
+
+  localparam int ROW_NONE    = 0;
+  localparam int ROW_MAINT   = 1;
+  localparam int ROW_PREA    = 2;
+  localparam int ROW_REFRESH = 3;
+  localparam int ROW_ENTRY   = 4;
+  localparam int ROW_IDLE    = 5;
+
+  // What the scheduler sees of one entry in one cycle
+  typedef struct {
+    bit             valid;
+    bit             wq;
+    int             index;
+    bit             fill;
+    int             bank;
+    int unsigned    row;
+    int unsigned    col;
+    lmc_row_state_e state;
+    bit             qos;
+    bit             past_cap;
+    bit             due;
+    longint         seq;
+  } ref_entry_t;
+
+  // Inputs of one cycle
+  typedef struct {
+    lmc_cfg_t                          cfg;
+    lmc_cmd_issue_t                    cmd;
+    bit [BANKS-1:0]                    act_ok;
+    bit [BANKS-1:0]                    pre_ok;
+    bit [BANKS-1:0]                    rd_ok;
+    bit [BANKS-1:0]                    wr_ok;
+    bit [BANKS-1:0]                    refpb_ok;
+    bit [7:0]                          refab_ok;
+    bit [15:0]                         chan_ok;
+    bit [BANKS-1:0]                    open;
+    bit                                all_closed;
+    bit [7:0]                          slot_rd_ok;
+    bit [7:0]                          slot_wr_ok;
+    lmc_ref_req_t [LMC_LAYERS_MAX-1:0] ref_req;
+    lmc_row_cmd_t                      init_cmd;
+    lmc_row_cmd_t                      seq_cmd;
+    lmc_row_cmd_t                      pwr_cmd;
+    bit                                quiesce;
+    int                                wr_count;
+  } ref_in_t;
+
+  class ref_sched;
+    ref_entry_t  ent[$];
+    ref_in_t     in;
+
+    // State kept across cycles
+    bit          mode_write;
+    int          count;
+    bit          owed[$];
+    bit          pre_hold[BANKS];
+    bit          col_hold[BANKS];
+    int          idle_count[BANKS];
+    bit          idle_seen[BANKS];
+    int          serve_count[8];
+    int          inflight;
+    bit          pwr_idle;
+
+    // Results of one cycle
+    lmc_pick_t      exp_pick;
+    lmc_cmd_issue_t exp_cmd;
+    bit             exp_init_ready;
+    bit             exp_seq_ready;
+    bit             exp_pwr_ready;
+    bit             exp_quiesced;
+    int             row_kind[2];
+    bit             mode_change;
+    bit             pre_set[2];
+    int             pre_set_bank[2];
+    bit             idle_veto[2];
+    int             idle_veto_bank[2];
+    bit             col_set;
+    int             col_set_bank;
+    bit             next_pwr_idle;
+
+    // Derived per cycle
+    lmc_timing_t t;
+    bit          merged;
+    bit          eight;
+    int          layers;
+    bit          in_order;
+    bit          entry_hold;
+    bit          cmd_empty;
+    bit          live[8];
+    bit          forced[8];
+    bit          serve[8];
+    bit          close_phase[8];
+    bit          polite[8];
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      mode_write = 0;
+      count      = 0;
+      owed.delete();
+      foreach (pre_hold[b]) begin
+        pre_hold[b]   = 0;
+        col_hold[b]   = 0;
+        idle_count[b] = 0;
+        idle_seen[b]  = 0;
+      end
+      foreach (serve_count[l]) begin
+        serve_count[l] = 0;
+      end
+      inflight = 0;
+      pwr_idle = 0;
+    endfunction
+
+    function int layer_of(int b);
+      return b / 16;
+    endfunction
+
+    function int rank(ref_entry_t e);
+      return (urgent(e) ? 2 : 0) + (e.qos ? 1 : 0);
+    endfunction
+
+    // An entry belongs to the current direction
+    function bit in_dir(ref_entry_t e);
+      if (!e.valid) begin
+        return 0;
+      end
+      if (mode_write) begin
+        return e.wq && !e.fill;
+      end
+      return !e.wq || e.fill;
+    endfunction
+
+    function bit targeted(ref_entry_t e);
+      int l;
+      l = layer_of(e.bank);
+      return live[l] && (in.cfg.power.all_bank || in.ref_req[l].bank == (e.bank % 16));
+    endfunction
+
+    function bit urgent(ref_entry_t e);
+      return e.past_cap || (e.due && targeted(e) && forced[layer_of(e.bank)]);
+    endfunction
+
+    // Commands in the issue register that rule out a command next cycle
+    function bit row_touches(lmc_row_cmd_t r, int b, bit whole_layer);
+      bit layer_match;
+      if (!r.valid) begin
+        return 0;
+      end
+      layer_match = r.all_layers || (r.layer == layer_of(b));
+      return whole_layer ? layer_match : (layer_match && r.bank == (b % 16));
+    endfunction
+
+    function bit chan_cmd(lmc_row_cmd_t r);
+      return r.valid && !(r.op inside {LMC_ROW_ACT, LMC_ROW_PRE, LMC_ROW_REFPB, LMC_ROW_REFAB});
+    endfunction
+
+    function int col_bank();
+      return (merged ? 0 : in.cmd.col.layer) * 16 + in.cmd.col.bank;
+    endfunction
+
+    function bit act_blocked(int b);
+      for (int p = 0; p < 2; p++) begin
+        lmc_row_cmd_t r;
+        r = in.cmd.row[p];
+        if (chan_cmd(r)) return 1;
+        if (r.valid && r.op inside {LMC_ROW_ACT, LMC_ROW_REFPB, LMC_ROW_REFAB} && row_touches(r, b, 1)) return 1;
+        if (r.valid && r.op == LMC_ROW_PRE && row_touches(r, b, 0)) return 1;
+      end
+      return in.cmd.col.valid && col_bank() == b;
+    endfunction
+
+    function bit pre_blocked(int b);
+      for (int p = 0; p < 2; p++) begin
+        lmc_row_cmd_t r;
+        r = in.cmd.row[p];
+        if (chan_cmd(r)) return 1;
+        if (r.valid && r.op == LMC_ROW_REFAB && row_touches(r, b, 1)) return 1;
+        if (r.valid && r.op inside {LMC_ROW_ACT, LMC_ROW_PRE, LMC_ROW_REFPB} && row_touches(r, b, 0)) return 1;
+      end
+      return in.cmd.col.valid && col_bank() == b;
+    endfunction
+
+    function bit col_blocked(int b);
+      if (pre_blocked(b) && !(in.cmd.col.valid && col_bank() == b)) return 1;
+      if (!in.cmd.col.valid) return 0;
+      if (col_bank() == b && in.cmd.col.auto_pre) return 1;
+      if (in.cmd.col.write != mode_write) return 1;
+      if (merged) begin
+        if (t.half_rate || t.t_ccd_s > 1) return 1;
+        if (t.t_ccd_l > 1 && (b % 16) / 4 == in.cmd.col.bank / 4) return 1;
+        return 0;
+      end
+      return layer_of(b) == in.cmd.col.layer;
+    endfunction
+
+    function bit closing(int b);
+      int l;
+      l = layer_of(b);
+      return close_phase[l] && (in.cfg.power.all_bank || in.ref_req[l].bank == (b % 16));
+    endfunction
+
+    function bit slot_ok(ref_entry_t e);
+      bit [7:0] v;
+      v = mode_write ? in.slot_wr_ok : in.slot_rd_ok;
+      if (merged) begin
+        return v[eight ? e.col[0] : 0];
+      end
+      return v[layer_of(e.bank)];
+    endfunction
+
+    function bit row_ready(ref_entry_t e);
+      int b;
+      b = e.bank;
+      if (!in_dir(e) || e.state == LMC_ROWST_HIT || entry_hold) return 0;
+      if (e.state == LMC_ROWST_CLOSED) begin
+        if (targeted(e) && forced[layer_of(b)] && serve[layer_of(b)] && !urgent(e)) return 0;
+        return in.act_ok[b] && !act_blocked(b) && !closing(b);
+      end
+      return in.pre_ok[b] && !pre_blocked(b) && !pre_hold[b];
+    endfunction
+
+    function bit col_ready(ref_entry_t e);
+      int b;
+      b = e.bank;
+      if (!in_dir(e) || e.state != LMC_ROWST_HIT || entry_hold) return 0;
+      if (!(mode_write ? in.wr_ok[b] : in.rd_ok[b])) return 0;
+      return !col_blocked(b) && !col_hold[b] && !closing(b) && slot_ok(e);
+    endfunction
+
+    function int port_of(int b);
+      return merged ? 0 : layer_of(b) % 2;
+    endfunction
+
+    // Better entry under rank, then age, then the read queue
+    function bit better(int a, int b, bit use_rank);
+      if (b < 0) return 1;
+      if (use_rank && rank(ent[a]) != rank(ent[b])) return rank(ent[a]) > rank(ent[b]);
+      if (ent[a].wq != ent[b].wq) begin
+        if (!use_rank && rank(ent[a]) != rank(ent[b])) return rank(ent[a]) > rank(ent[b]);
+        return !ent[a].wq;
+      end
+      return ent[a].seq < ent[b].seq;
+    endfunction
+
+    function lmc_row_cmd_t row_from_entry(int i);
+      lmc_row_cmd_t r;
+      r            = '0;
+      r.valid      = 1;
+      r.op         = (ent[i].state == LMC_ROWST_CLOSED) ? LMC_ROW_ACT : LMC_ROW_PRE;
+      r.all_layers = merged;
+      r.layer      = layer_of(ent[i].bank);
+      r.bank       = ent[i].bank % 16;
+      r.row        = (r.op == LMC_ROW_ACT) ? ent[i].row : 0;
+      return r;
+    endfunction
+
+    // Next refresh step of one layer
+    function bit refresh_step(int l, output lmc_row_cmd_t r, output bit chan);
+      bit any_open;
+      r            = '0;
+      chan         = 0;
+      r.all_layers = merged;
+      r.layer      = merged ? 0 : l;
+      any_open     = 0;
+      for (int x = 0; x < 16; x++) begin
+        int b;
+        b = l * 16 + x;
+        if ((in.cfg.power.all_bank || x == in.ref_req[l].bank) && in.open[b]) begin
+          any_open = 1;
+        end
+      end
+      if (any_open) begin
+        for (int x = 0; x < 16; x++) begin
+          int b;
+          b = l * 16 + x;
+          if ((in.cfg.power.all_bank || x == in.ref_req[l].bank) && in.open[b] && in.pre_ok[b] &&
+              !pre_blocked(b)) begin
+            r.valid = 1;
+            r.op    = LMC_ROW_PRE;
+            r.bank  = x;
+            return 1;
+          end
+        end
+        return 0;
+      end
+      r.bank = in.ref_req[l].bank;
+      if (!in.cfg.power.all_bank) begin
+        int b;
+        b       = l * 16 + in.ref_req[l].bank;
+        r.op    = LMC_ROW_REFPB;
+        r.valid = in.refpb_ok[b] && !act_blocked(b) && !pre_blocked(b);
+      end else if (merged) begin
+        r.op    = LMC_ROW_REFAB;
+        chan    = 1;
+        r.valid = in.chan_ok[LMC_ROW_REFAB] && cmd_empty;
+      end else begin
+        bit busy;
+        busy = 0;
+        for (int x = 0; x < 16; x++) begin
+          if (act_blocked(l * 16 + x) || pre_blocked(l * 16 + x)) begin
+            busy = 1;
+          end
+        end
+        r.op    = LMC_ROW_REFAB;
+        r.valid = in.refab_ok[l] && !busy;
+      end
+      return r.valid;
+    endfunction
+
+    function void compute();
+      lmc_row_cmd_t maint;
+      bit           maint_pending;
+      bit           maint_accept;
+      bit           prea_go;
+      int           col_pick;
+      bit           col_issue;
+      lmc_row_cmd_t row_cmd[2];
+      bit           row_chan[2];
+      int           row_rank[2];
+      int           n;
+
+      t        = in.cfg.timing[in.cfg.timing_sel];
+      merged   = in.cfg.boot.merged;
+      eight    = in.cfg.boot.layers_log2 == 3;
+      layers   = merged ? 1 : (1 << in.cfg.boot.layers_log2);
+      in_order = in.cfg.sched.in_order;
+      n        = ent.size();
+      cmd_empty = !in.cmd.row[0].valid && !in.cmd.row[1].valid && !in.cmd.col.valid;
+
+      // Maintenance and quiesce
+      maint = in.init_cmd.valid ? in.init_cmd : (in.seq_cmd.valid ? in.seq_cmd : in.pwr_cmd);
+      maint_pending  = in.init_cmd.valid || in.seq_cmd.valid || in.pwr_cmd.valid;
+      maint_accept   = maint_pending && cmd_empty && in.chan_ok[maint.op];
+      exp_init_ready = maint_accept && in.init_cmd.valid;
+      exp_seq_ready  = maint_accept && !in.init_cmd.valid && in.seq_cmd.valid;
+      exp_pwr_ready  = maint_accept && !in.init_cmd.valid && !in.seq_cmd.valid;
+      entry_hold     = in.quiesce || maint_pending;
+      prea_go        = in.quiesce && cmd_empty && (|in.open) && in.chan_ok[LMC_ROW_PREA];
+      exp_quiesced   = in.quiesce && in.all_closed && cmd_empty && inflight == 0;
+
+      // Refresh phases
+      for (int l = 0; l < 8; l++) begin
+        bit queued;
+        bit due_here;
+        live[l]   = in.ref_req[l].valid && (l < layers);
+        forced[l] = live[l] && in.ref_req[l].forced;
+        queued    = 0;
+        due_here  = 0;
+        for (int i = 0; i < n; i++) begin
+          if (ent[i].valid && layer_of(ent[i].bank) == l && targeted(ent[i])) begin
+            queued = 1;
+            if (ent[i].due || ent[i].past_cap) begin
+              due_here = 1;
+            end
+          end
+        end
+        serve[l]       = forced[l] && due_here &&
+                         (serve_count[l] < (in.cfg.power.all_bank ? t.t_rfcab : t.t_rfcpb));
+        close_phase[l] = forced[l] && !serve[l];
+        polite[l]      = live[l] && !in.ref_req[l].forced && !queued && !in.quiesce;
+      end
+
+      // Column pick
+      col_pick = -1;
+      if (in_order) begin
+        int head_rd;
+        int head_wr;
+        head_rd = -1;
+        head_wr = -1;
+        for (int i = 0; i < n; i++) begin
+          if (in_dir(ent[i])) begin
+            if (!ent[i].wq && (head_rd < 0 || ent[i].seq < ent[head_rd].seq)) head_rd = i;
+            if (ent[i].wq && (head_wr < 0 || ent[i].seq < ent[head_wr].seq)) head_wr = i;
+          end
+        end
+        col_pick = head_rd;
+        if (head_wr >= 0 && (head_rd < 0 || rank(ent[head_wr]) > rank(ent[head_rd]))) begin
+          col_pick = head_wr;
+        end
+        col_issue = col_pick >= 0 && col_ready(ent[col_pick]);
+      end else begin
+        for (int i = 0; i < n; i++) begin
+          if (col_ready(ent[i]) && better(i, col_pick, 1)) begin
+            col_pick = i;
+          end
+        end
+        col_issue = col_pick >= 0;
+      end
+
+      // Row commands from entries
+      for (int p = 0; p < 2; p++) begin
+        int best;
+        best = -1;
+        if (in_order) begin
+          if (col_pick >= 0 && row_ready(ent[col_pick]) && port_of(ent[col_pick].bank) == p) begin
+            best = col_pick;
+          end
+        end else begin
+          for (int i = 0; i < n; i++) begin
+            if (row_ready(ent[i]) && port_of(ent[i].bank) == p && better(i, best, 1)) begin
+              best = i;
+            end
+          end
+        end
+        row_cmd[p]  = '0;
+        row_chan[p] = 0;
+        row_kind[p] = ROW_NONE;
+        row_rank[p] = (best >= 0) ? rank(ent[best]) : 0;
+
+        // Sources in priority order
+        if (p == 0 && maint_accept) begin
+          row_cmd[p]       = maint;
+          row_cmd[p].valid = 1;
+          row_chan[p]      = 1;
+          row_kind[p]      = ROW_MAINT;
+        end else if (p == 0 && prea_go) begin
+          row_cmd[p].valid      = 1;
+          row_cmd[p].op         = LMC_ROW_PREA;
+          row_cmd[p].all_layers = 1;
+          row_chan[p]           = 1;
+          row_kind[p]           = ROW_PREA;
+        end else begin
+          bit found;
+          found = 0;
+          for (int l = 0; l < layers && !found; l++) begin
+            lmc_row_cmd_t r;
+            bit           chan;
+            if ((merged ? 0 : l % 2) == p && close_phase[l] && !maint_pending && refresh_step(l, r, chan)) begin
+              row_cmd[p]  = r;
+              row_chan[p] = chan;
+              row_kind[p] = ROW_REFRESH;
+              found       = 1;
+            end
+          end
+          if (!found && best >= 0) begin
+            row_cmd[p]  = row_from_entry(best);
+            row_kind[p] = ROW_ENTRY;
+            found       = 1;
+          end
+          for (int l = 0; l < layers && !found; l++) begin
+            lmc_row_cmd_t r;
+            bit           chan;
+            if ((merged ? 0 : l % 2) == p && polite[l] && !maint_pending && refresh_step(l, r, chan)) begin
+              row_cmd[p]  = r;
+              row_chan[p] = chan;
+              row_kind[p] = ROW_REFRESH;
+              found       = 1;
+            end
+          end
+          for (int b = 0; b < BANKS && !found; b++) begin
+            if (port_of(b) == p && layer_of(b) < layers && !entry_hold && in.open[b] &&
+                in.cfg.sched.page_idle != 0 && (!idle_seen[b] || idle_count[b] >= in.cfg.sched.page_idle) &&
+                in.pre_ok[b] && !pre_blocked(b)) begin
+              row_cmd[p].valid      = 1;
+              row_cmd[p].op         = LMC_ROW_PRE;
+              row_cmd[p].all_layers = merged;
+              row_cmd[p].layer      = layer_of(b);
+              row_cmd[p].bank       = b % 16;
+              row_kind[p]           = ROW_IDLE;
+              found                 = 1;
+            end
+          end
+        end
+      end
+
+      // A channel-wide command on port 0 issues alone
+      if (row_chan[0]) begin
+        col_issue = 0;
+      end
+
+      // Column command and its page decision
+      exp_pick       = '0;
+      exp_cmd        = '0;
+      col_set        = 0;
+      if (col_issue) begin
+        bit other_hit;
+        bit conflict;
+        int b;
+        b = ent[col_pick].bank;
+        exp_pick.valid = 1;
+        exp_pick.src   = !ent[col_pick].wq ? LMC_SRC_READ : (ent[col_pick].fill ? LMC_SRC_FILL : LMC_SRC_WRITE);
+        exp_pick.entry = ent[col_pick].index;
+        other_hit = 0;
+        conflict  = 0;
+        for (int i = 0; i < n; i++) begin
+          if (ent[i].valid && ent[i].bank == b) begin
+            if (ent[i].state == LMC_ROWST_HIT && i != col_pick) other_hit = 1;
+            if (ent[i].state == LMC_ROWST_CONFLICT) conflict = 1;
+            if (!in_order && in_dir(ent[i]) && ent[i].state == LMC_ROWST_CONFLICT &&
+                rank(ent[i]) > rank(ent[col_pick])) begin
+              col_set = 1;
+            end
+          end
+        end
+        col_set_bank          = b;
+        exp_cmd.col.valid     = 1;
+        exp_cmd.col.write     = ent[col_pick].wq && !ent[col_pick].fill;
+        exp_cmd.col.auto_pre  = in.cfg.sched.page_idle == 0 || (conflict && !other_hit);
+        exp_cmd.col.layer     = merged ? 0 : layer_of(b);
+        exp_cmd.col.layer_group = merged && eight && ent[col_pick].col[0];
+        exp_cmd.col.bank      = b % 16;
+        exp_cmd.col.col       = ent[col_pick].col;
+        exp_cmd.col_src       = exp_pick.src;
+        exp_cmd.col_entry     = ent[col_pick].index;
+      end
+
+      // Row vetoes and collisions
+      for (int p = 0; p < 2; p++) begin
+        int  b;
+        bit  drop;
+        b             = (merged ? 0 : row_cmd[p].layer) * 16 + row_cmd[p].bank;
+        pre_set[p]    = 0;
+        idle_veto[p]  = 0;
+        pre_set_bank[p]   = b;
+        idle_veto_bank[p] = b;
+        drop          = 0;
+        if (row_kind[p] == ROW_ENTRY && row_cmd[p].op == LMC_ROW_PRE && !in_order) begin
+          for (int i = 0; i < n; i++) begin
+            if (in_dir(ent[i]) && ent[i].bank == b && ent[i].state == LMC_ROWST_HIT &&
+                rank(ent[i]) >= row_rank[p]) begin
+              pre_set[p] = 1;
+            end
+          end
+        end
+        if (row_kind[p] == ROW_IDLE) begin
+          for (int i = 0; i < n; i++) begin
+            if (ent[i].valid && ent[i].bank == b && ent[i].state == LMC_ROWST_HIT) begin
+              idle_veto[p] = 1;
+            end
+          end
+        end
+        if (col_issue && !row_chan[p] && row_cmd[p].valid) begin
+          int cb;
+          cb = (merged ? 0 : exp_cmd.col.layer) * 16 + exp_cmd.col.bank;
+          if (b == cb) drop = 1;
+          if (row_cmd[p].op == LMC_ROW_REFAB && !row_cmd[p].all_layers && row_cmd[p].layer == exp_cmd.col.layer) begin
+            drop = 1;
+          end
+        end
+        if (p == 1 && row_chan[0]) drop = 1;
+        exp_cmd.row[p] = row_cmd[p];
+        if (pre_set[p] || idle_veto[p] || drop) begin
+          exp_cmd.row[p].valid = 0;
+        end
+      end
+    endfunction
+
+    // Update the kept state after the cycle
+    function void commit();
+      bit read_pending;
+      bit write_pending;
+      bit read_capped;
+      bit write_capped;
+      bit hold;
+      bit other_capped;
+      bit age_switch;
+      bit mark_switch;
+      bit any_valid;
+      int load;
+
+      read_pending  = 0;
+      write_pending = 0;
+      read_capped   = 0;
+      write_capped  = 0;
+      any_valid     = 0;
+      foreach (ent[i]) begin
+        if (ent[i].valid) begin
+          any_valid = 1;
+          if (!ent[i].wq || ent[i].fill) begin
+            read_pending = 1;
+            read_capped |= ent[i].past_cap;
+          end else begin
+            write_pending = 1;
+            write_capped |= ent[i].past_cap;
+          end
+        end
+      end
+
+      // Direction
+      hold = 0;
+      foreach (owed[i]) begin
+        hold |= owed[i];
+      end
+      other_capped = mode_write ? read_capped : write_capped;
+      age_switch   = other_capped && count >= in.cfg.sched.switch_after;
+      if (mode_write) begin
+        mark_switch = !write_pending || (in.wr_count <= in.cfg.sched.wr_low_mark && read_pending);
+      end else begin
+        mark_switch = write_pending && (in.wr_count >= in.cfg.sched.wr_high_mark || !read_pending);
+      end
+      mode_change = !hold && (age_switch || mark_switch);
+
+      // Entries past the cap at an age switch are owed a column before the direction may change again
+      if (owed.size() != ent.size()) begin
+        owed.delete();
+        foreach (ent[i]) owed.push_back(0);
+      end
+      foreach (ent[i]) begin
+        bit new_dir;
+        new_dir = !mode_write ? (ent[i].wq && !ent[i].fill) : (!ent[i].wq || ent[i].fill);
+        if (mode_change && age_switch) begin
+          owed[i] = ent[i].valid && ent[i].past_cap && new_dir;
+        end else begin
+          owed[i] = owed[i] && in_dir(ent[i]) &&
+                    !(exp_pick.valid && exp_pick.entry == ent[i].index && ((exp_pick.src != LMC_SRC_READ) == ent[i].wq));
+        end
+      end
+      if (mode_change || !other_capped) begin
+        count = 0;
+      end else if ((exp_cmd.col.valid || !hold) && count < 15) begin
+        count++;
+      end
+
+      // Bank holds
+      for (int b = 0; b < BANKS; b++) begin
+        bit set_pre;
+        set_pre = (pre_set[0] && pre_set_bank[0] == b) || (pre_set[1] && pre_set_bank[1] == b);
+        if (mode_change || !in.open[b]) begin
+          pre_hold[b] = 0;
+          col_hold[b] = 0;
+        end else if (set_pre) begin
+          pre_hold[b] = 1;
+          col_hold[b] = 0;
+        end else if (col_set && col_set_bank == b) begin
+          pre_hold[b] = 0;
+          col_hold[b] = 1;
+        end else if (in.cmd.col.valid && (merged ? 0 : in.cmd.col.layer) * 16 + in.cmd.col.bank == b) begin
+          pre_hold[b] = 0;
+        end
+      end
+      if (mode_change) begin
+        mode_write = !mode_write;
+      end
+
+      // Idle timers count from the last access
+      for (int b = 0; b < BANKS; b++) begin
+        bit access;
+        access = 0;
+        for (int p = 0; p < 2; p++) begin
+          if (in.cmd.row[p].valid && in.cmd.row[p].op == LMC_ROW_ACT &&
+              (merged ? 0 : in.cmd.row[p].layer) * 16 + in.cmd.row[p].bank == b) access = 1;
+          if (idle_veto[p] && idle_veto_bank[p] == b) access = 1;
+        end
+        if (in.cmd.col.valid && (merged ? 0 : in.cmd.col.layer) * 16 + in.cmd.col.bank == b) access = 1;
+        if (access) begin
+          idle_count[b] = 1;
+        end else if (idle_count[b] < 255) begin
+          idle_count[b]++;
+        end
+        idle_seen[b] |= access;
+      end
+
+      for (int l = 0; l < 8; l++) begin
+        if (!forced[l]) begin
+          serve_count[l] = 0;
+        end else if (serve_count[l] < 1023) begin
+          serve_count[l]++;
+        end
+      end
+
+      // Bursts in flight
+      inflight = (inflight > 0) ? inflight - 1 : 0;
+      if (in.cmd.col.valid) begin
+        load = (in.cmd.col.write ? t.wl : t.rl) + burst_span(merged, t.half_rate, in.cfg.boot.layers_log2) + 2;
+        if (load > inflight) begin
+          inflight = load;
+        end
+      end
+      pwr_idle = !any_valid && !exp_cmd.col.valid && inflight == 0;
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,1044 @@
+// Scheduler unit testbench
+
+module tb_scheduler #(
+  parameter int RD_ENTRIES = 64,
+  parameter int WR_ENTRIES = 64
+);
+  import lmc_pkg::*;
+  import tb_sched_bank_pkg::*;
+  import tb_sched_queue_pkg::*;
+  import tb_sched_ref_pkg::*;
+
+  localparam longint WATCHDOG_CYCLES = 400000;
+
+  typedef enum int {
+    PHASE_RANDOM,
+    PHASE_R9,
+    PHASE_IDLE,
+    PHASE_QUIESCE
+  } phase_kind_e;
+
+  // Settings of one phase
+  typedef struct {
+    string       name;
+    phase_kind_e kind;
+    int          layers_log2;
+    bit          merged;
+    bit          half_rate;
+    bit          in_order;
+    bit          all_bank;
+    int          page_idle;
+    int          age_cap;
+    int          switch_after;
+    int          wr_high;
+    int          wr_low;
+    int          refresh_permille;
+    int          forced_after;
+    int          throttle_pct;
+    int          cycles;
+    int          rd_pct;
+    int          wr_pct;
+    int          fill_pct;
+    int          wait_pct;
+    int          qos_pct;
+    int          banks_used;
+    int          rows_used;
+    int          layers_used;
+    int          t_ccd_s;
+    int          starve_limit;
+    int          min_back_to_back;
+  } phase_t;
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Design under test
+  lmc_cfg_t                              cfg;
+  lmc_sched_ent_t [RD_ENTRIES-1:0]       rd_ent;
+  lmc_sched_ent_t [WR_ENTRIES-1:0]       wr_ent;
+  logic [RD_ENTRIES-1:0][RD_ENTRIES-1:0] rd_older;
+  logic [WR_ENTRIES-1:0][WR_ENTRIES-1:0] wr_older;
+  logic [6:0]                            wr_count;
+  logic [RD_ENTRIES-1:0]                 rd_due;
+  logic [WR_ENTRIES-1:0]                 wr_due;
+  lmc_pick_t                             pick;
+  logic [LMC_BANKS_MAX-1:0]              act_ok;
+  logic [LMC_BANKS_MAX-1:0]              pre_ok;
+  logic [LMC_BANKS_MAX-1:0]              rd_ok;
+  logic [LMC_BANKS_MAX-1:0]              wr_ok;
+  logic [LMC_BANKS_MAX-1:0]              refpb_ok;
+  logic [LMC_LAYERS_MAX-1:0]             refab_ok;
+  logic [15:0]                           chan_ok;
+  logic [LMC_BANKS_MAX-1:0]              open_table;
+  logic                                  all_closed;
+  logic [LMC_LAYERS_MAX-1:0]             slot_rd_ok;
+  logic [LMC_LAYERS_MAX-1:0]             slot_wr_ok;
+  lmc_ref_req_t [LMC_LAYERS_MAX-1:0]     ref_req;
+  lmc_row_cmd_t                          pwr_cmd;
+  lmc_row_cmd_t                          seq_cmd;
+  lmc_row_cmd_t                          init_cmd;
+  logic                                  pwr_ready;
+  logic                                  seq_ready;
+  logic                                  init_ready;
+  logic                                  seq_quiesce;
+  logic                                  init_quiesce;
+  logic                                  pwr_quiesce;
+  logic                                  quiesced;
+  logic                                  pwr_idle;
+  lmc_cmd_issue_t                        issue;
+
+  lmc_scheduler #(
+    .RD_ENTRIES (RD_ENTRIES),
+    .WR_ENTRIES (WR_ENTRIES)
+  ) u_dut (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .cfg                  (cfg),
+    .queue_sched_rd_ent   (rd_ent),
+    .queue_sched_wr_ent   (wr_ent),
+    .queue_sched_rd_older (rd_older),
+    .queue_sched_wr_older (wr_older),
+    .queue_sched_wr_count (wr_count),
+    .queue_sched_rd_due   (rd_due),
+    .queue_sched_wr_due   (wr_due),
+    .sched_queue_pick     (pick),
+    .bank_sched_act_ok    (act_ok),
+    .bank_sched_pre_ok    (pre_ok),
+    .bank_sched_rd_ok     (rd_ok),
+    .bank_sched_wr_ok     (wr_ok),
+    .bank_sched_refpb_ok  (refpb_ok),
+    .bank_sched_refab_ok  (refab_ok),
+    .bank_sched_chan_ok   (chan_ok),
+    .bank_all_open        (open_table),
+    .bank_all_closed      (all_closed),
+    .slot_sched_rd_ok     (slot_rd_ok),
+    .slot_sched_wr_ok     (slot_wr_ok),
+    .ref_sched_req        (ref_req),
+    .pwr_sched_cmd        (pwr_cmd),
+    .sched_pwr_ready      (pwr_ready),
+    .seq_sched_cmd        (seq_cmd),
+    .sched_seq_ready      (seq_ready),
+    .init_sched_cmd       (init_cmd),
+    .sched_init_ready     (init_ready),
+    .seq_sched_quiesce    (seq_quiesce),
+    .init_sched_quiesce   (init_quiesce),
+    .pwr_sched_quiesce    (pwr_quiesce),
+    .sched_all_quiesced   (quiesced),
+    .sched_pwr_idle       (pwr_idle),
+    .sched_all_cmd        (issue)
+  );
+
+  // Models
+  bank_model  bank;
+  slot_model  slots;
+  queue_model queue;
+  ref_sched   ref_model;
+  phase_t     ph;
+
+  longint     now;
+  longint     total_cycles;
+  bit         expect_valid;
+  lmc_cmd_issue_t expected;
+  lmc_pick_t  last_pick;
+  bit         traffic_on;
+  bit         running;
+  bit         use_reference;
+  longint     stat_cols;
+  longint     stat_rows;
+  longint     stat_refresh;
+  longint     stat_back_to_back;
+  bit         prev_col;
+  int         checks_passed;
+
+  // Refresh requests as the refresh unit would keep them
+  bit         rq_valid[8];
+  bit         rq_forced[8];
+  int         rq_bank[8];
+  longint     rq_start[8];
+
+  // Directed idle-path probe
+  int         probe_state;
+  int         probe_bank;
+  int unsigned probe_row;
+  int         probe_entry;
+  longint     probe_cycle;
+  int         probe_done;
+
+  function automatic void fail(string reason);
+    $display("TEST FAILED: %s (phase %s, cycle %0d)", reason, ph.name, now);
+    $fatal(1, "TEST FAILED: %s", reason);
+  endfunction
+
+  function automatic string row_text(lmc_row_cmd_t r);
+    return $sformatf("v%0d op%0d all%0d L%0d B%0d R%0d", r.valid, r.op, r.all_layers, r.layer, r.bank, r.row);
+  endfunction
+
+  function automatic string col_text(lmc_cmd_issue_t c);
+    return $sformatf("v%0d w%0d ap%0d L%0d G%0d B%0d C%0d src%0d e%0d", c.col.valid, c.col.write, c.col.auto_pre,
+                     c.col.layer, c.col.layer_group, c.col.bank, c.col.col, c.col_src, c.col_entry);
+  endfunction
+
+  function automatic bit same_row(lmc_row_cmd_t a, lmc_row_cmd_t b);
+    if (a.valid != b.valid) return 0;
+    if (!a.valid) return 1;
+    return a.op == b.op && a.all_layers == b.all_layers && a.layer == b.layer && a.bank == b.bank &&
+           a.row == b.row && a.mr_addr == b.mr_addr && a.mr_data == b.mr_data;
+  endfunction
+
+  function automatic bit same_col(lmc_cmd_issue_t a, lmc_cmd_issue_t b);
+    if (a.col.valid != b.col.valid) return 0;
+    if (!a.col.valid) return 1;
+    return a.col == b.col && a.col_src == b.col_src && a.col_entry == b.col_entry;
+  endfunction
+
+  // Configuration of a phase
+  function automatic lmc_cfg_t make_cfg(phase_t p);
+    lmc_cfg_t    c;
+    lmc_timing_t t;
+    c = '0;
+    c.boot.layers_log2     = p.layers_log2[1:0];
+    c.boot.merged          = p.merged;
+    c.sched.in_order       = p.in_order;
+    c.sched.wr_high_mark   = p.wr_high[6:0];
+    c.sched.wr_low_mark    = p.wr_low[6:0];
+    c.sched.age_cap        = p.age_cap[11:0];
+    c.sched.switch_after   = p.switch_after[3:0];
+    c.sched.page_idle      = p.page_idle[7:0];
+    c.power.refresh_enable = 1'b1;
+    c.power.all_bank       = p.all_bank;
+    t = '0;
+    t.t_rcd   = 4;
+    t.t_rp    = 4;
+    t.t_ras   = 9;
+    t.t_rc    = 13;
+    t.t_rrd_s = 2;
+    t.t_rrd_l = 3;
+    t.t_ccd_s = p.t_ccd_s[7:0];
+    t.t_ccd_l = 2;
+    t.t_faw   = 11;
+    t.t_rtp   = 3;
+    t.t_wr    = 4;
+    t.t_wtr_s = 1;
+    t.t_wtr_l = 3;
+    t.t_refi  = 1300;
+    t.t_rfcpb = 18;
+    t.t_rfcab = 34;
+    t.t_xp    = 3;
+    t.t_cke   = 3;
+    t.t_xs    = 24;
+    t.t_ckesr = 6;
+    t.t_mrd   = 3;
+    t.rl      = 11;
+    t.wl      = 5;
+    t.gap_rw  = 2;
+    t.gap_wr  = 2;
+    c.timing[0] = t;
+    t.half_rate = 1'b1;
+    t.rl        = 7;
+    t.wl        = 3;
+    c.timing[1] = t;
+    c.timing_sel = p.half_rate;
+    return c;
+  endfunction
+
+  function automatic int refresh_margin();
+    lmc_timing_t t;
+    t = cfg.timing[cfg.timing_sel];
+    return (cfg.power.all_bank ? t.t_rfcab : t.t_rfcpb) + t.t_rp;
+  endfunction
+
+  // Readiness for the coming cycle from history through the previous one
+  function automatic void compute_ready();
+    string why;
+    act_ok   = '0;
+    pre_ok   = '0;
+    rd_ok    = '0;
+    wr_ok    = '0;
+    refpb_ok = '0;
+    refab_ok = '0;
+    chan_ok  = '0;
+    for (int b = 0; b < LMC_BANKS_MAX; b++) begin
+      open_table[b] = bank.open[b];
+      if (bank.bank_exists(b)) begin
+        act_ok[b]   = bank.act_legal(b, now + 1, why);
+        pre_ok[b]   = bank.pre_legal(b, now + 1, why);
+        rd_ok[b]    = bank.col_legal(b, 0, now + 1, why);
+        wr_ok[b]    = bank.col_legal(b, 1, now + 1, why);
+        refpb_ok[b] = bank.refpb_legal(b, now + 1, why);
+      end
+    end
+    for (int l = 0; l < bank.layers(); l++) begin
+      refab_ok[l] = bank.refab_legal(l, 0, now + 1, why);
+    end
+    for (int op = LMC_ROW_PREA; op <= LMC_ROW_MRW; op++) begin
+      lmc_row_cmd_t r;
+      if (op == LMC_ROW_REFPB) continue;
+      r            = '0;
+      r.valid      = 1;
+      r.op         = lmc_row_op_e'(op);
+      r.all_layers = 1;
+      chan_ok[op]  = bank.row_legal(r, now + 1, why);
+    end
+    all_closed = bank.all_closed(now);
+    slot_rd_ok = '0;
+    slot_wr_ok = '0;
+    for (int l = 0; l < (ph.merged ? (ph.layers_log2 == 3 ? 2 : 1) : bank.layers()); l++) begin
+      slot_rd_ok[l] = slots.legal(l, 0, now + 1, why);
+      slot_wr_ok[l] = slots.legal(l, 1, now + 1, why);
+    end
+
+    // Hide some legal commands at random
+    if (ph.throttle_pct > 0) begin
+      for (int b = 0; b < LMC_BANKS_MAX; b++) begin
+        if ($urandom_range(99) < ph.throttle_pct) act_ok[b] = 1'b0;
+        if ($urandom_range(99) < ph.throttle_pct) pre_ok[b] = 1'b0;
+        if ($urandom_range(99) < ph.throttle_pct) rd_ok[b] = 1'b0;
+        if ($urandom_range(99) < ph.throttle_pct) wr_ok[b] = 1'b0;
+      end
+      for (int l = 0; l < 8; l++) begin
+        if ($urandom_range(99) < ph.throttle_pct) slot_rd_ok[l] = 1'b0;
+        if ($urandom_range(99) < ph.throttle_pct) slot_wr_ok[l] = 1'b0;
+      end
+    end
+  endfunction
+
+  // Check the commands issued this cycle and apply them to the models
+  function automatic void check_issue(lmc_cmd_issue_t c);
+    string why;
+    for (int p = 0; p < 2; p++) begin
+      if (c.row[p].valid) begin
+        if (!bank.row_legal(c.row[p], now, why)) begin
+          fail($sformatf("illegal row command on port %0d (%s): %s", p, row_text(c.row[p]), why));
+        end
+        bank.apply_row(c.row[p], now);
+        stat_rows++;
+        if (c.row[p].op inside {LMC_ROW_REFPB, LMC_ROW_REFAB}) begin
+          stat_refresh++;
+        end
+      end
+    end
+    if (c.col.valid) begin
+      int b;
+      int target;
+      b      = bank.index(c.col.layer, c.col.bank);
+      target = ph.merged ? c.col.layer_group : c.col.layer;
+      if (!bank.col_legal(b, c.col.write, now, why)) begin
+        fail($sformatf("illegal column command (%s): %s", col_text(c), why));
+      end
+      if (!slots.legal(target, c.col.write, now, why)) begin
+        fail($sformatf("column command breaks the slot order (%s): %s", col_text(c), why));
+      end
+      bank.apply_col(c.col, now);
+      slots.apply(target, c.col.write, now);
+      stat_cols++;
+      if (prev_col) begin
+        stat_back_to_back++;
+      end
+    end
+    prev_col = c.col.valid;
+    slots.prune(now);
+  endfunction
+
+  // Refresh requests follow the commands issued, one cycle late
+  function automatic void update_refresh(lmc_cmd_issue_t c);
+    int layers;
+    layers = ph.merged ? 1 : (1 << ph.layers_log2);
+    for (int l = 0; l < 8; l++) begin
+      ref_req[l]        = '0;
+      ref_req[l].valid  = rq_valid[l];
+      ref_req[l].forced = rq_forced[l];
+      ref_req[l].bank   = rq_bank[l][3:0];
+    end
+    for (int l = 0; l < layers; l++) begin
+      if (rq_valid[l]) begin
+        for (int p = 0; p < 2; p++) begin
+          if (c.row[p].valid && (c.row[p].all_layers || c.row[p].layer == l)) begin
+            if ((c.row[p].op == LMC_ROW_REFAB) ||
+                (c.row[p].op == LMC_ROW_REFPB && c.row[p].bank == rq_bank[l])) begin
+              rq_valid[l]  = 0;
+              rq_forced[l] = 0;
+            end
+          end
+        end
+      end
+      if (rq_valid[l] && !rq_forced[l] && now - rq_start[l] > ph.forced_after) begin
+        rq_forced[l] = 1;
+      end
+      if (rq_valid[l] && rq_forced[l] && now - rq_start[l] > ph.forced_after + 3000) begin
+        int b;
+        string why;
+        b = bank.index(l, rq_bank[l]);
+        void'(bank.refpb_legal(b, now + 1, why));
+        $display("  why: %s pre_at %0d last_act %0d ref_until %0d chan %0d", why, bank.pre_at[b], bank.last_act[b],
+                 bank.ref_until[b], bank.chan_until);
+        $display("  refresh target layer %0d bank %0d: open %0d pre_ok %0d refpb_ok %0d serve %0d close %0d",
+                 l, rq_bank[l], bank.open[b], pre_ok[b], refpb_ok[b], ref_model.serve[l], ref_model.close_phase[l]);
+        fail($sformatf("forced refresh of layer %0d not served", l));
+      end
+      if (!rq_valid[l] && ph.refresh_permille > 0 && $urandom_range(999) < ph.refresh_permille) begin
+        rq_valid[l]  = 1;
+        rq_forced[l] = 0;
+        rq_bank[l]   = ph.all_bank ? 0 : $urandom_range(15);
+        rq_start[l]  = now;
+      end
+    end
+  endfunction
+
+  // Queue view for this cycle
+  function automatic void drive_view();
+    int margin;
+    margin = refresh_margin();
+    for (int i = 0; i < RD_ENTRIES; i++) begin
+      tb_entry_t e;
+      e = queue.rd[i];
+      rd_ent[i]           = '0;
+      rd_ent[i].valid     = e.valid;
+      rd_ent[i].bank      = e.bank[6:0];
+      rd_ent[i].row       = e.row[15:0];
+      rd_ent[i].col       = e.col[5:0];
+      rd_ent[i].qos_high  = e.qos;
+      rd_ent[i].past_cap  = e.alloc && (now - e.enq >= ph.age_cap);
+      rd_ent[i].row_state = !bank.open[e.bank] ? LMC_ROWST_CLOSED :
+                            (bank.open_row[e.bank] == e.row) ? LMC_ROWST_HIT : LMC_ROWST_CONFLICT;
+      rd_due[i]           = e.alloc && (now - e.enq + margin >= ph.age_cap);
+      for (int j = 0; j < RD_ENTRIES; j++) begin
+        rd_older[i][j] = e.alloc && queue.rd[j].alloc && queue.rd[j].seq < e.seq;
+      end
+    end
+    for (int i = 0; i < WR_ENTRIES; i++) begin
+      tb_entry_t e;
+      e = queue.wr[i];
+      wr_ent[i]           = '0;
+      wr_ent[i].valid     = e.valid;
+      wr_ent[i].fill      = e.fill;
+      wr_ent[i].bank      = e.bank[6:0];
+      wr_ent[i].row       = e.row[15:0];
+      wr_ent[i].col       = e.col[5:0];
+      wr_ent[i].qos_high  = e.qos;
+      wr_ent[i].past_cap  = e.alloc && (now - e.enq >= ph.age_cap);
+      wr_ent[i].row_state = !bank.open[e.bank] ? LMC_ROWST_CLOSED :
+                            (bank.open_row[e.bank] == e.row) ? LMC_ROWST_HIT : LMC_ROWST_CONFLICT;
+      wr_due[i]           = e.alloc && (now - e.enq + margin >= ph.age_cap);
+      for (int j = 0; j < WR_ENTRIES; j++) begin
+        wr_older[i][j] = e.alloc && queue.wr[j].alloc && queue.wr[j].seq < e.seq;
+      end
+    end
+    wr_count = 7'(queue.wr_count());
+  endfunction
+
+  // Hand the same view to the reference model
+  function automatic void load_reference(lmc_cmd_issue_t c);
+    ref_in_t in;
+    ref_model.ent.delete();
+    for (int i = 0; i < RD_ENTRIES; i++) begin
+      ref_entry_t e;
+      e.valid    = rd_ent[i].valid;
+      e.wq       = 0;
+      e.index    = i;
+      e.fill     = 0;
+      e.bank     = queue.rd[i].bank;
+      e.row      = queue.rd[i].row;
+      e.col      = queue.rd[i].col;
+      e.state    = rd_ent[i].row_state;
+      e.qos      = rd_ent[i].qos_high;
+      e.past_cap = rd_ent[i].past_cap;
+      e.due      = rd_due[i];
+      e.seq      = queue.rd[i].seq;
+      ref_model.ent.push_back(e);
+    end
+    for (int i = 0; i < WR_ENTRIES; i++) begin
+      ref_entry_t e;
+      e.valid    = wr_ent[i].valid;
+      e.wq       = 1;
+      e.index    = i;
+      e.fill     = wr_ent[i].fill;
+      e.bank     = queue.wr[i].bank;
+      e.row      = queue.wr[i].row;
+      e.col      = queue.wr[i].col;
+      e.state    = wr_ent[i].row_state;
+      e.qos      = wr_ent[i].qos_high;
+      e.past_cap = wr_ent[i].past_cap;
+      e.due      = wr_due[i];
+      e.seq      = queue.wr[i].seq;
+      ref_model.ent.push_back(e);
+    end
+    in.cfg        = cfg;
+    in.cmd        = c;
+    in.act_ok     = act_ok;
+    in.pre_ok     = pre_ok;
+    in.rd_ok      = rd_ok;
+    in.wr_ok      = wr_ok;
+    in.refpb_ok   = refpb_ok;
+    in.refab_ok   = refab_ok;
+    in.chan_ok    = chan_ok;
+    in.open       = open_table;
+    in.all_closed = all_closed;
+    in.slot_rd_ok = slot_rd_ok;
+    in.slot_wr_ok = slot_wr_ok;
+    in.ref_req    = ref_req;
+    in.init_cmd   = init_cmd;
+    in.seq_cmd    = seq_cmd;
+    in.pwr_cmd    = pwr_cmd;
+    in.quiesce    = seq_quiesce || init_quiesce || pwr_quiesce;
+    in.wr_count   = wr_count;
+    ref_model.in  = in;
+  endfunction
+
+  // Idle fast path: an idle row-hit read goes out the cycle after it is enqueued
+  function automatic void probe_hook();
+    int layer;
+    if (ph.kind != PHASE_IDLE) return;
+    layer = probe_bank / 16;
+    case (probe_state)
+      0: begin
+        if (queue.empty() && pwr_idle && pwr_step == 0) begin
+          probe_bank  = (ph.merged ? 0 : $urandom_range((1 << ph.layers_log2) - 1)) * 16 + $urandom_range(15);
+          probe_row   = $urandom_range(7);
+          probe_entry = queue.add(now, 0, 0, probe_bank, probe_row, 0);
+          probe_state = 1;
+        end
+      end
+      1: begin
+        int group;
+        group = (ph.merged && ph.layers_log2 == 3) ? (slot_rd_ok[1] ? 1 : 0) : 0;
+        if (queue.empty() && pwr_idle && bank.open[probe_bank] && bank.open_row[probe_bank] == probe_row &&
+            rd_ok[probe_bank] && slot_rd_ok[ph.merged ? group : layer] && !pwr_cmd.valid && !issue.row[0].valid &&
+            !issue.row[1].valid && !issue.col.valid) begin
+          probe_entry = queue.add(now, 0, 0, probe_bank, probe_row, 0);
+          queue.rd[probe_entry].col = (queue.rd[probe_entry].col & ~1) | group;
+          probe_cycle = now;
+          probe_state = 2;
+        end else if (queue.empty() && !bank.open[probe_bank]) begin
+          probe_state = 0;
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void probe_check();
+    if (ph.kind != PHASE_IDLE || probe_state != 2) return;
+    if (now == probe_cycle) begin
+      if (!(pick.valid && pick.src == LMC_SRC_READ && pick.entry == probe_entry)) begin
+        fail("idle row-hit read not picked in the cycle it was enqueued");
+      end
+    end else if (now == probe_cycle + 1) begin
+      if (!(issue.col.valid && issue.col_src == LMC_SRC_READ && issue.col_entry == probe_entry)) begin
+        fail("idle row-hit read not issued the cycle after it was enqueued");
+      end
+      probe_done++;
+      probe_state = 0;
+    end
+  endfunction
+
+  // Quiesce, self-refresh and mode-register writes through the maintenance ports
+  bit     init_taken;
+  bit     seq_taken;
+  bit     pwr_taken;
+  int     maint_step;
+  longint maint_since;
+  int     maint_rounds;
+  int     pwr_step;
+  int     pwr_rounds;
+
+  function automatic lmc_row_cmd_t chan_cmd(lmc_row_op_e op, int mr_addr, int mr_data);
+    lmc_row_cmd_t r;
+    r            = '0;
+    r.valid      = 1'b1;
+    r.op         = op;
+    r.all_layers = 1'b1;
+    r.mr_addr    = 8'(mr_addr);
+    r.mr_data    = 8'(mr_data);
+    return r;
+  endfunction
+
+  function automatic void maint_hook();
+    if (seq_taken) seq_cmd = '0;
+    if (init_taken) init_cmd = '0;
+    if (pwr_taken) pwr_cmd = '0;
+
+    // Power-down entry and exit between idle probes
+    if (ph.kind == PHASE_IDLE) begin
+      if (pwr_step == 0 && probe_state == 0 && pwr_idle && queue.empty() && !bank.power &&
+          $urandom_range(99) < 20) begin
+        pwr_cmd     = chan_cmd(LMC_ROW_PDE, 0, 0);
+        pwr_step    = 1;
+        maint_since = now;
+      end else if (pwr_step == 1 && !pwr_cmd.valid && now - maint_since > 8) begin
+        pwr_cmd  = chan_cmd(LMC_ROW_PDX, 0, 0);
+        pwr_step = 2;
+      end else if (pwr_step == 2 && !pwr_cmd.valid) begin
+        pwr_step = 0;
+        pwr_rounds++;
+      end
+      if (pwr_step != 0 && now - maint_since > 200) begin
+        fail("power-down entry or exit stuck");
+      end
+      return;
+    end
+    if (ph.kind != PHASE_QUIESCE) return;
+
+    // Quiesce, then self-refresh and mode-register writes through the init and sequencer ports
+    case (maint_step)
+      0: begin
+        if (now - maint_since > 300) begin
+          seq_quiesce = 1'b1;
+          maint_step  = 1;
+          maint_since = now;
+        end
+      end
+      1: begin
+        if (quiesced) begin
+          init_cmd    = chan_cmd(LMC_ROW_MRW, 8'h21, maint_rounds);
+          seq_cmd     = chan_cmd(LMC_ROW_SRE, 0, 0);
+          maint_step  = 2;
+          maint_since = now;
+        end else if (now - maint_since > 600) begin
+          fail("quiesce did not complete");
+        end
+      end
+      2: begin
+        if (!seq_cmd.valid && !init_cmd.valid && now - maint_since > 20) begin
+          seq_cmd    = chan_cmd(LMC_ROW_SRX, 0, 0);
+          maint_step = 3;
+        end
+      end
+      3: begin
+        if (!seq_cmd.valid) begin
+          seq_cmd    = chan_cmd(LMC_ROW_MRW, 8'h03, maint_rounds);
+          maint_step = 4;
+        end
+      end
+      4: begin
+        if (!seq_cmd.valid) begin
+          seq_quiesce  = 1'b0;
+          maint_step   = 0;
+          maint_since  = now;
+          maint_rounds++;
+        end
+      end
+      default: ;
+    endcase
+    if (maint_step != 0 && now - maint_since > 2000) begin
+      fail("maintenance step stuck");
+    end
+  endfunction
+
+  // Print the state around the oldest waiting entry
+  function automatic void describe_oldest();
+    foreach (ref_model.ent[i]) begin
+      ref_entry_t e;
+      int         l;
+      e = ref_model.ent[i];
+      l = e.bank / 16;
+      if (e.valid && now - (e.wq ? queue.wr[e.index].enq : queue.rd[e.index].enq) > ph.starve_limit) begin
+        $display("  oldest: %s entry %0d fill %0d bank %0d row %0d state %0d cap %0d due %0d qos %0d",
+                 e.wq ? "write" : "read", e.index, e.fill, e.bank, e.row, e.state, e.past_cap, e.due, e.qos);
+        $display("  mode_write %0d count %0d pre_hold %0d col_hold %0d open %0d open_row %0d",
+                 ref_model.mode_write, ref_model.count, ref_model.pre_hold[e.bank],
+                 ref_model.col_hold[e.bank], bank.open[e.bank], bank.open_row[e.bank]);
+        $display("  ready act %0d pre %0d rd %0d wr %0d slot rd %0d wr %0d; refresh layer %0d valid %0d forced %0d bank %0d serve %0d close %0d",
+                 act_ok[e.bank], pre_ok[e.bank], rd_ok[e.bank], wr_ok[e.bank], slot_rd_ok[l], slot_wr_ok[l], l,
+                 ref_req[l].valid, ref_req[l].forced, ref_req[l].bank, ref_model.serve[l], ref_model.close_phase[l]);
+        break;
+      end
+    end
+  endfunction
+
+  // One controller cycle
+  task automatic step();
+    lmc_cmd_issue_t c;
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    now++;
+    total_cycles++;
+    if (total_cycles > WATCHDOG_CYCLES) begin
+      fail("watchdog expired");
+    end
+    c = issue;
+
+    // Compare what was registered with the reference
+    if (expect_valid && use_reference) begin
+      for (int p = 0; p < 2; p++) begin
+        if (!same_row(c.row[p], expected.row[p])) begin
+          fail($sformatf("row port %0d: got %s, expected %s", p, row_text(c.row[p]), row_text(expected.row[p])));
+        end
+      end
+      if (!same_col(c, expected)) begin
+        fail($sformatf("column: got %s, expected %s", col_text(c), col_text(expected)));
+      end
+      checks_passed++;
+    end
+
+    compute_ready();
+    check_issue(c);
+    update_refresh(c);
+    queue.advance(now, last_pick, 1'b1);
+    if (traffic_on) begin
+      queue.arrive(now);
+    end
+    maint_hook();
+    if (running) begin
+      probe_hook();
+    end
+    drive_view();
+
+    // Let the pick settle, then check it
+    #3;
+    load_reference(c);
+    ref_model.compute();
+    if (use_reference) begin
+      if (pwr_idle !== ref_model.pwr_idle) fail("sched_pwr_idle differs from the reference");
+      if (pick !== ref_model.exp_pick && (pick.valid || ref_model.exp_pick.valid)) begin
+        fail($sformatf("pick: got v%0d src%0d e%0d, expected v%0d src%0d e%0d", pick.valid, pick.src, pick.entry,
+                       ref_model.exp_pick.valid, ref_model.exp_pick.src, ref_model.exp_pick.entry));
+      end
+      if (init_ready !== ref_model.exp_init_ready || seq_ready !== ref_model.exp_seq_ready ||
+          pwr_ready !== ref_model.exp_pwr_ready) begin
+        fail("maintenance ready differs from the reference");
+      end
+      if (quiesced !== ref_model.exp_quiesced) fail("sched_all_quiesced differs from the reference");
+    end
+    probe_check();
+    init_taken   = init_ready;
+    seq_taken    = seq_ready;
+    pwr_taken    = pwr_ready;
+    expected     = ref_model.exp_cmd;
+    expect_valid = 1;
+    ref_model.commit();
+    last_pick = pick;
+    if (ph.starve_limit > 0 && queue.oldest_valid(now) > ph.starve_limit) begin
+      describe_oldest();
+      fail($sformatf("an entry waited %0d cycles", queue.oldest_valid(now)));
+    end
+  endtask
+
+  task automatic reset_dut();
+    rst_n        = 1'b0;
+    rd_ent       = '0;
+    wr_ent       = '0;
+    rd_older     = '0;
+    wr_older     = '0;
+    rd_due       = '0;
+    wr_due       = '0;
+    wr_count     = '0;
+    act_ok       = '0;
+    pre_ok       = '0;
+    rd_ok        = '0;
+    wr_ok        = '0;
+    refpb_ok     = '0;
+    refab_ok     = '0;
+    chan_ok      = '0;
+    open_table   = '0;
+    all_closed   = 1'b1;
+    slot_rd_ok   = '0;
+    slot_wr_ok   = '0;
+    ref_req      = '0;
+    pwr_cmd      = '0;
+    seq_cmd      = '0;
+    init_cmd     = '0;
+    seq_quiesce  = 1'b0;
+    init_quiesce = 1'b0;
+    pwr_quiesce  = 1'b0;
+    repeat (3) @(posedge clk);
+  endtask
+
+  task automatic run_phase(phase_t p);
+    longint start_cycles;
+    ph  = p;
+    cfg = make_cfg(p);
+    reset_dut();
+    bank      = new(cfg.timing[cfg.timing_sel], p.merged, p.layers_log2);
+    slots     = new(cfg.timing[cfg.timing_sel], p.merged, p.layers_log2);
+    queue     = new(RD_ENTRIES, WR_ENTRIES);
+    ref_model = new();
+    queue.layers             = 1 << p.layers_log2;
+    queue.merged             = p.merged;
+    queue.knobs.rd_pct       = p.rd_pct;
+    queue.knobs.wr_pct       = p.wr_pct;
+    queue.knobs.fill_pct     = p.fill_pct;
+    queue.knobs.wait_pct     = p.wait_pct;
+    queue.knobs.qos_pct      = p.qos_pct;
+    queue.knobs.banks_used   = p.banks_used;
+    queue.knobs.rows_used    = p.rows_used;
+    queue.knobs.layers_used  = p.layers_used;
+    now               = -1;
+    expect_valid      = 0;
+    last_pick         = '0;
+    stat_cols         = 0;
+    stat_rows         = 0;
+    stat_refresh      = 0;
+    stat_back_to_back = 0;
+    prev_col          = 0;
+    probe_state       = 0;
+    probe_done        = 0;
+    maint_step        = 0;
+    maint_since       = 0;
+    maint_rounds      = 0;
+    pwr_step          = 0;
+    pwr_rounds        = 0;
+    init_taken        = 0;
+    seq_taken         = 0;
+    pwr_taken         = 0;
+    foreach (rq_valid[l]) begin
+      rq_valid[l]  = 0;
+      rq_forced[l] = 0;
+      rq_bank[l]   = 0;
+      rq_start[l]  = 0;
+    end
+    begin
+      string org;
+      string policy;
+      org    = p.merged ? "merged" : "independent";
+      policy = p.in_order ? "in-order" : "FR-FCFS";
+      if (p.half_rate) org = {org, " half-rate"};
+      if (p.all_bank) policy = {policy, " all-bank refresh"};
+      $display("[%0d+%0d] phase %s: %0d layers %s, %s, %0d cycles", RD_ENTRIES, WR_ENTRIES, p.name,
+               1 << p.layers_log2, org, policy, p.cycles);
+    end
+    start_cycles = total_cycles;
+    traffic_on   = (p.kind != PHASE_IDLE);
+    running      = 1;
+
+    // Run the phase, then stop arrivals and drain
+    begin
+      int drain;
+      drain = 0;
+      while (running || !queue.empty() || seq_quiesce || seq_cmd.valid || init_cmd.valid || pwr_step != 0) begin
+        if (!running && seq_quiesce && p.kind == PHASE_QUIESCE && maint_step == 0) seq_quiesce = 1'b0;
+        step();
+        if (running && (now + 1) % 5000 == 0) begin
+          $display("  cycle %0d: %0d columns, %0d row commands, %0d refreshes, %0d reference checks", now + 1,
+                   stat_cols, stat_rows, stat_refresh, checks_passed);
+        end
+        if (now + 1 >= p.cycles) begin
+          running    = 0;
+          traffic_on = 0;
+        end
+        if (!running) begin
+          drain++;
+          if (drain > 6000) fail("queues did not drain");
+        end
+      end
+    end
+    $display("  done: %0d columns (%0d back to back), %0d row commands, %0d refreshes, worst read wait %0d, worst write wait %0d",
+             stat_cols, stat_back_to_back, stat_rows, stat_refresh, queue.worst_rd_wait, queue.worst_wr_wait);
+
+    // Phase-specific figures
+    if (queue.issued_rd + queue.issued_wr == 0 && p.kind != PHASE_IDLE) fail("no traffic issued");
+    if (p.kind == PHASE_R9) begin
+      $display("  R9: worst read wait %0d against age cap %0d + 64", queue.worst_rd_wait, p.age_cap);
+      if (queue.worst_rd_wait > p.age_cap + 64) fail("read waited longer than the age cap plus 64");
+    end
+    if (p.kind == PHASE_IDLE) begin
+      $display("  idle fast path: %0d probes issued one cycle after enqueue, %0d power-down rounds", probe_done,
+               pwr_rounds);
+      if (pwr_rounds < 3) fail("too few power-down rounds");
+      if (probe_done < 10) fail("too few idle fast-path probes");
+    end
+    if (p.kind == PHASE_QUIESCE) begin
+      $display("  quiesce rounds with SRE, SRX and MRW: %0d", maint_rounds);
+      if (maint_rounds < 3) fail("too few quiesce rounds");
+    end
+    if (stat_back_to_back < p.min_back_to_back) fail("merged organization issued no back-to-back column commands");
+    if (p.refresh_permille > 0 && stat_refresh == 0) fail("no refresh issued");
+  endtask
+
+  function automatic phase_t base_phase(string name, int layers_log2, bit merged);
+    phase_t p;
+    p.name             = name;
+    p.kind             = PHASE_RANDOM;
+    p.layers_log2      = layers_log2;
+    p.merged           = merged;
+    p.half_rate        = 0;
+    p.in_order         = 0;
+    p.all_bank         = 0;
+    p.page_idle        = 24;
+    p.age_cap          = 600;
+    p.switch_after     = 4;
+    p.wr_high          = WR_ENTRIES * 3 / 4;
+    p.wr_low           = WR_ENTRIES / 4;
+    p.refresh_permille = 8;
+    p.forced_after     = 300;
+    p.throttle_pct     = 10;
+    p.cycles           = 8000;
+    p.rd_pct           = 25;
+    p.wr_pct           = 15;
+    p.fill_pct         = 15;
+    p.wait_pct         = 10;
+    p.qos_pct          = 20;
+    p.banks_used       = 6;
+    p.rows_used        = 3;
+    p.layers_used      = 8;
+    p.t_ccd_s          = 1;
+    p.starve_limit     = 4000;
+    p.min_back_to_back = 0;
+    return p;
+  endfunction
+
+  initial begin
+    phase_t p;
+    phase_t phases[$];
+    string  only;
+    int     seed;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    use_reference = !$test$plusargs("no_ref");
+    if (!use_reference) begin
+      $display("reference comparison off: checking command legality and directed figures only");
+    end
+    void'($urandom(seed));
+    $display("tb_scheduler: %0d read and %0d write entries, seed %0d", RD_ENTRIES, WR_ENTRIES, seed);
+    total_cycles  = 0;
+    checks_passed = 0;
+
+    // Random traffic in every organization
+    phases.push_back(base_phase("indep4", 2, 0));
+    phases.push_back(base_phase("indep8", 3, 0));
+    phases.push_back(base_phase("indep2", 1, 0));
+    phases.push_back(base_phase("merged4", 2, 1));
+    phases.push_back(base_phase("merged8", 3, 1));
+    p = base_phase("merged2-half", 1, 1);
+    p.half_rate = 1;
+    phases.push_back(p);
+    p = base_phase("indep4-half", 2, 0);
+    p.half_rate = 1;
+    phases.push_back(p);
+    p = base_phase("indep8-half", 3, 0);
+    p.half_rate = 1;
+    phases.push_back(p);
+
+    // Policies
+    p = base_phase("in-order", 2, 0);
+    p.in_order     = 1;
+    p.rd_pct       = 10;
+    p.wr_pct       = 6;
+    phases.push_back(p);
+    p = base_phase("closed-page", 2, 0);
+    p.page_idle = 0;
+    phases.push_back(p);
+    p = base_phase("all-bank-refresh", 2, 0);
+    p.all_bank         = 1;
+    p.refresh_permille = 3;
+    p.forced_after     = 60;
+    p.age_cap          = 200;
+    phases.push_back(p);
+    p = base_phase("all-bank-merged", 2, 1);
+    p.all_bank         = 1;
+    p.refresh_permille = 3;
+    p.forced_after     = 60;
+    p.age_cap          = 200;
+    phases.push_back(p);
+    p = base_phase("overload", 2, 0);
+    p.rd_pct       = 60;
+    p.wr_pct       = 45;
+    p.age_cap      = 150;
+    p.starve_limit = 10000;
+    phases.push_back(p);
+    p = base_phase("qos-and-cap", 3, 0);
+    p.qos_pct  = 50;
+    p.age_cap  = 120;
+    p.rows_used = 6;
+    phases.push_back(p);
+
+    // R4: exact readiness, back-to-back candidates to one layer and one bank
+    p = base_phase("r4-one-layer", 2, 0);
+    p.throttle_pct = 0;
+    p.layers_used  = 1;
+    p.banks_used   = 16;
+    p.rows_used    = 4;
+    p.rd_pct       = 70;
+    p.wr_pct       = 40;
+    phases.push_back(p);
+    p = base_phase("r4-one-bank", 2, 0);
+    p.throttle_pct = 0;
+    p.layers_used  = 1;
+    p.banks_used   = 1;
+    p.rows_used    = 2;
+    p.rd_pct       = 60;
+    p.wr_pct       = 30;
+    phases.push_back(p);
+    p = base_phase("r4-merged-b2b", 2, 1);
+    p.throttle_pct     = 0;
+    p.banks_used       = 16;
+    p.rows_used        = 1;
+    p.rd_pct           = 80;
+    p.wr_pct           = 20;
+    p.min_back_to_back = 100;
+    phases.push_back(p);
+    p = base_phase("r4-merged-ccd2", 2, 1);
+    p.throttle_pct = 0;
+    p.banks_used   = 16;
+    p.rows_used    = 1;
+    p.rd_pct       = 80;
+    p.t_ccd_s      = 2;
+    phases.push_back(p);
+
+    // R9: saturating writes, sparse reads
+    p = base_phase("r9-write-stream", 2, 0);
+    p.kind             = PHASE_R9;
+    p.throttle_pct     = 0;
+    p.rd_pct           = 1;
+    p.wr_pct           = 100;
+    p.fill_pct         = 0;
+    p.wait_pct         = 0;
+    p.qos_pct          = 0;
+    p.rows_used        = 1;
+    p.banks_used       = 16;
+    p.age_cap          = 300;
+    p.wr_high          = 4;
+    p.wr_low           = 2;
+    p.refresh_permille = 0;
+    p.cycles           = 20000;
+    phases.push_back(p);
+    p.name    = "r9-merged";
+    p.merged  = 1;
+    phases.push_back(p);
+
+    // Idle fast path
+    p = base_phase("idle-indep4", 2, 0);
+    p.kind             = PHASE_IDLE;
+    p.page_idle        = 255;
+    p.refresh_permille = 0;
+    p.throttle_pct     = 0;
+    p.cycles           = 3000;
+    phases.push_back(p);
+    p.name        = "idle-indep8";
+    p.layers_log2 = 3;
+    phases.push_back(p);
+    p.name   = "idle-merged4";
+    p.layers_log2 = 2;
+    p.merged = 1;
+    phases.push_back(p);
+    p.name        = "idle-merged8";
+    p.layers_log2 = 3;
+    phases.push_back(p);
+
+    // Quiesce and maintenance ports under traffic
+    p = base_phase("quiesce", 2, 0);
+    p.kind   = PHASE_QUIESCE;
+    p.cycles = 6000;
+    phases.push_back(p);
+
+    if (!$value$plusargs("phase=%s", only)) begin
+      only = "";
+    end
+    foreach (phases[n]) begin
+      if (only == "" || only == phases[n].name) begin
+        run_phase(phases[n]);
+      end
+    end
+
+    $display("%0d cycles, %0d cycle-by-cycle reference checks", total_cycles, checks_passed);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,101 @@
+// Scheduler read and write mode
+
+module lmc_sched_mode
+  import lmc_pkg::*;
+#(
+  parameter int unsigned RD_ENTRIES = 64,
+  parameter int unsigned WR_ENTRIES = 64
+) (
+  input  logic                  clk,
+  input  logic                  rst_n,
+  input  lmc_sched_cfg_t        sched_cfg,
+  input  logic [6:0]            queue_sched_wr_count,
+  input  logic [RD_ENTRIES-1:0] rd_read_type_s0,
+  input  logic [RD_ENTRIES-1:0] rd_capped_s0,
+  input  logic [WR_ENTRIES-1:0] wr_read_type_s0,
+  input  logic [WR_ENTRIES-1:0] wr_write_type_s0,
+  input  logic [WR_ENTRIES-1:0] wr_capped_s0,
+  input  logic                  col_issue_s0,
+  input  logic [RD_ENTRIES-1:0] col_rd_sel_s0,
+  input  logic [WR_ENTRIES-1:0] col_wr_sel_s0,
+  output logic                  mode_write_s0,
+  output logic                  mode_change_s0
+);
+
+  logic                  mode_write_q;
+  logic [3:0]            switch_count_q;
+  logic [3:0]            switch_count_d;
+  logic [RD_ENTRIES-1:0] rd_owed_q;
+  logic [WR_ENTRIES-1:0] wr_owed_q;
+  logic [RD_ENTRIES-1:0] rd_owed_d;
+  logic [WR_ENTRIES-1:0] wr_owed_d;
+  logic                  switch_hold;
+  logic                  read_pending;
+  logic                  write_pending;
+  logic                  read_capped;
+  logic                  write_capped;
+  logic                  other_capped;
+  logic                  age_switch;
+  logic                  mark_switch;
+
+  assign mode_write_s0 = mode_write_q;
+  assign switch_hold   = |rd_owed_q || |wr_owed_q;
+  assign read_pending  = |rd_read_type_s0 || |wr_read_type_s0;
+  assign write_pending = |wr_write_type_s0;
+  assign read_capped   = |(rd_capped_s0 & rd_read_type_s0) || |(wr_capped_s0 & wr_read_type_s0);
+  assign write_capped  = |(wr_capped_s0 & wr_write_type_s0);
+
+  // Decide the next direction
+  always_comb begin
+    other_capped = mode_write_q ? read_capped : write_capped;
+    age_switch   = other_capped && (switch_count_q >= sched_cfg.switch_after);
+
+    if (mode_write_q) begin
+      mark_switch = !write_pending ||
+                    ((queue_sched_wr_count <= sched_cfg.wr_low_mark) && read_pending);
+    end else begin
+      mark_switch = write_pending &&
+                    ((queue_sched_wr_count >= sched_cfg.wr_high_mark) || !read_pending);
+    end
+
+    mode_change_s0 = !switch_hold && (age_switch || mark_switch);
+  end
+
+  // Owe a column to every entry that was past the cap at an age switch, and keep the direction until all are
+  // picked. Count only columns meanwhile, so that under overload each turn still carries several columns.
+  always_comb begin
+    if (mode_change_s0 && age_switch) begin
+      rd_owed_d = mode_write_q ? (rd_capped_s0 & rd_read_type_s0) : '0;
+      wr_owed_d = mode_write_q ? (wr_capped_s0 & wr_read_type_s0) : (wr_capped_s0 & wr_write_type_s0);
+    end else begin
+      rd_owed_d = rd_owed_q & rd_read_type_s0 & ~(col_issue_s0 ? col_rd_sel_s0 : '0);
+      wr_owed_d = wr_owed_q & (mode_write_q ? wr_write_type_s0 : wr_read_type_s0) &
+                  ~(col_issue_s0 ? col_wr_sel_s0 : '0);
+    end
+
+    if (mode_change_s0 || !other_capped) begin
+      switch_count_d = '0;
+    end else if ((col_issue_s0 || !switch_hold) && (switch_count_q != '1)) begin
+      switch_count_d = switch_count_q + 4'd1;
+    end else begin
+      switch_count_d = switch_count_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_write_q   <= 1'b0;
+      switch_count_q <= '0;
+      rd_owed_q      <= '0;
+      wr_owed_q      <= '0;
+    end else begin
+      if (mode_change_s0) begin
+        mode_write_q <= !mode_write_q;
+      end
+      switch_count_q <= switch_count_d;
+      rd_owed_q      <= rd_owed_d;
+      wr_owed_q      <= wr_owed_d;
+    end
+  end
+
+endmodule
