@@ -1,2 +1,1 @@
 `verilator_config
-// Verilator lint waivers, each with its reason

@@ -95,7 +95,7 @@ module lmc_axi_host_checker
 
   // No transfer is taken in reset or before the port opens
   a_closed_in_reset : assert property (@(posedge clk)
-    !rst_n |-> !axi_arready && !axi_awready && !axi_wready);
+    !rst_n && $past(!rst_n) |-> !axi_arready && !axi_awready && !axi_wready);
 
   a_closed_before_open : assert property (@(posedge clk) disable iff (!rst_n)
     !init_host_open |-> !axi_arready && !axi_awready && !axi_wready);

@@ -204,9 +204,21 @@ module lmc_bank_timing_checker
     end
   end
 
+  // Compare with the layer set of the previous cycle, because readiness is
+  // registered and lags a boot configuration write by one cycle
+  logic [LMC_BANKS_MAX-1:0] bank_used_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_used_q <= '0;
+    end else begin
+      bank_used_q <= bank_used;
+    end
+  end
+
   a_unused_quiet : assert property (
     ((bank_sched_act_ok | bank_sched_pre_ok | bank_sched_rd_ok | bank_sched_wr_ok
-      | bank_sched_refpb_ok) & ~bank_used) == '0
+      | bank_sched_refpb_ok) & ~(bank_used | bank_used_q)) == '0
   ) else $error("unused bank reported ready");
 
 endmodule

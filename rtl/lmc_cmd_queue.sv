@@ -20,6 +20,8 @@ module lmc_cmd_queue
     input  logic                                               host_queue_fwd_ready,
     output lmc_sched_ent_t [   RD_ENTRIES-1:0]                 queue_sched_rd_ent,
     output lmc_sched_ent_t [   WR_ENTRIES-1:0]                 queue_sched_wr_ent,
+    output logic           [   RD_ENTRIES-1:0]                 queue_sched_rd_due,
+    output logic           [   WR_ENTRIES-1:0]                 queue_sched_wr_due,
     output logic           [   RD_ENTRIES-1:0][RD_ENTRIES-1:0] queue_sched_rd_older,
     output logic           [   WR_ENTRIES-1:0][WR_ENTRIES-1:0] queue_sched_wr_older,
     output logic           [              6:0]                 queue_sched_wr_count,
@@ -382,6 +384,19 @@ module lmc_cmd_queue
   assign issue_index = sched_all_cmd.col_entry[WR_IDX_W-1:0];
 
   // Read entries
+  // Age window in which a request would pass its cap during an all-bank refresh
+  // The window covers the longer refresh and a margin for the pick pipeline, so
+  // the scheduler serves such requests before it starts a refresh of their bank.
+  logic [11:0] due_window_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due_window_q <= '0;
+    end else begin
+      due_window_q <= 12'(cfg.timing[cfg.timing_sel].t_rfcab) + 12'd16;
+    end
+  end
+
   lmc_queue_rd_entries #(
       .RD_ENTRIES(RD_ENTRIES),
       .WR_ENTRIES(WR_ENTRIES)
@@ -422,6 +437,8 @@ module lmc_cmd_queue
       .rd_link             (rd_link),
       .rd_tag              (rd_tag),
       .queue_sched_rd_ent  (queue_sched_rd_ent),
+      .queue_sched_rd_due  (queue_sched_rd_due),
+      .cfg_due_window      (due_window_q),
       .queue_sched_rd_older(queue_sched_rd_older)
   );
 
@@ -492,6 +509,8 @@ module lmc_cmd_queue
       .wr_pin_count        (wr_pin_count),
       .wr_war_count        (wr_war_count),
       .queue_sched_wr_ent  (queue_sched_wr_ent),
+      .queue_sched_wr_due  (queue_sched_wr_due),
+      .cfg_due_window      (due_window_q),
       .queue_sched_wr_older(queue_sched_wr_older)
   );
 

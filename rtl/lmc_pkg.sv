@@ -38,7 +38,6 @@ package lmc_pkg;
   localparam int unsigned LMC_COL_W        = 6;
   localparam int unsigned LMC_BLOCK_W      = LMC_AXI_ADDR_WIDTH - 6;
   localparam int unsigned LMC_BLOCK_SEL_W  = 6;
-  localparam int unsigned LMC_RD_IDX_W     = 6;
   localparam int unsigned LMC_WR_IDX_W     = 6;
   localparam int unsigned LMC_TAG_IDX_W    = 6;
   localparam int unsigned LMC_SPARE_IDX_W  = 5;
@@ -57,7 +56,11 @@ package lmc_pkg;
   localparam logic [3:0] LMC_INIT_RETRAINING   = 4'd7;
 
   // Map select value that yields a constant zero bit
+  // The map reads every select past the block address as zero, so only
+  // software and testbenches name this value.
+  /* verilator lint_off UNUSEDPARAM */
   localparam logic [LMC_BLOCK_SEL_W-1:0] LMC_MAP_SEL_ZERO = '1;
+  /* verilator lint_on UNUSEDPARAM */
 
   // DRAM address of one 64-byte access
   typedef struct packed {

@@ -12,6 +12,7 @@ module lmc_queue_rd_entries
     input logic        rst_n,
     input logic        cfg_merged,
     input logic [11:0] cfg_age_cap,
+    input logic [11:0] cfg_due_window,
 
     // Enqueue compare address
     input  lmc_dram_addr_t                  enq_addr,
@@ -60,6 +61,7 @@ module lmc_queue_rd_entries
 
     // Scheduler view
     output lmc_sched_ent_t [RD_ENTRIES-1:0]                 queue_sched_rd_ent,
+    output logic           [RD_ENTRIES-1:0]                 queue_sched_rd_due,
     output logic           [RD_ENTRIES-1:0][RD_ENTRIES-1:0] queue_sched_rd_older
 );
 
@@ -200,8 +202,10 @@ module lmc_queue_rd_entries
         view.row_state = alloc_row_state;
         view.qos_high  = alloc_qos_high;
         view.past_cap  = (cfg_age_cap == '0);
+        queue_sched_rd_due[entry] = view.valid && (cfg_age_cap <= cfg_due_window);
       end else begin
         view.valid     = rd_alloc[entry] && !rd_fwd[entry] && !rd_drop[entry] && !rd_picked[entry];
+        queue_sched_rd_due[entry] = view.valid && (rd_age[entry] <= cfg_due_window);
         view.fill      = 1'b0;
         view.bank      = rd_bank[entry];
         view.row       = rd_addr[entry].row;

@@ -12,6 +12,7 @@ module lmc_queue_wr_entries
     input logic        rst_n,
     input logic        cfg_merged,
     input logic [11:0] cfg_age_cap,
+    input logic [11:0] cfg_due_window,
 
     // Enqueue compare address
     input  lmc_dram_addr_t                  enq_addr,
@@ -90,6 +91,7 @@ module lmc_queue_wr_entries
 
     // Scheduler view
     output lmc_sched_ent_t [WR_ENTRIES-1:0]                 queue_sched_wr_ent,
+    output logic           [WR_ENTRIES-1:0]                 queue_sched_wr_due,
     output logic           [WR_ENTRIES-1:0][WR_ENTRIES-1:0] queue_sched_wr_older
 );
 
@@ -330,7 +332,10 @@ module lmc_queue_wr_entries
         view.row_state = alloc_row_state;
         view.qos_high  = alloc_qos_high;
         view.past_cap  = (cfg_age_cap == '0);
+        queue_sched_wr_due[entry] = alloc_view_valid && (cfg_age_cap <= cfg_due_window);
       end else begin
+        queue_sched_wr_due[entry] = wr_alloc[entry] && !wr_issued[entry] && !wr_picked[entry]
+                                    && (wr_age[entry] <= cfg_due_window);
         view.valid     = wr_alloc[entry] && !wr_issued[entry] && !wr_picked[entry] &&
                          !wr_waw[entry] && !enq_hit[entry] && (write_ready || fill_ready);
         view.fill = wr_needs_fill[entry];

@@ -211,6 +211,8 @@ module lmc_top
   // Queue to scheduler
   lmc_sched_ent_t [RD_ENTRIES-1:0]                   queue_sched_rd_ent;
   lmc_sched_ent_t [WR_ENTRIES-1:0]                   queue_sched_wr_ent;
+  logic [RD_ENTRIES-1:0]                             queue_sched_rd_due;
+  logic [WR_ENTRIES-1:0]                             queue_sched_wr_due;
   logic [RD_ENTRIES-1:0][RD_ENTRIES-1:0]             queue_sched_rd_older;
   logic [WR_ENTRIES-1:0][WR_ENTRIES-1:0]             queue_sched_wr_older;
   logic [6:0]                                        queue_sched_wr_count;
@@ -443,6 +445,8 @@ module lmc_top
     .host_queue_fwd_ready  (host_queue_fwd_ready),
     .queue_sched_rd_ent    (queue_sched_rd_ent),
     .queue_sched_wr_ent    (queue_sched_wr_ent),
+    .queue_sched_rd_due    (queue_sched_rd_due),
+    .queue_sched_wr_due    (queue_sched_wr_due),
     .queue_sched_rd_older  (queue_sched_rd_older),
     .queue_sched_wr_older  (queue_sched_wr_older),
     .queue_sched_wr_count  (queue_sched_wr_count),
@@ -470,6 +474,8 @@ module lmc_top
     .cfg                  (regs_all_cfg),
     .queue_sched_rd_ent   (queue_sched_rd_ent),
     .queue_sched_wr_ent   (queue_sched_wr_ent),
+    .queue_sched_rd_due   (queue_sched_rd_due),
+    .queue_sched_wr_due   (queue_sched_wr_due),
     .queue_sched_rd_older (queue_sched_rd_older),
     .queue_sched_wr_older (queue_sched_wr_older),
     .queue_sched_wr_count (queue_sched_wr_count),
@@ -528,6 +534,7 @@ module lmc_top
     .clk                   (clk),
     .rst_n                 (core_rst_n),
     .cfg                   (regs_all_cfg),
+    .regs_init_start       (regs_init_start),
     .sched_all_cmd         (sched_all_cmd),
     .bank_all_open_row     (bank_all_open_row),
     .slot_sched_rd_ok      (slot_sched_rd_ok),
