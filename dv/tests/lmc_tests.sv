@@ -1,0 +1,168 @@
+// Loimaa-MC random tests and test list
+
+package lmc_tests_pkg;
+  import lmc_pkg::*;
+  import lmc_tb_pkg::*;
+  import lmc_test_base_pkg::*;
+  import lmc_ordering_tests_pkg::*;
+  import lmc_system_tests_pkg::*;
+
+  // Random mixed traffic with backpressure
+  class test_random extends lmc_test;
+    int unsigned layers;
+    bit          merged;
+    bit          half_rate;
+    bit          in_order;
+
+    function new(input int unsigned layers, input bit merged, input bit half_rate = 1'b0,
+                 input bit in_order = 1'b0);
+      this.layers    = layers;
+      this.merged    = merged;
+      this.half_rate = half_rate;
+      this.in_order  = in_order;
+    endfunction
+
+    virtual task run();
+      int bursts;
+      if (!$value$plusargs("bursts=%d", bursts)) begin
+        bursts = 3000;
+      end
+      configure(layers, merged, half_rate);
+      env.cfg.in_order = in_order;
+      env.boot();
+      env.traffic.window_lines   = 512;
+      env.traffic.hot_percent    = 25;
+      env.traffic.beyond_percent = 1;
+      random_traffic(bursts);
+      env.finish();
+    endtask
+  endclass
+
+  function automatic lmc_test lmc_test_factory(input string name);
+    test_random random_test;
+    case (name)
+      "random_indep4": begin
+        random_test = new(4, 1'b0);
+        return random_test;
+      end
+      "random_indep8": begin
+        random_test = new(8, 1'b0);
+        return random_test;
+      end
+      "random_merged4": begin
+        random_test = new(4, 1'b1);
+        return random_test;
+      end
+      "random_merged8": begin
+        random_test = new(8, 1'b1);
+        return random_test;
+      end
+      "random_indep2_half": begin
+        random_test = new(2, 1'b0, 1'b1);
+        return random_test;
+      end
+      "random_merged4_half": begin
+        random_test = new(4, 1'b1, 1'b1);
+        return random_test;
+      end
+      "random_indep4_in_order": begin
+        random_test = new(4, 1'b0, 1'b0, 1'b1);
+        return random_test;
+      end
+      "ordering_read_after_b": begin
+        test_read_after_b test = new();
+        return test;
+      end
+      "ordering_overlap": begin
+        test_overlap test = new();
+        return test;
+      end
+      "ordering_merge_partial": begin
+        test_merge_partial test = new();
+        return test;
+      end
+      "ordering_forward_unstrobed": begin
+        test_forward_unstrobed test = new();
+        return test;
+      end
+      "ordering_many_ids": begin
+        test_many_ids test = new();
+        return test;
+      end
+      "decerr_capacity": begin
+        test_decerr test = new();
+        return test;
+      end
+      "exclusive_okay": begin
+        test_exclusive test = new();
+        return test;
+      end
+      "ordering_partial_merge_at_issue": begin
+        test_partial_merge_at_issue test = new();
+        return test;
+      end
+      "ordering_pinned_fill": begin
+        test_pinned_fill test = new();
+        return test;
+      end
+      "ordering_narrow_write_read": begin
+        test_narrow_write_read test = new();
+        return test;
+      end
+      "ordering_fill_during_drain": begin
+        test_fill_during_drain test = new();
+        return test;
+      end
+      "ecc_dbe_in_rmw": begin
+        test_ecc_dbe_in_rmw test = new();
+        return test;
+      end
+      "ecc_read_reports": begin
+        test_ecc_read_reports test = new();
+        return test;
+      end
+      "slot_turnaround_last_slot": begin
+        test_turnaround_last_slot test = new();
+        return test;
+      end
+      "sched_write_stream_age_cap": begin
+        test_write_stream_age_cap test = new();
+        return test;
+      end
+      "sched_refresh_age_cap": begin
+        test_refresh_age_cap test = new();
+        return test;
+      end
+      "phy_spurious_valid": begin
+        test_phy_spurious_valid test = new();
+        return test;
+      end
+      "phy_missing_beat": begin
+        test_phy_missing_beat test = new();
+        return test;
+      end
+      "reset_core_mid_traffic": begin
+        test_reset_core test = new();
+        return test;
+      end
+      "reset_apb_mid_traffic": begin
+        test_reset_apb test = new();
+        return test;
+      end
+      "scoreboard_self_check": begin
+        test_scoreboard_self_check test = new();
+        return test;
+      end
+      "perf_slot_use": begin
+        test_slot_use test = new();
+        return test;
+      end
+      "perf_read_latency": begin
+        test_read_latency test = new();
+        return test;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage
