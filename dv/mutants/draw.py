@@ -21,7 +21,7 @@ UNITS = {
     "refresh_power": ("rtl/lmc_refresh_*.sv", "unit_refresh_power"),
     "reconfig_seq":  ("rtl/lmc_reconfig_*.sv rtl/lmc_seq_*.sv", "unit_reconfig_seq"),
     "regs":          ("rtl/lmc_regs*.sv rtl/lmc_apb_cdc*.sv", "unit_regs"),
-    "phy_if":        ("rtl/lmc_phy_if*.sv rtl/lmc_scrub*.sv", "top_random_indep4"),
+    "phy_if":        ("rtl/lmc_phy_if*.sv", "unit_phy_if"),
 }
 
 # Fixed operator list: pattern, replacement, name
