@@ -6,8 +6,8 @@ The architecture was reviewed before design work by working concrete cases
 through it. Every finding below was shown with a failing case and was fixed in
 the architecture before the RTL was written. The R rows and the two notes come
 from the review of the plan, the S rows from a second review of the revised
-plan. The last column names the test or run that covers each case. Names not
-yet in the test suite are planned.
+plan. The last column names the test or run that covers each case. Top-level
+tests are named as in the test list, unit tests by their unit.
 
 .. list-table::
    :header-rows: 1
@@ -26,7 +26,8 @@ yet in the test suite are planned.
      - An entry closes to merging in the cycle it is selected, and an entry
        with a merge or fill pending is not a candidate. Two read-modify-writes
        of one word are serialized or bypassed.
-     - ``ordering_partial_merge_at_issue``, ``queue_word_merge_back_to_back``
+     - ``ordering_partial_merge_at_issue``, queue unit test (back-to-back
+       merges into one word), ordering models
    * - R2
      - A fill read of a newer partial write issues before an older full write
        to the same line and writes stale bytes back over it.
@@ -34,58 +35,61 @@ yet in the test suite are planned.
      - A fill read is ordered like a read enqueued at that moment. It takes its
        bytes from an older complete entry or waits for that entry's write
        command.
-     - ``ordering_fill_after_pinned_write``, ``ordering_fill_after_swap``
+     - ``ordering_pinned_fill``, queue unit test, ordering models
    * - R3
      - A read that matches a write entry with unstrobed words waits for a full
        line that never comes and blocks its ID for good.
      - Hang
      - An entry that lacks bytes fills them before it forwards, and keeps its
        own word mask for DRAM.
-     - ``ordering_read_after_narrow_write``,
-       ``ordering_read_after_empty_strobe``, ``sparing_copy_narrow_write``
+     - ``ordering_narrow_write_read``, ``ordering_forward_unstrobed``,
+       queue unit test
    * - R4
      - Readiness two cycles old and a mask of only the previous cycle's
        commands let two activates to one layer break tRRD, or hit one bank.
      - Illegal command
      - Candidates are compared against the commands of every cycle between
        the readiness snapshot and the pick.
-     - ``sched_stale_readiness``, stack-model checks in ``top_random``
+     - scheduler unit test (back-to-back candidates to one layer and one
+       bank), stack-model checks in every top-level test
    * - R5
      - Fill data returns while write issue owns the only read port of the
        write buffer and has nowhere to go.
      - Hang or data corruption
      - Two copies of the write buffer give write issue its own read port, and
        a fill read issues only with a holding-buffer line reserved.
-     - ``ordering_fill_during_write_drain``
+     - ``ordering_fill_during_drain``, queue unit test, pipeline model
    * - R6
      - A double-bit error inside a partial-write read-modify-write is
        forwarded with OKAY and copied to a spare row as a valid codeword.
      - Silent data corruption
      - A poison flag per word travels with forwards (SLVERR), copies and
        write-backs, and is cleared by a write that strobes the whole word.
-     - ``ecc_poison_partial_rmw``
+     - ``ecc_dbe_in_rmw``, queue unit test
    * - R7
      - Self-refresh cleared the refresh debt, so repeated timing switches let
        a layer postpone refresh without end.
      - Data loss
      - The timers stop and the debt is held through self-refresh. A refresh
        forced at entry is issued first after exit.
-     - ``reconfig_switch_refresh_owed``, stack-model debt check
+     - refresh and power unit test (debt held through self-refresh,
+       forced refresh first after exit). The top-level commit test is not
+       written yet
    * - R8
      - A turnaround check on absolute slot numbers locks out reads after a
        write in a layer's last slot, or breaks the gap at counter wrap.
      - Hang or bus conflict
      - Signed distances from the current cycle to each direction's latest
        beat, saturating in the past.
-     - ``slot_turnaround_last_slot`` (2, 4, 8 layers, both rates),
-       ``top_random_long``
+     - ``slot_turnaround_last_slot`` (2, 4, 8 layers, both rates), slot
+       engine unit test (long run past counter wrap)
    * - R9
      - A saturating write stream always has a ready write above the low
        watermark, so a queued read never issues.
      - Hang, target missed
      - An entry of the other direction past the age cap forces a switch after
        at most ``SWITCH_AFTER`` more column commands.
-     - ``sched_age_cap_write_stream``
+     - ``sched_write_stream_age_cap``, scheduler unit test
    * - R10
      - With eight independent layers the burst spread plus a seven-cycle path
        gives an idle read latency of 14 to 15 cycles.
@@ -99,28 +103,30 @@ yet in the test suite are planned.
        it reaches the queue.
      - Target missed
      - PDX starts as soon as ARVALID or AWVALID is seen.
-     - ``perf_read_latency_powerdown``
+     - ``perf_read_latency`` (every round starts from power-down)
    * - R12
      - One-hot bank vectors and their candidacy logic put the queue near
        100,000 cells.
      - Area
      - A 7-bit bank index per entry and a lookup of the one command it needs.
        Unit-by-unit pnr at 16 plus 16 entries, full-size synthesis.
-     - ``make synth`` cell report, ``make pnr``
+     - Cell counts of the queue alone (Yosys), full-size ``make synth``
+       not yet run
    * - N1
      - Host writes that keep hitting a column whose copy is in flight restart
        its copy without end.
      - Hang
      - After four restarts, writes to the column are held until its copy
        completes.
-     - ``sparing_restart_hold``
+     - address map unit test (hold after four restarts), sequencer unit
+       test
    * - N2
      - The APB side sees a core reset late, so a transfer near it may complete
        either way with no stated bound.
      - Specification gap
      - The specification states the window in ``pclk`` cycles. A core reset of
        one to two ``pclk`` periods is tested.
-     - ``reset_core_short_apb``
+     - register unit test (core resets shorter than one ``pclk`` period)
    * - S1
      - A write held at the sparing stage after four restarts blocks the copy
        write that would release it, because copy requests enter the pipeline
@@ -128,7 +134,8 @@ yet in the test suite are planned.
      - Hang
      - Copy-engine requests bypass a stalled sparing stage, and host requests
        keep their order.
-     - ``sparing_hold_copy_bypass``
+     - address map unit test (copy request past a held write), both
+       ordering models
    * - S2
      - A spurious read-valid beat shifts later bursts in a layer's
        expected-burst FIFO, so wrong data returns with OKAY.
@@ -136,15 +143,16 @@ yet in the test suite are planned.
      - Each beat's owner and index come from its command's slot and RL (a
        calendar). A valid beat outside an expected slot, or a missing one, is
        a PHY data error and shifts nothing.
-     - ``slot_spurious_read_valid``, ``slot_missing_read_valid``
+     - ``phy_spurious_valid``, ``phy_missing_beat``, slot engine unit
+       test
    * - S3
      - An entry past the age cap whose bank starts a refresh waits tRFC more
        and exceeds the cap plus 64 cycles.
      - Target missed
      - Before a refresh starts, requests to its banks that would pass the cap
-       before it ends are served first. Refresh is forced at a debt of 6 so
+       before it ends are served first. Refresh is forced at a debt of 5 so
        this stays within the limit of 8.
-     - ``refresh_forced_age_cap``
+     - ``sched_refresh_age_cap``
    * - S4
      - An APB reset during a write changes the address and data while the core
        samples them, and corrupts a register.
@@ -152,4 +160,4 @@ yet in the test suite are planned.
      - The payload sits in ``pclk`` flops without reset and stays unchanged
        until the core has seen the request fall, so an interrupted write takes
        effect completely or not at all.
-     - ``reset_apb_mid_write``
+     - register unit test (APB reset in mid-write)
