@@ -7,7 +7,8 @@ VERILATOR  ?= verilator
 SLANG      ?= slang
 YOSYS      ?= yosys
 RTL_F      := rtl/lmc.f
-VFLAGS     := --timing --assert -Wall -Wno-fatal -Irtl --x-assign unique --x-initial unique
+VFLAGS     := --timing --assert -Wall -Wno-fatal -Irtl --x-assign unique --x-initial unique \
+              -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 UNIT_TESTS := $(notdir $(wildcard dv/unit/*))
 
 .PHONY: all ci lint elab test unit top model mutants formal synth pnr clean
