@@ -43,9 +43,16 @@ module lmc_apb_cdc_checker (
   a_ready_once: assert property (@(posedge pclk) disable iff (!preset_n)
                                  apb_pready && apb_penable |=> !apb_pready);
 
-  // Quiet outputs during an APB reset, from its second edge so that simulation
-  // start without a reset edge does not count
-  a_reset_quiet: assert property (@(posedge pclk) !preset_n && $past(!preset_n)
+  // Quiet outputs during an APB reset, from the second edge of the run,
+  // because a run can start in reset with no reset edge and flops take their
+  // reset value at the first clock edge
+  bit pclk_seen = 1'b0;
+
+  always @(posedge pclk) begin
+    pclk_seen <= 1'b1;
+  end
+
+  a_reset_quiet: assert property (@(posedge pclk) pclk_seen && !preset_n
                                   |-> !apb_pready && !apb_pslverr && apb_prdata == '0);
 
   // Four-phase order on the APB side

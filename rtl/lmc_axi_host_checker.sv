@@ -94,8 +94,16 @@ module lmc_axi_host_checker
     |=> queue_all_fwd.valid && $stable(queue_all_fwd));
 
   // No transfer is taken in reset or before the port opens
+  // A run can start in reset with no reset edge, so flops take their reset
+  // value at the first clock edge and the check starts one edge later
+  bit clk_seen = 1'b0;
+
+  always @(posedge clk) begin
+    clk_seen <= 1'b1;
+  end
+
   a_closed_in_reset : assert property (@(posedge clk)
-    !rst_n && $past(!rst_n) |-> !axi_arready && !axi_awready && !axi_wready);
+    clk_seen && !rst_n |-> !axi_arready && !axi_awready && !axi_wready);
 
   a_closed_before_open : assert property (@(posedge clk) disable iff (!rst_n)
     !init_host_open |-> !axi_arready && !axi_awready && !axi_wready);

@@ -48,10 +48,16 @@ module lmc_regs_checker
   a_address_held: assert property (cdc_regs_req && $past(cdc_regs_req) |-> $stable(cdc_regs_addr));
 
   // No access is carried out while the core is in reset or before it saw the request
-  // Flops reach their reset value at the first edge in reset, so the check
-  // starts one edge later
+  // Flops reach their reset value at the first edge in reset, and a run can
+  // start in reset with no reset edge, so the check starts one edge later
+  bit clk_seen = 1'b0;
+
+  always @(posedge clk) begin
+    clk_seen <= 1'b1;
+  end
+
   a_no_access_in_reset: assert property (@(posedge clk) disable iff (1'b0)
-                                         !rst_n && $past(!rst_n) |-> !regs_cdc_ack);
+                                         clk_seen && !rst_n |-> !regs_cdc_ack);
 
   // Commit handshake
   a_commit_held: assert property (regs_seq_commit.valid && !seq_regs_commit_apply
