@@ -100,6 +100,9 @@ units.
 - `sched_refresh_age_cap` fails: a request to a bank whose refresh starts can
   wait past the age cap plus 64 cycles (167 cycles against a bound of 128
   seen), although the queues flag requests near their cap to the scheduler.
+- `decerr_capacity` fails: the end-of-test `ERR_DECERR` total (167) is below
+  the testbench's expected range (178 to 262). The per-burst checks pass, and
+  the range was computed before a FIXED burst was specified as one access.
 - Read latency with eight independent layers at full rate is 13 cycles, one
   above the requirement. At half rate the independent organizations miss as
   the architecture predicts for eight layers (burst spread alone 12 to 15).
