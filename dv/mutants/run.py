@@ -49,7 +49,7 @@ def run_one(row):
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
-    for item in ["rtl", "dv", "Makefile"]:
+    for item in ["rtl", "dv", "sw", "Makefile"]:
         source = ROOT / item
         if source.is_dir():
             shutil.copytree(source, work / item)
