@@ -125,4 +125,6 @@ units.
   of slot exclusivity and queue conservation are not run yet. The commit-point
   proof runs in `make formal`.
 - The mutants run against unit tests only; their CI run takes longer than the
-  ten-minute aim.
+  ten-minute aim. Two survivors (M05, M27) change the reset value of a flag
+  that is never read before it is loaded; they are waived as equivalent by
+  reading the code, not proved with eqy or mcy.
