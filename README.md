@@ -69,8 +69,9 @@ It calls these targets, which you can also run alone:
 | `make mutants` | the deliberate faults of `dv/mutants/table.tsv` against their tests |
 
 Outside CI, `make model` runs the Murphi ordering models (Debian package
-`rumur`), `make formal` the SymbiYosys proofs, `make synth` and `make pnr` the
-OpenROAD flow.
+`rumur`) and `make formal` the SymbiYosys proof of the commit point. The
+`make synth` and `make pnr` targets of the OpenROAD flow have no script yet
+(see the known issues).
 
 ## Measured results
 
@@ -121,9 +122,12 @@ units.
 - The bank engine is one cycle more conservative than the specification for
   write recovery and write-to-read, and applies tCCD across directions.
 - The queue is about 174,000 cells at full size in Yosys, three times the plan's
-  estimate. Full-size `make synth`, `make pnr`, coverage and the formal proofs
-  of slot exclusivity and queue conservation are not run yet. The commit-point
-  proof runs in `make formal`.
+  estimate. The script behind `make synth` and `make pnr` is not written yet,
+  so neither target runs. Coverage and the formal proofs of slot exclusivity
+  and queue conservation are not run yet.
+- The scheduler's single-cycle column pick is estimated at about 10 ns at the
+  slow corner (a rough placed run of the 16+16 build), far over the 3.0 ns
+  clock. It needs splitting over two cycles.
 - The mutants run against unit tests only; their CI run takes longer than the
   ten-minute aim. Two survivors (M05, M27) change the reset value of a flag
   that is never read before it is loaded; they are waived as equivalent by
