@@ -150,9 +150,21 @@ def check_mutants():
     table = ROOT / "dv" / "mutants" / "table.tsv"
     if not table.exists():
         raise SystemExit("missing mutant table")
-    # The mutant runner records one result per mutant itself
+    return []
+
+
+def run_mutants():
+    # The mutant runner records one result per mutant itself and prints its own count
+    record = RESULTS / "mutants.json"
+    if record.exists():
+        record.unlink()
     code = subprocess.run(["python3", "dv/mutants/run.py"], cwd=ROOT).returncode
-    sys.exit(code)
+    if not record.exists():
+        RESULTS.mkdir(parents=True, exist_ok=True)
+        record.write_text(json.dumps([{"name": "mutants", "state": "FAIL"}]))
+        log("FAIL   mutants: the mutant runner ended without recording results")
+        code = code or 1
+    return code
 
 
 def execute(group, checks):
@@ -188,9 +200,15 @@ def execute(group, checks):
     return failed
 
 
-def summary():
+def summary(groups):
+    # A group named on the command line that left no record counts as one failure
     passed = failed = 0
-    for path in sorted(RESULTS.glob("*.json")):
+    for group in groups:
+        path = RESULTS / f"{group}.json"
+        if not path.exists():
+            print(f"FAIL   {group}: no results recorded")
+            failed += 1
+            continue
         for record in json.loads(path.read_text()):
             passed += record["state"] == "PASS"
             failed += record["state"] == "FAIL"
@@ -201,7 +219,7 @@ def summary():
 def main():
     group = sys.argv[1] if len(sys.argv) > 1 else "test"
     if group == "summary":
-        sys.exit(1 if summary() else 0)
+        sys.exit(1 if summary(sys.argv[2:] or ["lint", "test", "elab", "mutants"]) else 0)
     makers = {
         "lint": check_lint,
         "elab": check_elab,
@@ -217,6 +235,8 @@ def main():
         log(f"FAIL   {group}: {reason}")
         log(f"{group}: 0 passed, 1 failed")
         sys.exit(1)
+    if group == "mutants":
+        sys.exit(1 if run_mutants() else 0)
     if not checks:
         RESULTS.mkdir(parents=True, exist_ok=True)
         (RESULTS / f"{group}.json").write_text(json.dumps([{"name": group, "state": "FAIL"}]))
