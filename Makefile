@@ -11,6 +11,13 @@ VFLAGS     := --timing --assert -Wall -Wno-fatal -Irtl --x-assign unique --x-ini
               -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 UNIT_TESTS := $(notdir $(wildcard dv/unit/*))
 
+# Share compiled testbench objects between builds when ccache is present
+OBJCACHE       ?= $(shell command -v ccache)
+CCACHE_DIR     ?= $(CURDIR)/$(BUILD)/ccache
+CCACHE_BASEDIR ?= $(CURDIR)
+export OBJCACHE CCACHE_DIR CCACHE_BASEDIR
+export CCACHE_NOHASHDIR := 1
+
 .PHONY: all ci lint elab test unit top model mutants formal synth pnr clean
 
 all: lint test elab

@@ -73,8 +73,10 @@ def run_one(row):
     else:
         binary = "build/top/Vtb"
         args = [binary, f"+test={test[len('top_'):]}", "+verilator+rand+reset+2"]
+    # Every copy shares the product build's compiler cache
+    env = dict(os.environ, CCACHE_DIR=str(BUILD / "ccache"))
     build = subprocess.run(["make", "-s", "BUILD=build", "JOBS=2", binary], cwd=work,
-                           capture_output=True, text=True)
+                           capture_output=True, text=True, env=env)
     if build.returncode != 0:
         return row, "nobuild", "does not build"
     try:
