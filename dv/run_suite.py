@@ -15,6 +15,7 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILD = ROOT / os.environ.get("BUILD", "build")
 JOBS = int(os.environ.get("JOBS", os.cpu_count() or 2))
 RESULTS = BUILD / "results"
+BUILD_REL = os.path.relpath(BUILD, ROOT)
 
 # Parameter sets of the shipped builds
 SHIPPED_BUILDS = {
@@ -43,13 +44,17 @@ def known_failures():
     return table
 
 
+# Keep an outer make's job server away from the builds this script starts
+CLEAN_ENV = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+
+
 def run(cmd, log_path, timeout):
     log_path.parent.mkdir(parents=True, exist_ok=True)
     start = time.monotonic()
     with open(log_path, "w") as handle:
         try:
             proc = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                  timeout=timeout, shell=isinstance(cmd, str))
+                                  timeout=timeout, shell=isinstance(cmd, str), env=CLEAN_ENV)
             code = proc.returncode
         except subprocess.TimeoutExpired:
             handle.write(f"\nTIMEOUT after {timeout} s\n")
@@ -77,13 +82,13 @@ def check_lint():
         checks.append((f"lint_slang_{build}",
                        ["slang", "--top", "lmc_top", "-Irtl", *SLANG_WAIVERS.keys(),
                         "--error-limit", "50", *rtl_files(), *params], "0 errors, 0 warnings"))
-    return [(name, cmd, 600, needle) for name, cmd, needle in checks]
+    return [(name, cmd, 600, needle, None) for name, cmd, needle in checks]
 
 
 def check_elab():
     tool("yosys")
     return [("elab_yosys", ["yosys", "-q", "-l", str(BUILD / "elab" / "yosys.log"), "-s", "syn/elab.ys"],
-             1200, None)]
+             1200, None, None)]
 
 
 def unit_tests():
@@ -102,38 +107,35 @@ def top_tests():
     return tests
 
 
-def build(targets):
-    # Build every binary first, in parallel, through make
-    if not targets:
-        return {}
-    log(f"building {len(targets)} testbenches")
-    code, _ = run(["make", "-k", f"-j{max(1, JOBS // 2)}", *targets], BUILD / "logs" / "build.log", 3600)
-    return {t: (ROOT / t).exists() for t in targets}
+def build_top(binary):
+    # Build the top-level testbench once, beside the unit checks
+    log("building the top-level testbench")
+    code, elapsed = run(["make", "-s", f"BUILD={BUILD_REL}", binary], BUILD / "logs" / "test" / "build_top.log", 3600)
+    ok = code == 0 and (ROOT / binary).exists()
+    log(f"top-level testbench {'built' if ok else 'FAILED to build'} ({elapsed:.0f} s)")
+    return ok
 
 
 def check_test():
     tool("verilator")
-    units = unit_tests()
-    tops = top_tests()
-    targets = [f"{BUILD.name}/unit/{u}/Vtb" for u in units]
-    if tops:
-        targets.append(f"{BUILD.name}/top/Vtb")
-    built = build(targets)
     checks = []
-    for unit in units:
-        binary = f"{BUILD.name}/unit/{unit}/Vtb"
-        if built.get(binary):
-            checks.append((f"unit_{unit}", [binary, "+verilator+seed+1", "+verilator+rand+reset+2"],
-                           900, "TEST PASSED"))
-        else:
-            checks.append((f"unit_{unit}", ["false"], 10, "build failed"))
-    for name, args in tops:
-        binary = f"{BUILD.name}/top/Vtb"
-        if built.get(binary):
+
+    # Build each unit testbench in the slot that then runs it
+    for unit in unit_tests():
+        binary = f"{BUILD_REL}/unit/{unit}/Vtb"
+        checks.append((f"unit_{unit}",
+                       f"make -s BUILD={BUILD_REL} {binary} && {binary} +verilator+seed+1 +verilator+rand+reset+2",
+                       1500, "TEST PASSED", None))
+
+    # Start every top-level test once its shared binary exists
+    tops = top_tests()
+    if tops:
+        binary = f"{BUILD_REL}/top/Vtb"
+        builder = concurrent.futures.ThreadPoolExecutor(max_workers=1)
+        built = builder.submit(build_top, binary)
+        for name, args in tops:
             checks.append((f"top_{name}", [binary, f"+test={name}", "+verilator+rand+reset+2", *args],
-                           900, "TEST PASSED"))
-        else:
-            checks.append((f"top_{name}", ["false"], 10, "build failed"))
+                           900, "TEST PASSED", built))
     return checks
 
 
@@ -142,7 +144,7 @@ def check_formal():
     checks = []
     for sby in sorted((ROOT / "formal").glob("*.sby")):
         checks.append((f"formal_{sby.stem}",
-                       ["sby", "-f", "-d", str(BUILD / "formal" / sby.stem), str(sby)], 1800, "DONE (PASS"))
+                       ["sby", "-f", "-d", str(BUILD / "formal" / sby.stem), str(sby)], 1800, "DONE (PASS", None))
     return checks
 
 
@@ -158,7 +160,7 @@ def run_mutants():
     record = RESULTS / "mutants.json"
     if record.exists():
         record.unlink()
-    code = subprocess.run(["python3", "dv/mutants/run.py"], cwd=ROOT).returncode
+    code = subprocess.run(["python3", "dv/mutants/run.py"], cwd=ROOT, env=CLEAN_ENV).returncode
     if not record.exists():
         RESULTS.mkdir(parents=True, exist_ok=True)
         record.write_text(json.dumps([{"name": "mutants", "state": "FAIL"}]))
@@ -173,9 +175,14 @@ def execute(group, checks):
     records = []
 
     def one(entry):
-        name, cmd, timeout, needle = entry
-        code, elapsed = run(cmd, BUILD / "logs" / group / f"{name}.log", timeout)
-        text = (BUILD / "logs" / group / f"{name}.log").read_text(errors="replace")
+        name, cmd, timeout, needle, built = entry
+        path = BUILD / "logs" / group / f"{name}.log"
+        if built is not None and not built.result():
+            path.parent.mkdir(parents=True, exist_ok=True)
+            path.write_text("testbench did not build\n")
+            return name, False, 0.0
+        code, elapsed = run(cmd, path, timeout)
+        text = path.read_text(errors="replace")
         ok = code == 0 and (needle is None or needle in text)
         if ok and re.search(r"TEST FAILED|%Error|ERROR:", text):
             ok = False
