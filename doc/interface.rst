@@ -1202,8 +1202,8 @@ side effect. Every register belongs to one commit class.
    * - Inactive timing set and its mode-register table
      - At once
    * - Address map (``MAP_*``)
-     - When the request pipeline and both queues are empty. The AXI ready
-       signals are held low from the commit request until then
+     - When the request pipeline and both queues are empty. ``AWREADY`` and
+       ``ARREADY`` are held low from the commit request until then
    * - Timing-set select (``TIMING_SEL``)
      - Runs the switch sequence when ``SEL`` differs from the active select
        (see `Timing-set and rate switch`_)
@@ -2370,8 +2370,11 @@ Commit
 You change the configuration by writing shadow registers and then
 ``COMMIT.GO``. The commit classes and safe points are in `Registers`_. While
 the commit waits, the controller keeps serving traffic with the active
-configuration, except that an address-map commit holds the AXI ready signals
-low until the pipeline and queues have drained.
+configuration, except that an address-map commit holds ``AWREADY`` and
+``ARREADY`` low until the pipeline and queues have drained. ``WREADY`` is not
+held, because the beats of bursts accepted before the commit request must
+arrive for the queues to drain. Beats that arrive before their AW wait in the
+host port's W buffer as usual and enter the pipeline only after the commit.
 
 Timing-set and rate switch
 --------------------------
