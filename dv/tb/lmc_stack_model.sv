@@ -132,9 +132,11 @@ module lmc_stack_model
 
   // Refresh debt
   bit           debt_started;
+  longint       debt_start_cycle;
   int           debt           [LAYERS];
   int unsigned  debt_timer     [LAYERS];
-  bit           debt_slack     [LAYERS];
+  int unsigned  debt_interval  [LAYERS];
+  int unsigned  debt_slack     [LAYERS];
   int           debt_max_seen;
   int           debt_min_seen;
 
@@ -175,6 +177,9 @@ module lmc_stack_model
   bit           rate_busy;
   bit           rate_half;
   bit           rate_changed;
+  bit           retrain_ack_seen;
+  bit           retrain_done_seen;
+  longint       retrain_grants;
 
   // Report one violation
   function automatic void violation(input string message);
@@ -247,10 +252,21 @@ module lmc_stack_model
     cfg_check_refresh = enable;
   endfunction
 
+  // The controller samples the rate up to 2 cycles late, so the interval that starts next may still use the
+  // old rate. Allow one beyond the bound until that interval has ended too.
   function automatic void set_temp_rate(input logic [1:0] rate);
     phy_temp_rate = rate;
     for (int l = 0; l < LAYERS; l++) begin
-      debt_slack[l] = 1'b1;
+      debt_slack[l] = 2;
+    end
+  endfunction
+
+  // Change the refresh mode at a commit. The interval that runs across it may end in either unit
+  function automatic void change_refresh(input bit enable, input bit all_bank);
+    cfg_refresh_enable = enable;
+    cfg_all_bank       = all_bank;
+    for (int l = 0; l < LAYERS; l++) begin
+      debt_slack[l] = 2;
     end
   endfunction
 
@@ -355,6 +371,23 @@ module lmc_stack_model
     return debt[layer];
   endfunction
 
+  // Cycles into the running refresh interval of a layer, and its length
+  function automatic int unsigned refresh_timer(input int unsigned layer);
+    return debt_timer[layer];
+  endfunction
+
+  function automatic int unsigned refresh_interval(input int unsigned layer);
+    return debt_interval[layer];
+  endfunction
+
+  function automatic longint retrain_count_granted();
+    return retrain_grants;
+  endfunction
+
+  function automatic bit retrain_acknowledged();
+    return phy_retrain_ack;
+  endfunction
+
   function automatic void summary();
     $display("stack model: %0d violations, %0d reads, %0d writes, %0d ACT, %0d REFPB, %0d REFAB, slot use %0.1f%%, debt %0d to %0d",
              violation_count, stat_reads, stat_writes, stat_commands[LMC_ROW_ACT],
@@ -383,9 +416,10 @@ module lmc_stack_model
         layer_rd_group[l][g] = NEVER;
         layer_wr_group[l][g] = NEVER;
       end
-      debt[l]       = 0;
-      debt_timer[l] = 0;
-      debt_slack[l] = 1'b0;
+      debt[l]          = 0;
+      debt_timer[l]    = 0;
+      debt_interval[l] = 0;
+      debt_slack[l]    = 0;
     end
     power_state       = STATE_ACTIVE;
     chan_mrw          = NEVER;
@@ -407,6 +441,8 @@ module lmc_stack_model
     train_req_seen    = 1'b0;
     rate_busy         = 1'b0;
     rate_changed      = 1'b0;
+    retrain_ack_seen  = 1'b0;
+    retrain_done_seen = 1'b0;
   endfunction
 
   initial begin
@@ -424,6 +460,7 @@ module lmc_stack_model
     debt_max_seen      = 0;
     debt_min_seen      = 0;
     retrain_wanted     = 1'b0;
+    retrain_grants     = 0;
     phy_temp_rate      = 2'd0;
     stat_reads         = 0;
     stat_writes        = 0;
@@ -656,10 +693,12 @@ module lmc_stack_model
         end
         chan_last_ref_end = cyc + ts().t_rfcab;
         if (!debt_started && phy_row_all_layers[port]) begin
-          debt_started = 1'b1;
+          debt_started     = 1'b1;
+          debt_start_cycle = cyc;
           for (int l = 0; l < LAYERS; l++) begin
-            debt[l]       = 0;
-            debt_timer[l] = 0;
+            debt[l]          = 0;
+            debt_timer[l]    = 0;
+            debt_interval[l] = refresh_interval_now();
           end
         end
       end
@@ -957,21 +996,28 @@ module lmc_stack_model
     end
   endfunction
 
-  // Refresh debt accounting
-  function automatic void advance_debt();
-    int unsigned interval;
+  // Refresh interval for the rate and mode in force now
+  function automatic int unsigned refresh_interval_now();
     int unsigned shift;
-    if (!debt_started || !cfg_refresh_enable || power_state == STATE_SELFREFRESH) begin
+    shift = (phy_temp_rate == 2'd0) ? 0 : (phy_temp_rate == 2'd1) ? 1 : 2;
+    return cfg_all_bank ? (ts().t_refi >> shift) : (ts().t_refi / BANKS) >> shift;
+  endfunction
+
+  // Refresh debt accounting, with the rate sampled when each interval starts
+  function automatic void advance_debt();
+    // The timers start counting in the cycle after the initial REFAB
+    if (!debt_started || cyc == debt_start_cycle || !cfg_refresh_enable || power_state == STATE_SELFREFRESH) begin
       return;
     end
-    shift = (phy_temp_rate == 2'd0) ? 0 : (phy_temp_rate == 2'd1) ? 1 : 2;
-    interval = cfg_all_bank ? (ts().t_refi >> shift) : (ts().t_refi / BANKS) >> shift;
     for (int l = 0; l < int'(scope_layers()); l++) begin
       debt_timer[l]++;
-      if (debt_timer[l] >= interval) begin
-        debt_timer[l] = 0;
+      if (debt_timer[l] >= debt_interval[l]) begin
+        debt_timer[l]    = 0;
+        debt_interval[l] = refresh_interval_now();
         debt[l]++;
-        debt_slack[l] = 1'b0;
+        if (debt_slack[l] > 0) begin
+          debt_slack[l]--;
+        end
       end
       if (debt[l] > debt_max_seen) begin
         debt_max_seen = debt[l];
@@ -979,10 +1025,49 @@ module lmc_stack_model
       if (debt[l] < debt_min_seen) begin
         debt_min_seen = debt[l];
       end
-      if (cfg_check_refresh && (debt[l] > 8 + int'(debt_slack[l]) || debt[l] < -8 - int'(debt_slack[l]))) begin
+      if (cfg_check_refresh && (debt[l] > 8 + int'(debt_slack[l] != 0) || debt[l] < -8 - int'(debt_slack[l] != 0))) begin
         violation($sformatf("refresh debt of layer %0d at %0d", l, debt[l]));
       end
     end
+  endfunction
+
+  // Training requested by the PHY: the stack must be quiet when it is handed over
+  function automatic void check_retrain();
+    if (phy_retrain_ack && !retrain_ack_seen) begin
+      retrain_grants++;
+      if (!retrain_req_r) begin
+        violation("retrain acknowledge without a request");
+      end
+      if (power_state != STATE_ACTIVE) begin
+        violation("retrain acknowledge in a power state");
+      end
+      for (int l = 0; l < int'(scope_layers()); l++) begin
+        for (int b = 0; b < BANKS; b++) begin
+          if (bank_open[l][b] || (bank_close_at[l][b] != NEVER && bank_close_at[l][b] > cyc)) begin
+            violation($sformatf("retrain acknowledge with layer %0d bank %0d open", l, b));
+          end
+        end
+
+        // A tick in the last three cycles may not have reached the acknowledge yet
+        if (debt_started && cfg_refresh_enable && debt[l] > 0 && !(debt[l] == 1 && debt_timer[l] < 3)) begin
+          violation($sformatf("retrain acknowledge with refresh debt %0d on layer %0d", debt[l], l));
+        end
+      end
+      foreach (slot_owner[global]) begin
+        if (global >= cyc * beats_per_cycle()) begin
+          violation($sformatf("retrain acknowledge with a burst beat still to come in slot %0d", global));
+          break;
+        end
+      end
+    end
+    if (retrain_ack_seen && !phy_retrain_ack && retrain_req_r && !retrain_done_seen) begin
+      violation("retrain acknowledge dropped before training finished");
+    end
+    if (retrain_done_seen && phy_retrain_ack) begin
+      violation("retrain acknowledge still high in the cycle after training finished");
+    end
+    retrain_ack_seen  = phy_retrain_ack;
+    retrain_done_seen = phy_retrain_done;
   endfunction
 
   // Frame start tracking
@@ -1131,6 +1216,7 @@ module lmc_stack_model
         column_command();
       end
       advance_debt();
+      check_retrain();
       handshakes();
       if ((cyc % 256) == 0) begin
         prune_slots();

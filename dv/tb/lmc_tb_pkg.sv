@@ -58,14 +58,17 @@ package lmc_tb_pkg;
   localparam logic [31:0] STATUS_TIMING_SEL     = 32'h010;
   localparam logic [31:0] STATUS_HALF_RATE      = 32'h020;
   localparam logic [31:0] STATUS_POWER_DOWN     = 32'h040;
+  localparam logic [31:0] STATUS_TRAINING       = 32'h100;
   localparam logic [31:0] CLEAR_COUNTERS        = 32'h1;
   localparam logic [31:0] CLEAR_LOG_POP         = 32'h2;
   localparam logic [31:0] CLEAR_LOG_RESET       = 32'h4;
   localparam logic [31:0] INT_INIT_DONE         = 32'h01;
+  localparam logic [31:0] INT_COMMIT_DONE       = 32'h02;
   localparam logic [31:0] INT_CE                = 32'h08;
   localparam logic [31:0] INT_UE                = 32'h10;
   localparam logic [31:0] INT_PHY_ERR           = 32'h20;
   localparam logic [31:0] INT_LOG_OVERFLOW      = 32'h40;
+  localparam logic [31:0] INT_RETRAIN_DONE      = 32'h80;
   localparam logic [31:0] SCHED_RESET           = 32'h8410_3000;
   localparam logic [5:0]  MAP_ZERO              = 6'd63;
 
@@ -194,6 +197,12 @@ package lmc_tb_pkg;
     pure virtual function real slot_use(input int layer);
     pure virtual function longint command_count(input lmc_row_op_e op);
     pure virtual function int refresh_debt(input int unsigned layer);
+    pure virtual function int unsigned refresh_timer(input int unsigned layer);
+    pure virtual function int unsigned refresh_interval(input int unsigned layer);
+    pure virtual function void change_refresh(input bit enable, input bit all_bank);
+    pure virtual function void request_retrain();
+    pure virtual function longint retrain_count_granted();
+    pure virtual function bit retrain_acknowledged();
     pure virtual function void summary();
   endclass
 
@@ -563,6 +572,7 @@ package lmc_tb_pkg;
     longint        request_cycle = -1;
     longint        first_valid_cycle = -1;
     longint        done_cycle = -1;
+    int unsigned   map_epoch;
     int unsigned   beats_seen;
     bit            decerr;
     bit            done;
@@ -611,9 +621,10 @@ package lmc_tb_pkg;
       return mask;
     endfunction
 
-    // Tell whether a beat starts a new access (a new line, or any beat of a FIXED burst)
+    // Tell whether a beat starts a new access. Consecutive beats in one line share an access, so a FIXED
+    // burst is one access and a WRAP burst that comes back into its first line gives it a second one
     function bit starts_access(input int unsigned beat);
-      return beat == 0 || burst == 0 || line_of(beat) != line_of(beat - 1);
+      return beat == 0 || line_of(beat) != line_of(beat - 1);
     endfunction
 
     function string describe();
@@ -761,11 +772,35 @@ package lmc_tb_pkg;
     longint unsigned   decerr_max;
     longint unsigned   bytes_compared;
     lmc_error_expect_t expected_errors [$];
+    lmc_map_model      epoch_maps [$];
 
     function new(input lmc_map_model map, input int unsigned layers);
       this.map            = map;
       this.layers         = layers;
       this.capacity_lines = longint'(1) << map.capacity_log2;
+      epoch_maps.push_back(map);
+    endfunction
+
+    // Start a new address map for every handshake from now on. Lines stay keyed by their DRAM location
+    // under the boot map, so data written under one map is found where that map put it.
+    function void commit_map(lmc_map_model next);
+      epoch_maps.push_back(next);
+    endfunction
+
+    function int unsigned map_epoch();
+      return epoch_maps.size() - 1;
+    endfunction
+
+    function longint line_key(lmc_axi_txn txn, input int unsigned beat);
+      int unsigned layer;
+      int unsigned bank;
+      int unsigned row;
+      int unsigned col;
+      if (txn.map_epoch == 0) begin
+        return txn.line_of(beat);
+      end
+      epoch_maps[txn.map_epoch].decode(txn.line_of(beat), layer, bank, row, col);
+      return map.encode(layer, bank, row, col);
     endfunction
 
     function lmc_line line(input longint index);
@@ -779,13 +814,12 @@ package lmc_tb_pkg;
       return line_index >= capacity_lines;
     endfunction
 
+    // Count the accesses of a burst that lie beyond the capacity
     function void count_decerr(lmc_axi_txn txn);
       for (int unsigned beat = 0; beat <= txn.len; beat++) begin
-        if (beyond(txn.line_of(beat))) begin
+        if (beyond(txn.line_of(beat)) && txn.starts_access(beat)) begin
+          decerr_min++;
           decerr_max++;
-          if (txn.starts_access(beat)) begin
-            decerr_min++;
-          end
         end
       end
     endfunction
@@ -879,7 +913,8 @@ package lmc_tb_pkg;
 
     // Number every beat of a write burst at its AW handshake
     function void on_aw(lmc_axi_txn txn, input longint cycle);
-      txn.decerr = 1'b0;
+      txn.decerr    = 1'b0;
+      txn.map_epoch = map_epoch();
       txn.beat_event.delete();
       count_decerr(txn);
       for (int unsigned beat = 0; beat <= txn.len; beat++) begin
@@ -889,7 +924,7 @@ package lmc_tb_pkg;
         end else begin
           lmc_line_event line_event;
           line_event = new();
-          line(txn.line_of(beat)).events.push_back(line_event);
+          line(line_key(txn, beat)).events.push_back(line_event);
           txn.beat_event.push_back(line_event);
         end
       end
@@ -916,7 +951,7 @@ package lmc_tb_pkg;
       line_event.strb       = txn.strb[beat] & txn.lane_mask(beat);
       line_event.data_cycle = txn.w_cycle[beat];
       line_event.has_data   = 1'b1;
-      settle(line(txn.line_of(beat)));
+      settle(line(line_key(txn, beat)));
     endfunction
 
     function void on_b(lmc_axi_txn txn, input logic [1:0] resp, input longint cycle);
@@ -935,7 +970,8 @@ package lmc_tb_pkg;
 
     // Fix the lowest allowed state of each beat's line at the AR handshake
     function void on_ar(lmc_axi_txn txn, input longint cycle);
-      txn.order = read_order++;
+      txn.order     = read_order++;
+      txn.map_epoch = map_epoch();
       txn.beat_low.delete();
       count_decerr(txn);
       for (int unsigned beat = 0; beat <= txn.len; beat++) begin
@@ -943,7 +979,7 @@ package lmc_tb_pkg;
         low = -1;
         if (!beyond(txn.line_of(beat))) begin
           lmc_line history;
-          history = line(txn.line_of(beat));
+          history = line(line_key(txn, beat));
           low = 0;
           foreach (history.events[index]) begin
             if (history.events[index].b_cycle >= 0 && history.events[index].b_cycle < cycle) begin
@@ -998,7 +1034,7 @@ package lmc_tb_pkg;
         end
         return;
       end
-      history = line(txn.line_of(beat));
+      history = line(line_key(txn, beat));
       settle(history);
       if (txn.expect_error) begin
         if (resp != RESP_SLVERR) begin
@@ -1437,6 +1473,15 @@ package lmc_tb_pkg;
     int unsigned bank;
   } lmc_refresh_record_t;
 
+  // Row command seen at the PHY
+  typedef struct {
+    longint      cycle;
+    int unsigned op;
+    bit          all_layers;
+    int unsigned layer;
+    int unsigned bank;
+  } lmc_row_record_t;
+
   // Wait of one request, closed by its column command
   class lmc_watch;
     bit          write;
@@ -1464,6 +1509,7 @@ package lmc_tb_pkg;
     lmc_watch        watches [$];
     lmc_refresh_record_t refreshes [$];
     lmc_col_record_t col_log [$];
+    lmc_row_record_t row_log [$];
     lmc_col_record_t last_col;
     bit              merged;
 
@@ -1485,6 +1531,7 @@ package lmc_tb_pkg;
       watches.delete();
       refreshes.delete();
       col_log.delete();
+      row_log.delete();
     endfunction
 
     function void row_command(input int unsigned op, input bit all_layers, input int unsigned layer,
@@ -1492,6 +1539,10 @@ package lmc_tb_pkg;
       row_ops[op]++;
       if (merged || all_layers) begin
         layer = 0;
+      end
+      row_log.push_back('{cycle: core_cycle, op: op, all_layers: all_layers, layer: layer, bank: bank});
+      if (row_log.size() > 16384) begin
+        void'(row_log.pop_front());
       end
       case (op)
         LMC_ROW_ACT: begin
@@ -1537,7 +1588,7 @@ package lmc_tb_pkg;
       record.col      = col;
       last_col        = record;
       col_log.push_back(record);
-      if (col_log.size() > 8192) begin
+      if (col_log.size() > 32768) begin
         void'(col_log.pop_front());
       end
       if (write) begin
@@ -2144,15 +2195,36 @@ package lmc_tb_pkg;
     // Compare the refresh debt registers with the stack model
     task check_debt();
       logic [31:0] words [2];
-      apb.read(REG_REF_DEBT0, words[0]);
-      apb.read(REG_REF_DEBT1, words[1]);
+      int          low [8];
+      int          high [8];
+      bit          reading;
+      foreach (low[layer]) begin
+        low[layer]  = stack.refresh_debt(layer);
+        high[layer] = low[layer];
+      end
+
+      // The register is sampled somewhere inside its APB read, so keep the model's range over the reads
+      reading = 1'b1;
+      fork
+        begin
+          apb.read(REG_REF_DEBT0, words[0]);
+          apb.read(REG_REF_DEBT1, words[1]);
+          reading = 1'b0;
+        end
+        while (reading) begin
+          board.core_negedge();
+          foreach (low[layer]) begin
+            if (stack.refresh_debt(layer) < low[layer]) low[layer] = stack.refresh_debt(layer);
+            if (stack.refresh_debt(layer) > high[layer]) high[layer] = stack.refresh_debt(layer);
+          end
+        end
+      join
       for (int layer = 0; layer < (cfg.merged ? 1 : int'(cfg.layers())); layer++) begin
         int debt;
-        int model_debt;
-        debt       = int'($signed(words[layer / 4][(layer % 4) * 8 +: 5]));
-        model_debt = stack.refresh_debt(layer);
-        if (debt < -8 || debt > 8 || debt - model_debt > 1 || model_debt - debt > 1) begin
-          report_error($sformatf("REF_DEBT of layer %0d is %0d, stack model has %0d", layer, debt, model_debt));
+        debt = int'($signed(words[layer / 4][(layer % 4) * 8 +: 5]));
+        if (debt < -8 || debt > 8 || debt > high[layer] + 1 || debt < low[layer] - 1) begin
+          report_error($sformatf("REF_DEBT of layer %0d is %0d, stack model has %0d to %0d during the read", layer,
+                                 debt, low[layer], high[layer]));
         end
       end
     endtask

@@ -250,6 +250,24 @@ module tb_top;
     virtual function int refresh_debt(input int unsigned layer);
       return u_stack.refresh_debt(layer);
     endfunction
+    virtual function int unsigned refresh_timer(input int unsigned layer);
+      return u_stack.refresh_timer(layer);
+    endfunction
+    virtual function int unsigned refresh_interval(input int unsigned layer);
+      return u_stack.refresh_interval(layer);
+    endfunction
+    virtual function void change_refresh(input bit enable, input bit all_bank);
+      u_stack.change_refresh(enable, all_bank);
+    endfunction
+    virtual function void request_retrain();
+      u_stack.request_retrain();
+    endfunction
+    virtual function longint retrain_count_granted();
+      return u_stack.retrain_count_granted();
+    endfunction
+    virtual function bit retrain_acknowledged();
+      return u_stack.retrain_acknowledged();
+    endfunction
     virtual function void summary();
       u_stack.summary();
     endfunction

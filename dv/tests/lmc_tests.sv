@@ -6,6 +6,7 @@ package lmc_tests_pkg;
   import lmc_test_base_pkg::*;
   import lmc_ordering_tests_pkg::*;
   import lmc_system_tests_pkg::*;
+  import lmc_config_tests_pkg::*;
 
   // Random mixed traffic with backpressure
   class test_random extends lmc_test;
@@ -159,6 +160,22 @@ package lmc_tests_pkg;
       end
       "perf_read_latency": begin
         test_read_latency test = new();
+        return test;
+      end
+      "commit_sched_fields": begin
+        test_commit_sched_fields test = new();
+        return test;
+      end
+      "commit_addr_map": begin
+        test_commit_addr_map test = new();
+        return test;
+      end
+      "phy_retrain_mid_traffic": begin
+        test_phy_retrain test = new();
+        return test;
+      end
+      "refresh_temperature_rate": begin
+        test_refresh_temperature test = new();
         return test;
       end
       default: return null;

@@ -1,0 +1,864 @@
+// Loimaa-MC configuration and maintenance tests
+
+package lmc_config_tests_pkg;
+  import lmc_pkg::*;
+  import lmc_tb_pkg::*;
+  import lmc_test_base_pkg::*;
+
+  // A command picked just before a commit can still reach the PHY a few cycles after it, so checks
+  // of the new behaviour start this many cycles after the commit cycle.
+  localparam int unsigned COMMIT_SLACK = 4;
+
+  // Background traffic, commit and PHY log helpers
+  class lmc_config_test extends lmc_test;
+    bit     traffic_stop;
+    bit     traffic_pause;
+    bit     traffic_done;
+    longint go_start_cycle;
+    longint go_done_cycle;
+
+    virtual function lmc_axi_txn make_burst(input bit write);
+      return env.traffic.make(write);
+    endfunction
+
+    // Called at every negedge while a commit is awaited
+    virtual function void commit_watch();
+    endfunction
+
+    // Called at the negedge in which the commit is first seen
+    virtual function void commit_seen();
+    endfunction
+
+    task background_traffic(input int unsigned outstanding, input int unsigned write_percent);
+      longint unsigned sent;
+      sent = 0;
+      while (!traffic_stop) begin
+        if (traffic_pause || env.axi.reads_open + env.axi.writes_open >= outstanding) begin
+          env.board.core_cycles(1);
+          continue;
+        end
+        env.axi.send(make_burst(chance(write_percent)));
+        sent++;
+        if ((sent % 2000) == 0) begin
+          note($sformatf("traffic: %0d bursts sent, %0d reads and %0d writes done", sent, env.axi.reads_done,
+                         env.axi.writes_done));
+        end
+      end
+      traffic_done = 1'b1;
+    endtask
+
+    task start_traffic(input int unsigned outstanding = 64, input int unsigned write_percent = 50);
+      traffic_stop  = 1'b0;
+      traffic_pause = 1'b0;
+      traffic_done  = 1'b0;
+      fork
+        background_traffic(outstanding, write_percent);
+      join_none
+    endtask
+
+    task stop_traffic();
+      traffic_stop = 1'b1;
+      wait (traffic_done);
+      env.wait_idle();
+    endtask
+
+    // Run traffic for a number of cycles with idle gaps, so the channel can power down in them
+    task traffic_with_gaps(input int unsigned cycles, input int unsigned gap);
+      longint start;
+      start = core_cycle;
+      while (core_cycle - start < cycles) begin
+        env.board.core_cycles(1200);
+        if (gap != 0) begin
+          traffic_pause = 1'b1;
+          env.board.core_cycles(gap);
+          traffic_pause = 1'b0;
+        end
+      end
+    endtask
+
+    // Wait until every burst handed to the master has finished its address and data handshakes
+    task wait_requests_sent(input int unsigned limit = 5000);
+      int unsigned waited;
+      waited = 0;
+      while ((env.axi.aw_queue.size() != 0 || env.axi.w_queue.size() != 0 || env.axi.ar_queue.size() != 0 ||
+              env.axi.aw_current != null || env.axi.w_current != null || env.axi.ar_current != null) &&
+             waited < limit) begin
+        env.board.core_cycles(1);
+        waited++;
+      end
+      if (waited >= limit) begin
+        report_error($sformatf("AXI requests still not accepted after %0d cycles", limit));
+      end
+    endtask
+
+    // Write COMMIT.GO and find the commit cycle from irq, which is enabled for COMMIT_DONE alone
+    task commit(output longint commit_cycle, input int unsigned limit = 20000);
+      commit_cycle = -1;
+      if (env.board.irq()) begin
+        report_error("irq high before COMMIT.GO");
+      end
+      env.apb.expect_read(REG_STATUS, 32'h0, STATUS_COMMIT_PENDING);
+      go_start_cycle = core_cycle;
+      go_done_cycle  = -1;
+      fork
+        begin
+          env.apb.write(REG_COMMIT, 32'h1);
+          go_done_cycle = core_cycle;
+        end
+        begin
+          while (commit_cycle < 0 && core_cycle - go_start_cycle < limit) begin
+            env.board.core_negedge();
+            commit_watch();
+            if (env.board.irq()) begin
+              commit_cycle = core_cycle;
+              commit_seen();
+            end
+          end
+        end
+      join
+      if (commit_cycle < 0) begin
+        report_error($sformatf("COMMIT_DONE not raised within %0d cycles of COMMIT.GO", limit));
+        return;
+      end
+      note($sformatf("commit: GO written in cycles %0d to %0d, irq from cycle %0d", go_start_cycle, go_done_cycle,
+                     commit_cycle));
+      env.apb.expect_read(REG_INT_STATUS, INT_COMMIT_DONE, INT_COMMIT_DONE);
+      env.apb.expect_read(REG_STATUS, 32'h0, STATUS_COMMIT_PENDING);
+      env.apb.write(REG_INT_CLEAR, INT_COMMIT_DONE);
+      env.board.core_cycles(4);
+      if (env.board.irq()) begin
+        report_error("irq still high after COMMIT_DONE was cleared");
+      end
+    endtask
+
+    // Count the column commands in a window and those that left the row open
+    function void column_counts(input longint first, input longint last, output int unsigned total,
+                                output int unsigned kept_open);
+      total     = 0;
+      kept_open = 0;
+      foreach (env.monitor.col_log[index]) begin
+        if (env.monitor.col_log[index].cycle >= first && env.monitor.col_log[index].cycle <= last) begin
+          total++;
+          kept_open += !env.monitor.col_log[index].auto_pre;
+        end
+      end
+    endfunction
+
+    // Count row commands of one kind in a window, for one layer or (layer -1) for any
+    function int unsigned row_count(input lmc_row_op_e op, input longint first, input longint last,
+                                    input int layer = -1);
+      int unsigned count;
+      count = 0;
+      foreach (env.monitor.row_log[index]) begin
+        lmc_row_record_t record;
+        record = env.monitor.row_log[index];
+        if (record.op == op && record.cycle >= first && record.cycle <= last &&
+            (layer < 0 || record.all_layers || int'(record.layer) == layer)) begin
+          count++;
+        end
+      end
+      return count;
+    endfunction
+
+    // Write one shadow register and check that it reads back as written
+    task write_shadow(input logic [11:0] offset, input logic [31:0] value);
+      env.apb.write(offset, value);
+      env.apb.expect_read(offset, value);
+    endtask
+
+    function logic [31:0] sched_word(input lmc_config cfg);
+      return {4'(cfg.qos_threshold), 4'(cfg.switch_after), 1'b0, 7'(cfg.wr_low_mark), 1'b0, 7'(cfg.wr_high_mark),
+              7'd0, cfg.in_order};
+    endfunction
+  endclass
+
+  // Scheduler, page, refresh and power fields changed by commits under traffic
+  class test_commit_sched_fields extends lmc_config_test;
+    bit          refresh_change;
+    bit          refresh_enable;
+    bit          refresh_all_bank;
+    int unsigned open_lines [longint];
+    lmc_axi_txn  ordered_reads [$];
+    bit          ordered_phase;
+    bit          stream_on;
+    lmc_axi_txn  stream_reads [$];
+    lmc_watch    stream_watches [$];
+
+    virtual function void commit_seen();
+      if (refresh_change) begin
+        env.stack.change_refresh(refresh_enable, refresh_all_bank);
+        refresh_change = 1'b0;
+      end
+    endfunction
+
+    // Keep 96 full-line writes open, with one read to a distant line every 200 cycles
+    task write_stream();
+      longint cycle;
+      cycle = 0;
+      while (stream_on) begin
+        while (env.axi.writes_open < 96) begin
+          void'(env.line_write($urandom % 4096, random_line(), '1, $urandom % 4));
+        end
+        if ((cycle % 200) == 100) begin
+          longint      line_index;
+          int unsigned layer;
+          int unsigned bank;
+          int unsigned row;
+          int unsigned col;
+          line_index = (longint'(1) << 20) + ($urandom % 65536);
+          env.map.decode(line_index, layer, bank, row, col);
+          stream_watches.push_back(env.monitor.watch(1'b0, layer, bank, row, col, -1));
+          stream_reads.push_back(env.line_read(line_index, 8 + ($urandom % 4)));
+        end
+        env.board.core_cycles(1);
+        cycle++;
+      end
+    endtask
+
+    // Longest wait from AR to RD of the stream reads whose AR falls in a window
+    function longint worst_wait(input longint first, input longint last, output int unsigned count);
+      longint worst;
+      worst = 0;
+      count = 0;
+      foreach (stream_reads[index]) begin
+        if (stream_reads[index].request_cycle < first || stream_reads[index].request_cycle >= last) continue;
+        count++;
+        if (stream_watches[index].col_cycle < 0) begin
+          report_error($sformatf("%s never reached the PHY", stream_reads[index].describe()));
+        end else if (stream_watches[index].col_cycle - stream_reads[index].request_cycle > worst) begin
+          worst = stream_watches[index].col_cycle - stream_reads[index].request_cycle;
+        end
+      end
+      return worst;
+    endfunction
+
+    // Single-line reads to distinct lines over few rows, so that first-ready picks differ from age order
+    virtual function lmc_axi_txn make_burst(input bit write);
+      lmc_axi_txn txn;
+      longint     line_index;
+      if (!ordered_phase) begin
+        return env.traffic.make(write);
+      end
+      do begin
+        line_index = line_at($urandom % 4, $urandom % 4, 100 + $urandom % 2, $urandom % 64);
+      end while (open_lines.exists(line_index) && !ordered_reads[open_lines[line_index]].done);
+      txn       = new();
+      txn.write = 1'b0;
+      txn.id    = $urandom % 16;
+      txn.addr  = line_index << 6;
+      txn.len   = 0;
+      txn.size  = 6;
+      txn.burst = 1;
+      txn.qos   = 0;
+      open_lines[line_index] = ordered_reads.size();
+      ordered_reads.push_back(txn);
+      return txn;
+    endfunction
+
+    virtual task run();
+      longint      commit_cycle;
+      longint      phase_start;
+      longint      phase_end;
+      int unsigned total;
+      int unsigned kept_open;
+      int unsigned short_cap;
+
+      // Short refresh interval, so the all-bank mode must refresh well within the run
+      configure(4, 1'b0);
+      env.cfg.int_enable       = INT_COMMIT_DONE;
+      env.cfg.pd_idle          = 32;
+      env.cfg.timing[0].t_refi = 520;
+      short_cap                = 96;
+      env.boot();
+      env.traffic.window_lines = 512;
+      env.traffic.hot_percent  = 25;
+      start_traffic(64, 50);
+      env.board.core_cycles(1500);
+
+      // Closed page, all-bank refresh and power-down, written but not yet committed
+      note("sched: shadow PAGE, REFRESH and POWER written under traffic");
+      write_shadow(REG_PAGE, 32'd0);
+      write_shadow(REG_REFRESH, 32'h3);
+      write_shadow(REG_POWER, {6'd0, 10'(env.cfg.pd_idle), 14'd0, 2'b01});
+      phase_start = core_cycle;
+      traffic_with_gaps(3000, 400);
+      phase_end = core_cycle;
+      column_counts(phase_start, phase_end, total, kept_open);
+      note($sformatf("sched: before the commit %0d column commands, %0d left the row open, %0d REFPB, %0d REFAB, %0d PDE",
+                     total, kept_open, row_count(LMC_ROW_REFPB, phase_start, phase_end),
+                     row_count(LMC_ROW_REFAB, phase_start, phase_end), env.monitor.row_ops[LMC_ROW_PDE]));
+      if (total == 0 || kept_open == 0) begin
+        report_error($sformatf("closed page in force before the commit: %0d of %0d column commands left the row open",
+                               kept_open, total));
+      end
+      if (row_count(LMC_ROW_REFPB, phase_start, phase_end) == 0 ||
+          row_count(LMC_ROW_REFAB, phase_start, phase_end) != 0) begin
+        report_error("refresh mode changed before the commit");
+      end
+      if (env.monitor.row_ops[LMC_ROW_PDE] != 0) begin
+        report_error("power-down entered before PD_ENABLE was committed");
+      end
+
+      // Commit, then closed page, REFAB only and power-down in the idle gaps
+      refresh_change   = 1'b1;
+      refresh_enable   = 1'b1;
+      refresh_all_bank = 1'b1;
+      commit(commit_cycle);
+      phase_start = core_cycle;
+      traffic_with_gaps(8000, 400);
+      phase_end = core_cycle;
+      column_counts(commit_cycle + COMMIT_SLACK, phase_end, total, kept_open);
+      note($sformatf("sched: after the commit %0d column commands, %0d left the row open, %0d REFPB, %0d REFAB, %0d PDE",
+                     total, kept_open, row_count(LMC_ROW_REFPB, commit_cycle + COMMIT_SLACK, phase_end),
+                     row_count(LMC_ROW_REFAB, commit_cycle, phase_end),
+                     row_count(LMC_ROW_PDE, commit_cycle, phase_end)));
+      if (total == 0 || kept_open != 0) begin
+        report_error($sformatf("%0d of %0d column commands after the commit of PAGE_IDLE 0 left the row open",
+                               kept_open, total));
+      end
+      if (row_count(LMC_ROW_REFPB, commit_cycle + COMMIT_SLACK, phase_end) != 0) begin
+        report_error("REFPB after the commit of all-bank refresh");
+      end
+      for (int layer = 0; layer < 4; layer++) begin
+        if (row_count(LMC_ROW_REFAB, commit_cycle, phase_end, layer) == 0) begin
+          report_error($sformatf("no REFAB to layer %0d in %0d cycles of all-bank refresh", layer,
+                                 phase_end - commit_cycle));
+        end
+      end
+      if (row_count(LMC_ROW_PDE, commit_cycle, phase_end) == 0) begin
+        report_error("no power-down in the idle gaps after PD_ENABLE was committed");
+      end
+      stop_traffic();
+      env.wait_queues_empty();
+      env.check_debt();
+
+      // In-order issue and open page again, written but not yet committed
+      note("sched: shadow SCHED.IN_ORDER and PAGE written under read traffic");
+      ordered_phase = 1'b1;
+      env.cfg.in_order = 1'b1;
+      start_traffic(48, 0);
+      env.board.core_cycles(300);
+      write_shadow(REG_SCHED, sched_word(env.cfg));
+      write_shadow(REG_PAGE, 32'(env.cfg.page_idle));
+      phase_start = core_cycle;
+      env.board.core_cycles(2500);
+      phase_end = core_cycle;
+      column_counts(phase_start, phase_end, total, kept_open);
+      if (total == 0 || kept_open != 0) begin
+        report_error($sformatf("open page in force before the commit: %0d of %0d column commands left the row open",
+                               kept_open, total));
+      end
+      commit(commit_cycle);
+      env.board.core_cycles(2500);
+      phase_end = core_cycle;
+      column_counts(commit_cycle + COMMIT_SLACK, phase_end, total, kept_open);
+      note($sformatf("sched: after the second commit %0d column commands, %0d left the row open", total, kept_open));
+      if (kept_open == 0) begin
+        report_error("no column command left its row open after the commit of PAGE_IDLE 16");
+      end
+      stop_traffic();
+      check_read_order(phase_start, go_start_cycle, commit_cycle + COMMIT_SLACK);
+
+      // First-ready again, with refresh stopped so that no forced refresh delays a read
+      note("sched: SCHED back to first-ready, REFRESH.ENABLE clear");
+      ordered_phase    = 1'b0;
+      env.cfg.in_order = 1'b0;
+      write_shadow(REG_SCHED, sched_word(env.cfg));
+      write_shadow(REG_REFRESH, 32'h2);
+      refresh_change   = 1'b1;
+      refresh_enable   = 1'b0;
+      refresh_all_bank = 1'b1;
+      commit(commit_cycle);
+
+      // Shorter age cap, written and then committed under a saturating write stream
+      env.axi.no_backpressure();
+      stream_on = 1'b1;
+      fork
+        write_stream();
+      join_none
+      env.board.core_cycles(300);
+      write_shadow(REG_AGE_CAP, 32'(short_cap));
+      phase_start = core_cycle;
+      env.board.core_cycles(5000);
+      commit(commit_cycle);
+      env.board.core_cycles(5000);
+      stream_on = 1'b0;
+      env.wait_idle();
+      begin
+        longint      worst_before;
+        longint      worst_after;
+        int unsigned count_before;
+        int unsigned count_after;
+        worst_before = worst_wait(phase_start, go_start_cycle, count_before);
+        worst_after  = worst_wait(commit_cycle, core_cycle, count_after);
+        note($sformatf("sched: worst read wait %0d cycles over %0d reads with AGE_CAP %0d, %0d over %0d reads after the commit of %0d",
+                       worst_before, count_before, env.cfg.age_cap, worst_after, count_after, short_cap));
+        if (worst_before <= short_cap + 64) begin
+          report_error($sformatf("no read waited past %0d cycles before the commit of AGE_CAP %0d", short_cap + 64,
+                                 short_cap));
+        end
+        if (count_after == 0 || worst_after > short_cap + 64) begin
+          report_error($sformatf("a read waited %0d cycles after the commit of AGE_CAP %0d, bound %0d", worst_after,
+                                 short_cap, short_cap + 64));
+        end
+      end
+      env.finish();
+    endtask
+
+    // Compare the RD commands of the ordered reads with their AR order
+    function void check_read_order(input longint shadow_cycle, input longint go_cycle, input longint in_order_cycle);
+      longint      rd_cycle [];
+      int          pending [longint][$];
+      int unsigned inversions_before;
+      int unsigned inversions_after;
+      int unsigned unmatched;
+      rd_cycle = new[ordered_reads.size()];
+      foreach (rd_cycle[index]) begin
+        rd_cycle[index] = -1;
+        pending[ordered_reads[index].line_of(0)].push_back(index);
+      end
+
+      // Match every RD to the read of its line that was waiting
+      unmatched = 0;
+      foreach (env.monitor.col_log[entry]) begin
+        lmc_col_record_t record;
+        longint          line_index;
+        bit              found;
+        record = env.monitor.col_log[entry];
+        if (record.write || record.cycle < ordered_reads[0].request_cycle) continue;
+        line_index = line_at(record.layer, record.bank, record.row, record.col);
+        found      = 1'b0;
+        if (pending.exists(line_index)) begin
+          foreach (pending[line_index][position]) begin
+            int index;
+            index = pending[line_index][position];
+            if (ordered_reads[index].request_cycle >= 0 && ordered_reads[index].request_cycle < record.cycle) begin
+              rd_cycle[index] = record.cycle;
+              pending[line_index].delete(position);
+              found = 1'b1;
+              break;
+            end
+          end
+        end
+        unmatched += !found;
+      end
+      if (unmatched != 0) begin
+        report_error($sformatf("%0d RD commands match no waiting read", unmatched));
+      end
+
+      // A younger read that issues before an older one is an inversion
+      inversions_before = 0;
+      inversions_after  = 0;
+      foreach (ordered_reads[young]) begin
+        if (rd_cycle[young] < 0) begin
+          report_error($sformatf("%s never reached the PHY", ordered_reads[young].describe()));
+          continue;
+        end
+        for (int old = 0; old < young; old++) begin
+          if (ordered_reads[old].order < ordered_reads[young].order && rd_cycle[old] > rd_cycle[young]) begin
+            if (rd_cycle[young] >= shadow_cycle && rd_cycle[young] < go_cycle) begin
+              inversions_before++;
+            end
+            if (rd_cycle[young] >= in_order_cycle) begin
+              inversions_after++;
+              if (inversions_after <= 5) begin
+                report_error($sformatf("in-order mode: read AR %0d issued in cycle %0d before older read AR %0d in cycle %0d",
+                                       ordered_reads[young].order, rd_cycle[young], ordered_reads[old].order,
+                                       rd_cycle[old]));
+              end
+            end
+          end
+        end
+      end
+      note($sformatf("sched: %0d ordered reads, %0d issued ahead of an older read before the commit, %0d after it",
+                     ordered_reads.size(), inversions_before, inversions_after));
+      if (inversions_before == 0) begin
+        report_error("no read issued ahead of an older one before IN_ORDER was committed");
+      end
+    endfunction
+  endclass
+
+  // Address map committed under traffic
+  //
+  // The new map swaps three pairs of selects, so block X lands where the old map put block P(X). The
+  // model keys every line by its place under the boot map, which makes data written under either map
+  // readable at the right place. Only lines with P(X) = X are sent while the commit request crosses,
+  // because either map may apply to them.
+  class test_commit_addr_map extends lmc_config_test;
+    lmc_map_model next_map;
+    longint       pages [8];
+    bit           watching;
+    longint       hold_first;
+    longint       address_ready_cycle;
+    longint       data_ready_cycle;
+    longint       switch_cycle;
+    int unsigned  address_handshakes;
+    int unsigned  data_handshakes;
+
+    // Keep bursts inside a few 4 KB pages whose upper bits are drawn once
+    virtual function lmc_axi_txn make_burst(input bit write);
+      lmc_axi_txn txn;
+      longint     page;
+      txn       = env.traffic.make(write);
+      page      = pages[$urandom % 8];
+      txn.addr  = (page << 12) | (txn.addr & 64'hFFF);
+      return txn;
+    endfunction
+
+    function longint fixed_line();
+      longint line_index;
+      line_index = (pages[$urandom % 8] << 6) | longint'($urandom % 64);
+      line_index[2]  = line_index[0];
+      line_index[11] = line_index[5];
+      line_index[12] = line_index[6];
+      return line_index;
+    endfunction
+
+    // Watch the port after the GO write. The new map applies from the first address ready or irq
+    virtual function void commit_watch();
+      bit address_ready;
+      if (!watching) return;
+      address_ready = env.axi.vif.awready || env.axi.vif.arready;
+      if (go_done_cycle >= 0 && !env.board.irq()) begin
+        if (hold_first < 0) hold_first = core_cycle;
+        if (address_ready && address_ready_cycle < 0) address_ready_cycle = core_cycle;
+        if (env.axi.vif.wready && data_ready_cycle < 0) data_ready_cycle = core_cycle;
+        address_handshakes += (env.axi.vif.awvalid && env.axi.vif.awready) + (env.axi.vif.arvalid && env.axi.vif.arready);
+        data_handshakes    += env.axi.vif.wvalid && env.axi.vif.wready;
+      end
+      if (switch_cycle < 0 && (env.board.irq() || (go_done_cycle >= 0 && address_ready))) begin
+        switch_cycle = core_cycle;
+        env.model.commit_map(next_map);
+      end
+    endfunction
+
+    // Every line written before the commit must have its last write at the PHY by the commit
+    function void check_drained(input longint commit_cycle);
+      longint      last_wr [longint];
+      int unsigned lines;
+      int unsigned missing;
+      foreach (env.monitor.col_log[index]) begin
+        lmc_col_record_t record;
+        record = env.monitor.col_log[index];
+        if (record.write && record.cycle <= commit_cycle + COMMIT_SLACK) begin
+          last_wr[env.map.encode(record.layer, record.bank, record.row, record.col)] = record.cycle;
+        end
+      end
+      lines   = 0;
+      missing = 0;
+      foreach (env.model.lines[key]) begin
+        lmc_line       history;
+        lmc_line_event last;
+        history = env.model.lines[key];
+        last    = null;
+        foreach (history.events[index]) begin
+          if (!history.events[index].flip && history.events[index].has_data &&
+              history.events[index].data_cycle < go_start_cycle) begin
+            last = history.events[index];
+          end
+        end
+        if (last == null || last.strb == '0) continue;
+        lines++;
+        if (!last_wr.exists(key) || last_wr[key] <= last.data_cycle) begin
+          missing++;
+          if (missing <= 5) begin
+            report_error($sformatf("line 0x%0h written in cycle %0d had no WR at the PHY by the map commit in cycle %0d",
+                                   key, last.data_cycle, commit_cycle));
+          end
+        end
+      end
+      note($sformatf("map: %0d lines written before the commit, %0d of them not written to the stack by then", lines,
+                     missing));
+    endfunction
+
+    virtual task run();
+      longint       commit_cycle;
+      logic [31:0]  words [9];
+      logic [31:0]  old_words [9];
+      int unsigned  swap;
+      lmc_axi_txn   txn;
+      configure(4, 1'b0);
+      env.cfg.int_enable = INT_COMMIT_DONE;
+      env.boot();
+      foreach (pages[index]) begin
+        pages[index] = $urandom % 128;
+      end
+      env.traffic.window_lines   = 64;
+      env.traffic.beyond_percent = 0;
+      start_traffic(96, 50);
+      env.board.core_cycles(2000);
+
+      // Swap layer bit 0 with bank-group bit 0, bank bit 1 with column bit 5, column bit 0 with row bit 0
+      next_map = new();
+      next_map.standard(env.cfg);
+      swap = next_map.layer_sel[0];
+      next_map.layer_sel[0] = next_map.bank_sel[0];
+      next_map.bank_sel[0]  = swap;
+      swap = next_map.bank_sel[3];
+      next_map.bank_sel[3]  = next_map.col_sel[5];
+      next_map.col_sel[5]   = swap;
+      swap = next_map.col_sel[0];
+      next_map.col_sel[0]   = next_map.row_sel[0];
+      next_map.row_sel[0]   = swap;
+      if (next_map.encode(1, 0, 0, 0) != 4 || next_map.encode(0, 4, 0, 0) != 1 ||
+          next_map.encode(0, 2, 0, 0) != 64'h800 || next_map.encode(0, 0, 0, 32) != 32 ||
+          next_map.encode(0, 0, 1, 0) != 64 || next_map.encode(0, 0, 0, 1) != 64'h1000) begin
+        report_error("the swapped map does not move the block bits the test expects");
+      end
+      env.map.register_words(old_words);
+      next_map.register_words(words);
+      note("map: new map written to the shadow registers under traffic");
+      for (int index = 0; index < 9; index++) begin
+        if (words[index] != old_words[index]) begin
+          write_shadow(REG_MAP_CAPACITY + 12'(4 * index), words[index]);
+        end
+      end
+      env.board.core_cycles(1500);
+
+      // Let every handed-over request finish its handshakes, keeping many in the queues
+      traffic_pause = 1'b1;
+      wait_requests_sent();
+      note($sformatf("map: commit with %0d reads and %0d writes open", env.axi.reads_open, env.axi.writes_open));
+      if (env.axi.reads_open == 0) begin
+        report_error("no read outstanding at the map commit");
+      end
+      env.axi.rready_percent = 0;
+      hold_first          = -1;
+      address_ready_cycle = -1;
+      data_ready_cycle    = -1;
+      switch_cycle        = -1;
+      address_handshakes  = 0;
+      data_handshakes     = 0;
+      watching            = 1'b1;
+      fork
+        commit(commit_cycle);
+        begin
+          // Lines that both maps place alike, while the request crosses
+          for (int index = 0; index < 6; index++) begin
+            if (index % 2) begin
+              void'(env.line_write(fixed_line(), random_line(), {$urandom, $urandom}, 1 + index));
+            end else begin
+              void'(env.line_read(fixed_line(), 1 + index));
+            end
+          end
+          wait (go_done_cycle >= 0);
+          env.axi.rready_percent = 80;
+
+          // Anything from here on must wait for the new map
+          for (int index = 0; index < 40; index++) begin
+            env.axi.send(make_burst(chance(50)));
+          end
+        end
+      join
+      watching = 1'b0;
+      if (commit_cycle < 0) begin
+        report_error("the map commit never completed");
+      end else begin
+        note($sformatf("map: GO done in cycle %0d, irq in cycle %0d, first AWREADY or ARREADY in %0d, first WREADY in %0d",
+                       go_done_cycle, commit_cycle, address_ready_cycle, data_ready_cycle));
+
+        // Allow irq two cycles behind the commit cycle
+        if (address_ready_cycle >= 0 && address_ready_cycle + 2 < commit_cycle) begin
+          report_error($sformatf("AWREADY or ARREADY high in cycle %0d, before the map commit shown by irq in cycle %0d, %0d address handshakes meanwhile",
+                                 address_ready_cycle, commit_cycle, address_handshakes));
+        end
+
+        // WREADY stays open under the hold, and early beats wait in the W buffer for their AW
+        note($sformatf("map: %0d W beats accepted during the hold", data_handshakes));
+        if (hold_first < 0 || commit_cycle <= hold_first) begin
+          report_error("the commit took effect before the GO write completed, so the hold was not exercised");
+        end
+        check_drained(commit_cycle);
+      end
+      for (int index = 0; index < 9; index++) begin
+        env.apb.expect_read(REG_MAP_CAPACITY + 12'(4 * index), words[index]);
+      end
+
+      // Traffic under the new map, then read every line of the pages back
+      traffic_pause = 1'b0;
+      env.board.core_cycles(4000);
+      stop_traffic();
+      foreach (pages[page]) begin
+        for (int line_offset = 0; line_offset < 64; line_offset++) begin
+          while (env.axi.reads_open >= 48) begin
+            env.board.core_cycles(1);
+          end
+          txn = env.line_read((pages[page] << 6) | line_offset, $urandom % 16);
+        end
+      end
+      env.finish();
+    endtask
+  endclass
+
+  // Training requested by the PHY in the middle of traffic
+  class test_phy_retrain extends lmc_config_test;
+    virtual task run();
+      longint request_cycle;
+      longint grant_cycle;
+      longint end_cycle;
+      longint acts_before;
+      longint worst_grant;
+      int     rounds;
+      logic [31:0] value;
+      configure(4, 1'b0);
+      env.cfg.pd_enable = 1'b1;
+      env.cfg.pd_idle   = 32;
+      env.boot();
+      env.traffic.window_lines = 1024;
+      env.traffic.hot_percent  = 20;
+      start_traffic(96, 50);
+      worst_grant = 0;
+      rounds      = 5;
+      for (int round = 0; round < rounds; round++) begin
+        bit     training_seen;
+        int     debt_peak;
+        int     waited;
+        longint acts_at_end;
+        longint commands_at_end;
+
+        // Last round starts from power-down
+        if (round == rounds - 1) begin
+          traffic_pause = 1'b1;
+          waited = 0;
+          while (!env.monitor.in_powerdown && waited < 3000) begin
+            env.board.core_cycles(1);
+            waited++;
+          end
+          if (!env.monitor.in_powerdown) begin
+            report_error("channel did not power down before the last training request");
+          end
+        end else begin
+          env.board.core_cycles(800 + $urandom % 1200);
+        end
+
+        // Request, and count activates from a few cycles later until the hand-back
+        note($sformatf("retrain: request %0d with %0d reads and %0d writes open%s", round, env.axi.reads_open,
+                       env.axi.writes_open, choose(env.monitor.in_powerdown, ", in power-down", "")));
+        env.stack.request_retrain();
+        request_cycle = core_cycle;
+        env.board.core_cycles(COMMIT_SLACK + 1);
+        acts_before = env.monitor.row_ops[LMC_ROW_ACT];
+        waited = 0;
+        while (!env.stack.retrain_acknowledged() && waited < 5000) begin
+          env.board.core_negedge();
+          waited++;
+        end
+        grant_cycle = core_cycle;
+        if (!env.stack.retrain_acknowledged()) begin
+          report_error($sformatf("training request %0d not granted in 5000 cycles", round));
+          continue;
+        end
+        if (round == rounds - 1) begin
+          traffic_pause = 1'b0;
+        end
+
+        // The status shows training while the stack is handed over
+        training_seen = 1'b0;
+        debt_peak     = -8;
+        fork
+          while (env.stack.retrain_acknowledged()) begin
+            env.apb.read(REG_STATUS, value);
+            training_seen |= (value & STATUS_TRAINING) != 0;
+            if (env.stack.retrain_acknowledged()) begin
+              env.apb.read(REG_REF_DEBT0, value);
+              for (int layer = 0; layer < 4; layer++) begin
+                if (int'($signed(value[layer*8 +: 5])) > debt_peak) debt_peak = int'($signed(value[layer*8 +: 5]));
+              end
+            end
+          end
+          begin
+            while (env.stack.retrain_acknowledged()) begin
+              env.board.core_negedge();
+            end
+            end_cycle       = core_cycle;
+            acts_at_end     = env.monitor.row_ops[LMC_ROW_ACT];
+            commands_at_end = env.monitor.reads + env.monitor.writes;
+          end
+        join
+        if (acts_at_end != acts_before) begin
+          report_error($sformatf("%0d ACT between the training request and the end of training",
+                                 acts_at_end - acts_before));
+        end
+        if (!training_seen) begin
+          report_error("STATUS.TRAINING never seen while training");
+        end
+
+        // Training is granted at debt 0 or below and is shorter than one refresh interval
+        if (debt_peak > 1) begin
+          report_error($sformatf("REF_DEBT0 shows a debt of %0d while training request %0d is granted", debt_peak,
+                                 round));
+        end
+        env.apb.expect_read(REG_STATUS, 32'h0, STATUS_TRAINING);
+        env.apb.expect_read(REG_INT_STATUS, INT_RETRAIN_DONE, INT_RETRAIN_DONE);
+        env.apb.write(REG_INT_CLEAR, INT_RETRAIN_DONE);
+        env.board.core_cycles(500);
+        if (env.monitor.reads + env.monitor.writes == commands_at_end) begin
+          report_error($sformatf("no column command in 500 cycles after training request %0d ended", round));
+        end
+        if (grant_cycle - request_cycle > worst_grant) worst_grant = grant_cycle - request_cycle;
+        note($sformatf("retrain: request %0d granted after %0d cycles, handed back in cycle %0d", round,
+                       grant_cycle - request_cycle, end_cycle));
+      end
+      if (env.stack.retrain_count_granted() != longint'(rounds)) begin
+        report_error($sformatf("%0d training grants for %0d requests", env.stack.retrain_count_granted(), rounds));
+      end
+      env.board.core_cycles(1000);
+      stop_traffic();
+      note($sformatf("retrain: worst time from request to grant %0d cycles", worst_grant));
+      env.finish();
+    endtask
+  endclass
+
+  // Temperature refresh rate changed under traffic
+  class test_refresh_temperature extends lmc_config_test;
+    virtual task run();
+      logic [1:0]  rates [8];
+      int unsigned phase_cycles;
+      rates        = '{2'd0, 2'd1, 2'd2, 2'd3, 2'd1, 2'd0, 2'd2, 2'd0};
+      phase_cycles = 3000;
+      configure(4, 1'b0);
+      env.boot();
+      env.traffic.window_lines = 1024;
+      env.traffic.hot_percent  = 20;
+      start_traffic(64, 50);
+      env.board.core_cycles(1000);
+      foreach (rates[phase]) begin
+        int unsigned multiplier;
+        int unsigned interval;
+        int unsigned refreshes [4];
+        longint      start;
+        longint      stop;
+        multiplier = (rates[phase] == 0) ? 1 : (rates[phase] == 1) ? 2 : 4;
+        interval   = (env.cfg.timing[0].t_refi / 16) / multiplier;
+
+        // Change the rate away from an interval boundary, where either rate may be sampled
+        while (env.stack.refresh_timer(0) < 3 || env.stack.refresh_timer(0) + 4 > env.stack.refresh_interval(0)) begin
+          env.board.core_negedge();
+        end
+        env.stack.set_temp_rate(rates[phase]);
+        start = core_cycle;
+        env.board.core_cycles(phase_cycles);
+        stop = core_cycle;
+
+        // Refreshes follow the rate within the debt range of 16, one interval begun at the old rate (up to
+        // 4 at the fast rate) and one interval cut by each end of the phase
+        for (int layer = 0; layer < 4; layer++) begin
+          int expected;
+          refreshes[layer] = row_count(LMC_ROW_REFPB, start, stop, layer);
+          expected         = int'((stop - start) / interval);
+          if (int'(refreshes[layer]) < expected - 22 || int'(refreshes[layer]) > expected + 22) begin
+            report_error($sformatf("layer %0d got %0d REFPB in %0d cycles at rate %0d, expected %0d within the debt range",
+                                   layer, refreshes[layer], stop - start, rates[phase], expected));
+          end
+        end
+        note($sformatf("refresh: phy_temp_rate %0d, interval %0d, REFPB per layer %0d %0d %0d %0d in %0d cycles (%0d expected)",
+                       rates[phase], interval, refreshes[0], refreshes[1], refreshes[2], refreshes[3], stop - start,
+                       (stop - start) / interval));
+        env.check_debt();
+      end
+      stop_traffic();
+      env.finish();
+    endtask
+  endclass
+
+endpackage
