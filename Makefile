@@ -39,7 +39,7 @@ test:
 	@python3 dv/run_suite.py test
 
 # Build one unit testbench
-$(BUILD)/unit/%/Vtb: $(RTL_F) rtl/*.sv dv/unit/%/*
+$(BUILD)/unit/%/Vtb: $(RTL_F) rtl/*.sv dv/unit/%/* dv/tb/*
 	@mkdir -p $(dir $@)
 	$(VERILATOR) --binary $(VFLAGS) --top-module tb_$* -Mdir $(dir $@)obj \
 	  -f dv/unit/$*/files.f -o ../Vtb --build-jobs 2 > $(dir $@)build.log 2>&1 \

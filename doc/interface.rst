@@ -1155,7 +1155,9 @@ running in power-down, and the page idle timer does not.
 Self-refresh is entered when ``CTRL.SR_REQ`` is set by software, when
 ``POWER.SR_ENABLE`` is set and the same idle condition as for power-down has
 held for ``SR_IDLE.SR_IDLE`` cycles, or by the sequencer during a switch. The
-controller leaves power-down and precharges every bank first. It leaves
+controller leaves power-down and precharges every bank first. A software or
+idle entry also waits until no refresh is forced, so the refresh that a forced
+layer is owed is issued before SRE rather than after SRX. It leaves
 self-refresh when ``CTRL.SR_REQ`` is cleared (software entry), at most one
 cycle after ``axi_arvalid`` or ``axi_awvalid`` is seen high or tCKESR after
 SRE if that is later (idle entry), or when the sequencer is done. While in self-refresh the AXI port keeps accepting

@@ -14,6 +14,8 @@ module lmc_phy_if
   input logic                                      sched_init_ready,
   output logic                                     init_sched_quiesce,
   input logic                                      sched_all_quiesced,
+  input logic                                      pwr_init_debt_clear,
+  output logic                                     init_pwr_training,
   input lmc_cmd_issue_t                            sched_all_cmd,
   input lmc_beat_t [LMC_LANES-1:0]                 slot_phy_wr_beat,
   output lmc_beat_t [LMC_LANES-1:0]                phy_slot_rd_beat,
@@ -140,7 +142,7 @@ module lmc_phy_if
         end
       end
       INIT_RT_QUIESCE: begin
-        if (settle_count_q == QUIESCE_SETTLE[1:0] && sched_all_quiesced) begin
+        if (settle_count_q == QUIESCE_SETTLE[1:0] && sched_all_quiesced && pwr_init_debt_clear) begin
           init_state_d = INIT_RT_ACTIVE;
         end
       end
@@ -278,6 +280,9 @@ module lmc_phy_if
   assign init_host_open     = done_q;
   assign phy_train_req      = train_req_q;
   assign phy_retrain_ack    = retrain_ack_q;
+
+  // Stop refresh requests from the grant decision until training ends
+  assign init_pwr_training  = (init_state_d == INIT_RT_ACTIVE);
   assign init_sched_quiesce = quiesce_q;
 
   // Present mode-register writes and the closing all-layer refresh

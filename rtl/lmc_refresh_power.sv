@@ -25,6 +25,8 @@ module lmc_refresh_power
   input logic                               seq_pwr_block,
   input logic                               seq_sched_quiesce,
   input logic                               init_sched_quiesce,
+  input logic                               init_pwr_training,
+  output logic                              pwr_init_debt_clear,
   output lmc_ref_req_t [LMC_LAYERS_MAX-1:0] ref_sched_req,
   output lmc_row_cmd_t                      pwr_sched_cmd,
   input logic                               sched_pwr_ready,
@@ -137,6 +139,7 @@ module lmc_refresh_power
   logic                                  idle_now;
   logic [LAYERS_MAX-1:0]                 owed_next;
   logic [LAYERS_MAX-1:0]                 forced_next;
+  logic [LAYERS_MAX-1:0]                 layer_clear;
   logic [LAYERS_MAX-1:0][DEBT_W-1:0]     debt_q;
 
   assign idle_now = sched_pwr_idle && !host_pwr_wake;
@@ -194,17 +197,26 @@ module lmc_refresh_power
     assign debt_now       = debt_en ? debt_next : debt_wide;
     assign owed_next[l]   = refresh_on && layer_used[l] && (debt_now >= DEBT_OWED);
     assign forced_next[l] = refresh_on && layer_used[l] && (debt_now >= DEBT_FORCE);
-    assign pull_in        = refresh_on && layer_used[l] && idle_now && (debt_now > DEBT_FLOOR);
+    assign pull_in        = refresh_on && layer_used[l] && idle_now && !init_sched_quiesce
+                            && (debt_now > DEBT_FLOOR);
 
+    // Force owed refreshes while the channel quiesces for training, because the scheduler
+    // issues only forced ones under a quiesce and training waits for the debt to clear.
+    // Hold every request while the PHY trains, because no command may reach the stack then.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         ref_sched_req[l] <= '0;
       end else begin
-        ref_sched_req[l].valid  <= owed_next[l] || pull_in;
-        ref_sched_req[l].forced <= forced_next[l];
+        ref_sched_req[l].valid  <= (owed_next[l] || pull_in) && !init_pwr_training;
+        ref_sched_req[l].forced <= (forced_next[l] || (owed_next[l] && init_sched_quiesce))
+                                   && !init_pwr_training;
         ref_sched_req[l].bank   <= pointer_next;
       end
     end
+
+    // Debt paid off and nothing requested, as training requires
+    assign layer_clear[l] = !refresh_on || !layer_used[l]
+                            || ((debt_wide[SUM_W-1] || (debt_wide == '0)) && !ref_sched_req[l].valid);
 
     assign pwr_regs_debt[l] = debt_q[l];
   end
@@ -213,6 +225,8 @@ module lmc_refresh_power
     assign ref_sched_req[l] = '0;
     assign pwr_regs_debt[l] = '0;
   end
+
+  assign pwr_init_debt_clear = &layer_clear;
 
   // Count consecutive idle cycles
   logic [15:0] idle_count_q;
@@ -241,7 +255,7 @@ module lmc_refresh_power
   assign others_own = seq_pwr_block || seq_sched_quiesce || init_sched_quiesce || !init_all_done;
   assign forced_any = |forced_next;
   assign sr_hold    = cfg.power.sr_request && init_all_done;
-  assign sr_go      = !others_own
+  assign sr_go      = !others_own && !forced_any
                       && (sr_hold || (cfg.power.sr_enable && idle_now
                                       && (idle_count_next >= cfg.power.sr_idle)));
   assign pd_go      = cfg.power.pd_enable && idle_now && !others_own && !forced_any

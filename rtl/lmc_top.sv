@@ -233,6 +233,8 @@ module lmc_top
   logic              seq_sched_quiesce;
   logic              init_sched_quiesce;
   logic              pwr_sched_quiesce;
+  logic              pwr_init_debt_clear;
+  logic              init_pwr_training;
 
   // Refresh requests
   lmc_ref_req_t [LMC_LAYERS_MAX-1:0] ref_sched_req;
@@ -569,6 +571,8 @@ module lmc_top
     .seq_pwr_block        (seq_pwr_block),
     .seq_sched_quiesce    (seq_sched_quiesce),
     .init_sched_quiesce   (init_sched_quiesce),
+    .init_pwr_training    (init_pwr_training),
+    .pwr_init_debt_clear  (pwr_init_debt_clear),
     .ref_sched_req        (ref_sched_req),
     .pwr_sched_cmd        (pwr_sched_cmd),
     .sched_pwr_ready      (sched_pwr_ready),
@@ -640,6 +644,8 @@ module lmc_top
     .sched_init_ready     (sched_init_ready),
     .init_sched_quiesce   (init_sched_quiesce),
     .sched_all_quiesced    (sched_all_quiesced),
+    .pwr_init_debt_clear  (pwr_init_debt_clear),
+    .init_pwr_training    (init_pwr_training),
     .sched_all_cmd        (sched_all_cmd),
     .slot_phy_wr_beat     (slot_phy_wr_beat),
     .phy_slot_rd_beat     (phy_slot_rd_beat),

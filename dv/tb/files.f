@@ -8,5 +8,6 @@ dv/tests/lmc_test_base.sv
 dv/tests/lmc_ordering_tests.sv
 dv/tests/lmc_system_tests.sv
 dv/tests/lmc_config_tests.sv
+dv/tests/lmc_maintenance_tests.sv
 dv/tests/lmc_tests.sv
 dv/tb/tb_top.sv

@@ -83,7 +83,18 @@ module lmc_stack_model
     int unsigned col;
     int unsigned beat;
     bit          drop;
+    int          record;
   } beat_slot_t;
+
+  // Words written by one write burst
+  typedef struct {
+    longint      cycle;
+    int unsigned layer;
+    int unsigned bank;
+    int unsigned row;
+    int unsigned col;
+    logic [7:0]  words;
+  } write_record_t;
 
   typedef enum int unsigned {
     STATE_ACTIVE,
@@ -151,6 +162,13 @@ module lmc_stack_model
 
   // Stored data, keyed by layer, bank, row, column and beat
   beat_word_t   storage        [longint];
+
+  // Recent write bursts, numbered from the first one
+  write_record_t write_log      [$];
+  longint       write_log_base;
+
+  // Layers whose refresh was forced when self-refresh was entered
+  bit           sre_forced     [LAYERS];
 
   // Injected faults
   longint       spurious_at    [$];
@@ -330,6 +348,23 @@ module lmc_stack_model
     return violation_count;
   endfunction
 
+  // Words written by each write burst to one line since a cycle, oldest first
+  function automatic void line_writes(input int unsigned layer, input int unsigned bank,
+                                      input int unsigned row, input int unsigned col,
+                                      input longint since, output logic [7:0] words [$],
+                                      output longint cycles [$]);
+    words.delete();
+    cycles.delete();
+    foreach (write_log[index]) begin
+      if (write_log[index].cycle >= since && write_log[index].bank == bank &&
+          write_log[index].row == row && write_log[index].col == col &&
+          (cfg_merged || write_log[index].layer == layer)) begin
+        words.push_back(write_log[index].words);
+        cycles.push_back(write_log[index].cycle);
+      end
+    end
+  endfunction
+
   // True when a violation after the first `since` ones mentions `text`
   function automatic bit violation_seen(input int unsigned since, input string text);
     for (int index = int'(since); index < violation_log.size(); index++) begin
@@ -420,6 +455,7 @@ module lmc_stack_model
       debt_timer[l]    = 0;
       debt_interval[l] = 0;
       debt_slack[l]    = 0;
+      sre_forced[l]    = 1'b0;
     end
     power_state       = STATE_ACTIVE;
     chan_mrw          = NEVER;
@@ -457,6 +493,7 @@ module lmc_stack_model
     rate_half          = 1'b0;
     drop_next_beat     = -1;
     violation_count    = 0;
+    write_log_base     = 0;
     debt_max_seen      = 0;
     debt_min_seen      = 0;
     retrain_wanted     = 1'b0;
@@ -507,6 +544,17 @@ module lmc_stack_model
     end
     if (phy_retrain_ack) begin
       violation("command while retraining is acknowledged");
+    end
+  endfunction
+
+  // A layer whose refresh was forced at SRE takes that refresh before any other command
+  function automatic void check_sre_refresh(input int unsigned first, input int unsigned last,
+                                            input bit refresh, input string what);
+    for (int unsigned l = first; l <= last; l++) begin
+      if (sre_forced[l] && !refresh) begin
+        violation($sformatf("%s to layer %0d before the refresh forced at SRE", what, l));
+      end
+      sre_forced[l] = 1'b0;
     end
   endfunction
 
@@ -614,6 +662,9 @@ module lmc_stack_model
     end
     if (op != LMC_ROW_PDX && op != LMC_ROW_SRX) begin
       check_common(first, last);
+    end
+    if (op != LMC_ROW_SRX) begin
+      check_sre_refresh(first, last, op == LMC_ROW_REFPB || op == LMC_ROW_REFAB, op.name());
     end
 
     case (op)
@@ -729,6 +780,11 @@ module lmc_stack_model
         need(chan_last_ref_end, 0, "SRE after refresh (tRFC)");
         power_state = STATE_SELFREFRESH;
         chan_sre    = cyc;
+
+        // Skip a debt that rose in the last two cycles, because the controller may see it late
+        for (int l = 0; l < int'(scope_layers()); l++) begin
+          sre_forced[l] = cfg_refresh_enable && debt[l] >= 5 && debt_timer[l] >= 2 && !debt_slack[l];
+        end
         if (cfg_pending_set >= 0 && cfg_timing[cfg_pending_set].half_rate == rate_half) begin
           switch_now();
         end
@@ -841,6 +897,7 @@ module lmc_stack_model
       violation("layer group set outside eight merged layers");
     end
     check_common(first, last);
+    check_sre_refresh(first, last, 1'b0, write ? "WR" : "RD");
 
     // Bank state and timing
     if (!bank_open[first][bank]) begin
@@ -871,6 +928,20 @@ module lmc_stack_model
                           phy_col_layer, phy_col_layer_group, cyc + latency));
       return;
     end
+    if (write) begin
+      write_record_t record;
+      record.cycle = cyc;
+      record.layer = first;
+      record.bank  = bank;
+      record.row   = bank_row[first][bank];
+      record.col   = phy_col_addr;
+      record.words = '0;
+      write_log.push_back(record);
+      if (write_log.size() > 4096) begin
+        void'(write_log.pop_front());
+        write_log_base++;
+      end
+    end
     for (int beat = 0; beat < 4; beat++) begin
       beat_slot_t owner;
       int         gap;
@@ -899,6 +970,7 @@ module lmc_stack_model
       owner.col   = phy_col_addr;
       owner.beat  = beat;
       owner.drop  = !write && drop_next_beat == beat;
+      owner.record = write ? int'(write_log_base + write_log.size() - 1) : -1;
       slot_owner[slots[beat]] = owner;
       slot_dir[slots[beat]]   = write;
     end
@@ -957,6 +1029,13 @@ module lmc_stack_model
           end
         end
         storage[key] = new_value;
+        if (owner.record >= write_log_base && owner.record < write_log_base + write_log.size()) begin
+          for (int word = 0; word < 2; word++) begin
+            if (!phy_wr_mask[lane][word]) begin
+              write_log[owner.record - write_log_base].words[2 * owner.beat + word] = 1'b1;
+            end
+          end
+        end
       end
     end
   endfunction

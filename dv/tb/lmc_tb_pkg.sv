@@ -160,6 +160,11 @@ package lmc_tb_pkg;
     if (syndrome == '0) begin
       return WORD_CLEAN;
     end
+
+    // The poison pattern reads as a poisoned word, never as a plain double error
+    if (syndrome == ECC_POISON) begin
+      return WORD_POISONED;
+    end
     if ($countones(syndrome) == 1) begin
       return WORD_CORRECTED;
     end
@@ -193,6 +198,9 @@ package lmc_tb_pkg;
     pure virtual function void inject_spurious_valid(input int unsigned cycle_offset, input int unsigned lane);
     pure virtual function void drop_beat(input int unsigned beat);
     pure virtual function int unsigned violations();
+    pure virtual function void line_writes(input int unsigned layer, input int unsigned bank, input int unsigned row,
+                                           input int unsigned col, input longint since, output logic [7:0] words [$],
+                                           output longint cycles [$]);
     pure virtual function void mark_stats();
     pure virtual function real slot_use(input int layer);
     pure virtual function longint command_count(input lmc_row_op_e op);
@@ -774,6 +782,9 @@ package lmc_tb_pkg;
     lmc_error_expect_t expected_errors [$];
     lmc_map_model      epoch_maps [$];
 
+    // Lines whose single-bit errors a scrub write-back may remove at any time
+    bit                scrub_may_clean [longint];
+
     function new(input lmc_map_model map, input int unsigned layers);
       this.map            = map;
       this.layers         = layers;
@@ -858,7 +869,8 @@ package lmc_tb_pkg;
       if (bad_words != '0) begin
         expect_error(KIND_UE, bad_words & partial, bad_words, history.index, "fill read");
       end else if (fixed_words != '0) begin
-        expect_error(KIND_CE, fixed_words & partial, fixed_words, history.index, "fill read");
+        expect_error(KIND_CE, fixed_words & partial, fixed_words, history.index, "fill read",
+                     scrub_may_clean.exists(history.index));
       end
     endfunction
 
@@ -1110,7 +1122,7 @@ package lmc_tb_pkg;
                        "host read", optional);
         end else if (state.words_in(WORD_CORRECTED) != '0) begin
           expect_error(KIND_CE, state.words_in(WORD_CORRECTED), state.words_in(WORD_CORRECTED), history.index,
-                       "host read", optional);
+                       "host read", optional || scrub_may_clean.exists(history.index));
         end
       end
     endfunction
@@ -2075,10 +2087,10 @@ package lmc_tb_pkg;
       int unsigned expected_total;
       int unsigned optional_total;
       int unsigned log_count;
-      int unsigned kinds [4];
-      logic [11:0] counters [4];
-      kinds    = '{KIND_CE, KIND_UE, KIND_PHY, KIND_POISON};
-      counters = '{REG_ERR_CE, REG_ERR_UE, REG_ERR_PHY, REG_ERR_POISON};
+      int unsigned kinds [6];
+      logic [11:0] counters [6];
+      kinds    = '{KIND_CE, KIND_UE, KIND_PHY, KIND_POISON, KIND_SCRUB_CE, KIND_SCRUB_UE};
+      counters = '{REG_ERR_CE, REG_ERR_UE, REG_ERR_PHY, REG_ERR_POISON, REG_ERR_SCRUB_CE, REG_ERR_SCRUB_UE};
       foreach (kinds[index]) begin
         apb.read(counters[index], value);
         if (value < model.expected_count(kinds[index]) || value > model.expected_count(kinds[index], 1'b1)) begin
@@ -2086,8 +2098,6 @@ package lmc_tb_pkg;
                                  model.expected_count(kinds[index]), model.expected_count(kinds[index], 1'b1)));
         end
       end
-      apb.expect_read(REG_ERR_SCRUB_CE, 0);
-      apb.expect_read(REG_ERR_SCRUB_UE, 0);
       apb.read(REG_ERR_DECERR, value);
       if (value < model.decerr_min || value > model.decerr_max) begin
         report_error($sformatf("ERR_DECERR is %0d, expected %0d to %0d", value, model.decerr_min,
@@ -2165,9 +2175,13 @@ package lmc_tb_pkg;
 
       // Check the interrupt bits of the events since the last clear
       apb.read(REG_INT_STATUS, value);
-      check_int_bit(value, INT_CE, 0, model.expected_count(KIND_CE), model.expected_count(KIND_CE, 1'b1), "CE");
-      check_int_bit(value, INT_UE, 1, model.expected_count(KIND_UE) + model.expected_count(KIND_POISON),
-                    model.expected_count(KIND_UE, 1'b1) + model.expected_count(KIND_POISON, 1'b1), "UE");
+      check_int_bit(value, INT_CE, 0, model.expected_count(KIND_CE) + model.expected_count(KIND_SCRUB_CE),
+                    model.expected_count(KIND_CE, 1'b1) + model.expected_count(KIND_SCRUB_CE, 1'b1), "CE");
+      check_int_bit(value, INT_UE, 1,
+                    model.expected_count(KIND_UE) + model.expected_count(KIND_POISON) +
+                    model.expected_count(KIND_SCRUB_UE),
+                    model.expected_count(KIND_UE, 1'b1) + model.expected_count(KIND_POISON, 1'b1) +
+                    model.expected_count(KIND_SCRUB_UE, 1'b1), "UE");
       check_int_bit(value, INT_PHY_ERR, 2, model.expected_count(KIND_PHY), model.expected_count(KIND_PHY, 1'b1),
                     "PHY_ERR");
       if (board.irq() != ((value & cfg.int_enable) != 0)) begin
@@ -2175,8 +2189,9 @@ package lmc_tb_pkg;
                                cfg.int_enable));
       end
       apb.write(REG_INT_CLEAR, INT_CE | INT_UE | INT_PHY_ERR | INT_LOG_OVERFLOW);
-      int_cleared[0] = model.expected_count(KIND_CE, 1'b1);
-      int_cleared[1] = model.expected_count(KIND_UE, 1'b1) + model.expected_count(KIND_POISON, 1'b1);
+      int_cleared[0] = model.expected_count(KIND_CE, 1'b1) + model.expected_count(KIND_SCRUB_CE, 1'b1);
+      int_cleared[1] = model.expected_count(KIND_UE, 1'b1) + model.expected_count(KIND_POISON, 1'b1) +
+                       model.expected_count(KIND_SCRUB_UE, 1'b1);
       int_cleared[2] = model.expected_count(KIND_PHY, 1'b1);
     endtask
 

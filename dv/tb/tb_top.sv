@@ -238,6 +238,16 @@ module tb_top;
     virtual function int unsigned violations();
       return u_stack.violations();
     endfunction
+    virtual function void line_writes(input int unsigned layer, input int unsigned bank, input int unsigned row,
+                                      input int unsigned col, input longint since, output logic [7:0] words [$],
+                                      output longint cycles [$]);
+      longint offset;
+
+      // Convert between core cycles and the stack model's own count, which stops in reset
+      offset = longint'(core_cycle) - u_stack.cyc;
+      u_stack.line_writes(layer, bank, row, col, since - offset, words, cycles);
+      foreach (cycles[index]) cycles[index] += offset;
+    endfunction
     virtual function void mark_stats();
       u_stack.mark_stats();
     endfunction

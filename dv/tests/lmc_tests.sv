@@ -7,6 +7,7 @@ package lmc_tests_pkg;
   import lmc_ordering_tests_pkg::*;
   import lmc_system_tests_pkg::*;
   import lmc_config_tests_pkg::*;
+  import lmc_maintenance_tests_pkg::*;
 
   // Random mixed traffic with backpressure
   class test_random extends lmc_test;
@@ -176,6 +177,26 @@ package lmc_tests_pkg;
       end
       "refresh_temperature_rate": begin
         test_refresh_temperature test = new();
+        return test;
+      end
+      "scrub_under_traffic": begin
+        test_scrub_under_traffic test = new();
+        return test;
+      end
+      "scrub_poison_pattern": begin
+        test_scrub_under_traffic test = new(1'b1);
+        return test;
+      end
+      "power_down_self_refresh": begin
+        test_power_down_self_refresh test = new();
+        return test;
+      end
+      "refresh_all_bank_mode": begin
+        test_refresh_all_bank test = new();
+        return test;
+      end
+      "error_log_overflow": begin
+        test_error_log_overflow test = new();
         return test;
       end
       default: return null;

@@ -24,6 +24,11 @@ module tb_phy_if;
   logic                                     sched_init_ready;
   logic                                     init_sched_quiesce;
   logic                                     sched_all_quiesced;
+  logic                                     pwr_init_debt_clear;
+  logic                                     init_pwr_training;
+  bit                                       debt_clear_q;
+  bit                                       retrain_ack_d1;
+  int                                       debt_count;
   lmc_cmd_issue_t                           sched_all_cmd;
   lmc_beat_t [LMC_LANES-1:0]                slot_phy_wr_beat;
   lmc_beat_t [LMC_LANES-1:0]                phy_slot_rd_beat;
@@ -71,6 +76,8 @@ module tb_phy_if;
     .sched_init_ready     (sched_init_ready),
     .init_sched_quiesce   (init_sched_quiesce),
     .sched_all_quiesced   (sched_all_quiesced),
+    .pwr_init_debt_clear  (pwr_init_debt_clear),
+    .init_pwr_training    (init_pwr_training),
     .sched_all_cmd        (sched_all_cmd),
     .slot_phy_wr_beat     (slot_phy_wr_beat),
     .phy_slot_rd_beat     (phy_slot_rd_beat),
@@ -201,6 +208,10 @@ module tb_phy_if;
     phy_retrain_req  <= 1'b0;
     phy_retrain_done <= 1'b0;
     sched_all_quiesced <= 1'b0;
+    pwr_init_debt_clear <= 1'b0;
+    debt_clear_q   = 1'b0;
+    retrain_ack_d1 = 1'b0;
+    debt_count     = 0;
     train_count    = 0;
     retrain_count  = 0;
     retrain_drop   = 0;
@@ -230,6 +241,16 @@ module tb_phy_if;
       traffic_q.row[0].op        <= LMC_ROW_PRE;
     end else begin
       traffic_q <= '0;
+    end
+
+    // Pay off the refresh debt at a random time, before or after the quiesce
+    if (!init_sched_quiesce) begin
+      debt_count = $urandom_range(15);
+      pwr_init_debt_clear <= chance(50);
+    end else if (debt_count == 0) begin
+      pwr_init_debt_clear <= 1'b1;
+    end else begin
+      debt_count--;
     end
 
     // Quiesced some cycles after the request
@@ -377,7 +398,17 @@ module tb_phy_if;
     if (!init_sched_quiesce) begin
       quiesce_cycle = -1;
     end
+    // The grant decision one cycle earlier saw the debt clear
+    if (phy_retrain_ack && !retrain_ack_d1) begin
+      check(debt_clear_q, "retraining acknowledged with refresh debt owed");
+    end
+    if (init_pwr_training) begin
+      check(init_sched_quiesce, "refresh held for training outside a quiesce");
+    end
+    debt_clear_q   = pwr_init_debt_clear;
+    retrain_ack_d1 = phy_retrain_ack;
     if (phy_retrain_ack) begin
+      check(init_pwr_training || phy_retrain_done, "refresh not held while the PHY retrains");
       check(init_sched_quiesce && sched_all_quiesced, "retraining acknowledged before quiesced");
       check(!phy_col_valid && phy_row_valid == '0, "command while the PHY retrains");
     end

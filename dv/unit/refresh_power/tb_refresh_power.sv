@@ -48,6 +48,8 @@ module tb_refresh_power;
   logic                              seq_pwr_block;
   logic                              seq_sched_quiesce;
   logic                              init_sched_quiesce;
+  logic                              init_pwr_training;
+  logic                              pwr_init_debt_clear;
   lmc_ref_req_t [LMC_LAYERS_MAX-1:0] ref_sched_req;
   lmc_row_cmd_t                      pwr_sched_cmd;
   logic                              sched_pwr_ready;
@@ -72,6 +74,8 @@ module tb_refresh_power;
     .seq_pwr_block        (seq_pwr_block),
     .seq_sched_quiesce    (seq_sched_quiesce),
     .init_sched_quiesce   (init_sched_quiesce),
+    .init_pwr_training    (init_pwr_training),
+    .pwr_init_debt_clear  (pwr_init_debt_clear),
     .ref_sched_req        (ref_sched_req),
     .pwr_sched_cmd        (pwr_sched_cmd),
     .sched_pwr_ready      (sched_pwr_ready),
@@ -90,6 +94,7 @@ module tb_refresh_power;
   logic   stim_block;
   logic   stim_seq_quiesce;
   logic   stim_init_quiesce;
+  logic   stim_training;
   logic   [1:0] stim_rate;
   serve_e serve;
   int     forced_wait_max;
@@ -156,6 +161,7 @@ module tb_refresh_power;
     seq_pwr_block      <= stim_block;
     seq_sched_quiesce  <= stim_seq_quiesce;
     init_sched_quiesce <= stim_init_quiesce;
+    init_pwr_training  <= stim_init_quiesce && stim_training;
     phy_temp_rate      <= stim_rate;
   end
 
@@ -193,6 +199,8 @@ module tb_refresh_power;
     bit expect_valid;
     lmc_row_op_e expect_op;
     bit expect_quiesce;
+    bit expect_clear;
+    expect_clear = 1'b1;
     for (int l = 0; l < LMC_LAYERS_MAX; l++) begin
       bit used;
       used = (l < LAYERS_MAX) && (l < layer_count());
@@ -201,6 +209,9 @@ module tb_refresh_power;
           fail($sformatf("unused layer %0d is active", l));
         end
         continue;
+      end
+      if (init_all_done && cfg.power.refresh_enable && ((model_debt[l] > 0) || model_valid[l])) begin
+        expect_clear = 1'b0;
       end
       if (signed_debt(l) != model_debt[l]) begin
         fail($sformatf("layer %0d debt %0d, expected %0d", l, signed_debt(l), model_debt[l]));
@@ -218,6 +229,9 @@ module tb_refresh_power;
       if (signed_debt(l) > max_debt) max_debt = signed_debt(l);
       if (signed_debt(l) < min_debt) min_debt = signed_debt(l);
       checks++;
+    end
+    if (pwr_init_debt_clear !== expect_clear) begin
+      fail($sformatf("debt clear %0b, expected %0b", pwr_init_debt_clear, expect_clear));
     end
 
     // Expected command request
@@ -312,18 +326,20 @@ module tb_refresh_power;
       model_debt[l] = model_debt[l] + (tick ? 1 : 0) - paid;
       if (model_debt[l] < DEBT_FLOOR) model_debt[l] = DEBT_FLOOR;
       if (model_debt[l] > 15) model_debt[l] = 15;
-      model_valid[l]  = refresh_on && ((model_debt[l] >= 1)
-                                       || (idle_now && (model_debt[l] > DEBT_FLOOR)));
-      model_forced[l] = refresh_on && (model_debt[l] >= DEBT_FORCE);
+      model_valid[l]  = refresh_on && !init_pwr_training
+                        && ((model_debt[l] >= 1)
+                            || (idle_now && !init_sched_quiesce && (model_debt[l] > DEBT_FLOOR)));
+      model_forced[l] = refresh_on && !init_pwr_training
+                        && ((model_debt[l] >= DEBT_FORCE) || (init_sched_quiesce && (model_debt[l] >= 1)));
       model_bank[l]   = model_pointer[l];
-      if (model_forced[l]) forced_any = 1'b1;
+      if (refresh_on && (model_debt[l] >= DEBT_FORCE)) forced_any = 1'b1;
     end
 
     // Idle time and power-state decisions
     model_idle_count = idle_now ? ((model_idle_count < 65535) ? model_idle_count + 1 : 65535) : 0;
     others_own = seq_pwr_block || seq_sched_quiesce || init_sched_quiesce || !init_all_done;
     sr_hold  = cfg.power.sr_request && init_all_done;
-    sr_go    = !others_own && (sr_hold || (cfg.power.sr_enable && idle_now
+    sr_go    = !others_own && !forced_any && (sr_hold || (cfg.power.sr_enable && idle_now
                                            && (model_idle_count >= int'(cfg.power.sr_idle))));
     pd_go    = cfg.power.pd_enable && idle_now && !others_own && !forced_any
                && (model_idle_count >= int'(cfg.power.pd_idle));
@@ -490,6 +506,7 @@ module tb_refresh_power;
     stim_block                = 1'b0;
     stim_seq_quiesce          = 1'b0;
     stim_init_quiesce         = 1'b0;
+    stim_training             = 1'b0;
     stim_rate                 = 2'd0;
     serve                     = SERVE_ALL;
     forced_wait_max           = 4;
@@ -626,10 +643,11 @@ module tb_refresh_power;
     if (max_debt < DEBT_FORCE) fail("starvation never forced a refresh");
   endtask
 
-  // Debt held through self-refresh, forced request first after exit
+  // A forced refresh goes before self-refresh entry, and the debt is held inside it
   task automatic phase_selfrefresh();
     int held[LAYERS_MAX];
     int waited;
+    bit asked;
     start_phase("self-refresh hold", 2'd2, 1'b0, 1'b0);
     finish_init();
     stim_rate          = 2'd2;
@@ -637,11 +655,23 @@ module tb_refresh_power;
     cfg.power.sr_enable = 1'b1;
     cfg.power.sr_idle   = 16'd20;
     wait_for("forced refresh", 20 * interval_now(2), P_FORCED, 1'b1, waited);
+
+    // Check that no SRE is asked for while the refresh stays forced
     stim_idle = 1'b1;
-    wait_for("self-refresh", 200, P_SELFREFRESH, 1'b1, waited);
-    for (int l = 0; l < layer_count(); l++) held[l] = signed_debt(l);
-    $display("  entered self-refresh with debt %0d", held[0]);
-    if (held[0] < DEBT_FORCE) fail("debt was not forced at entry");
+    asked     = 1'b0;
+    for (int step = 0; step < 2 * interval_now(2); step++) begin
+      cycles(1);
+      if (pwr_sched_cmd.valid && (pwr_sched_cmd.op == LMC_ROW_SRE)) asked = 1'b1;
+    end
+    if (asked) fail("SRE asked for with a refresh forced");
+    serve = SERVE_FORCED;
+    wait_for("self-refresh after the forced refresh", 40 * interval_now(2), P_SELFREFRESH, 1'b1, waited);
+    serve = SERVE_NONE;
+    for (int l = 0; l < layer_count(); l++) begin
+      held[l] = signed_debt(l);
+      if (held[l] >= DEBT_FORCE) fail($sformatf("layer %0d entered self-refresh with debt %0d", l, held[l]));
+    end
+    $display("  entered self-refresh with debt %0d once the forced refresh was served", held[0]);
     cycles(30 * interval_now(2));
     for (int l = 0; l < layer_count(); l++) begin
       if (signed_debt(l) != held[l]) fail($sformatf("layer %0d debt moved in self-refresh", l));
@@ -653,10 +683,8 @@ module tb_refresh_power;
       if ((signed_debt(l) != held[l]) && (signed_debt(l) != held[l] + 1)) begin
         fail($sformatf("layer %0d debt %0d after exit, held %0d", l, signed_debt(l), held[l]));
       end
-      if (!ref_sched_req[l].forced) fail($sformatf("layer %0d not forced after exit", l));
     end
-    $display("  first cycle after exit: debt %0d, forced %0b", signed_debt(0),
-             ref_sched_req[0].forced);
+    $display("  first cycle after exit: debt %0d", signed_debt(0));
     serve = SERVE_FORCED;
     stim_wake = 1'b0;
     cycles(200);
@@ -786,6 +814,13 @@ module tb_refresh_power;
         stim_seq_quiesce = ($urandom_range(4) == 0);
       end else if (pick < 73) begin
         stim_init_quiesce = ($urandom_range(4) == 0);
+
+        // Hold refresh for a short training, well inside the debt limit
+        if (stim_init_quiesce && ($urandom_range(1) == 0)) begin
+          stim_training = 1'b1;
+          cycles(int'($urandom_range(12, 1)));
+          stim_training = 1'b0;
+        end
       end else if (pick < 85) begin
         polite_percent = int'($urandom_range(100));
       end else if (pick < 88) begin
