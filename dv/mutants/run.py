@@ -60,8 +60,13 @@ def run_one(row):
     target = work / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     number = int(row["line"]) - 1
+
+    # Follow a line that edits above it have moved, when its text is still unique
     if number >= len(lines) or lines[number].strip() != row["old"]:
-        return row, "gone", "line no longer matches the table"
+        matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return row, "gone", "line no longer matches the table"
+        number = matches[0]
     lines[number] = lines[number].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
 
