@@ -193,6 +193,18 @@ module lmc_cmd_queue
   logic           [         LMC_WORDS-1:0]                         wline_mask_q;
   logic           [         LMC_WORDS-1:0]                         wline_poison_q;
   logic                                                            ready_next;
+  logic                                                            merged_q;
+  logic                                                            rd_quiet_q;
+  logic                                                            wr_quiet_q;
+  logic                                                            rd_alloc_view_valid;
+  logic                                                            view_is_read;
+  logic                                                            view_is_write;
+  logic           [        WR_ENTRIES-1:0]                         view_line_eq;
+  logic           [         LMC_WORDS-1:0]                         view_word_any;
+  logic           [         LMC_WORDS-1:0]                         view_word_full;
+  logic           [                  11:0]                         age_cap_q;
+  logic                                                            age_cap_zero_q;
+  logic                                                            age_cap_due_q;
   logic           [                   6:0]                         rd_count;
   logic           [                   6:0]                         wr_count;
   logic           [                   6:0]                         wr_pending;
@@ -221,7 +233,7 @@ module lmc_cmd_queue
 
   // Row state of a new entry against the open-row table
   assign enq_bank = lmc_bank_index(
-      cfg.boot.merged ? '0 : enq_req.addr.layer, {enq_req.addr.bank_group, enq_req.addr.bank}
+      merged_q ? '0 : enq_req.addr.layer, {enq_req.addr.bank_group, enq_req.addr.bank}
   );
 
   always_comb begin
@@ -241,14 +253,23 @@ module lmc_cmd_queue
   assign wr_open         = wr_match_newest & ~wr_picked & ~wr_closed;
   assign rd_dram         = rd_alloc & ~rd_fwd & ~rd_drop & ~rd_picked;
   assign rd_match        = rd_line_eq & rd_dram;
-  assign enq_hit         = enq_valid ? wr_match_newest : '0;
 
+  // Hide the newest entry of the request's line from the scheduler. This
+  // compare takes the request port straight, and a mirror half hides every
+  // write entry, to keep the enqueue mux off the path into the scheduler.
+  always_comb begin
+    for (int entry = 0; entry < WR_ENTRIES; entry++) begin
+      view_line_eq[entry] = (wr_addr[entry] == map_queue_req.addr);
+    end
+  end
+
+  assign enq_hit = mirror_go ? '1 : (accept ? (view_line_eq & wr_live & wr_newest) : '0);
+
+  // Encode the newest match, which is one-hot or empty
   always_comb begin
     wr_newest_index = '0;
     for (int entry = 0; entry < WR_ENTRIES; entry++) begin
-      if (wr_match_newest[entry]) begin
-        wr_newest_index = WR_IDX_W'(entry);
-      end
+      wr_newest_index |= wr_match_newest[entry] ? WR_IDX_W'(entry) : '0;
     end
   end
 
@@ -281,10 +302,35 @@ module lmc_cmd_queue
     end
   end
 
-  assign wr_alloc_view_valid = (wr_match == '0) && (rd_match == '0) && !enq_partial;
+  // Show a new entry to the scheduler in its enqueue cycle only when the
+  // other queue was empty, so that the address compares stay off the path
+  // into the scheduler. A mirror half is never shown early, which lets the
+  // view decode the request port instead of the enqueue mux.
+  assign view_is_read  = (map_queue_req.kind == LMC_REQ_HOST_RD) ||
+                         (map_queue_req.kind == LMC_REQ_SCRUB_RD) ||
+                         (map_queue_req.kind == LMC_REQ_COPY_RD);
+  assign view_is_write = (map_queue_req.kind == LMC_REQ_HOST_WR) ||
+                         (map_queue_req.kind == LMC_REQ_COPY_WR);
+
+  always_comb begin
+    for (int word = 0; word < LMC_WORDS; word++) begin
+      view_word_any[word]  = |map_queue_req.strb[word*BYTES_PER_WORD+:BYTES_PER_WORD];
+      view_word_full[word] = &map_queue_req.strb[word*BYTES_PER_WORD+:BYTES_PER_WORD];
+    end
+  end
+
+  assign rd_alloc_view_valid = wr_quiet_q && !mirror_valid_q && view_is_read;
+  assign wr_alloc_view_valid = wr_quiet_q && rd_quiet_q && !mirror_valid_q && view_is_write &&
+                               (view_word_any != '0) && ((view_word_any & ~view_word_full) == '0);
 
   // Words of a merge that keep stored bytes need the stored word first
-  assign merge_keep = wr_strb[wr_newest_index] | {LMC_AXI_STRB_WIDTH{wr_filled[wr_newest_index]}};
+  always_comb begin
+    merge_keep = '0;
+    for (int entry = 0; entry < WR_ENTRIES; entry++) begin
+      merge_keep |= wr_match_newest[entry] ?
+          (wr_strb[entry] | {LMC_AXI_STRB_WIDTH{wr_filled[entry]}}) : '0;
+    end
+  end
 
   always_comb begin
     for (int word = 0; word < LMC_WORDS; word++) begin
@@ -296,7 +342,10 @@ module lmc_cmd_queue
 
   assign enq_write_valid = enq_wr_merge || wr_alloc_valid;
   assign enq_write_line  = enq_wr_merge ? wr_newest_index : wr_first_free_index;
-  assign enq_rmw_read    = enq_wr_merge && (merge_rmw != '0);
+  // Read the newest entry of the line for every partial write, whether or
+  // not it merges, because the merge decision arrives too late for the RAM
+  // address. The data is used only for words in merge_rmw.
+  assign enq_rmw_read    = enq_valid && enq_is_write && enq_partial;
 
   // Read port B: merge reads first, then fill merges in cycles without
   // enqueue, then copies into holding lines, then forwards
@@ -397,17 +446,56 @@ module lmc_cmd_queue
     end
   end
 
+  // Register the age cap and its flags for new entries, so that they follow
+  // a commit one cycle late together with the due window
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_cap_q      <= '0;
+      age_cap_zero_q <= 1'b0;
+      age_cap_due_q  <= 1'b0;
+    end else begin
+      age_cap_q      <= cfg.sched.age_cap;
+      age_cap_zero_q <= (cfg.sched.age_cap == '0);
+      age_cap_due_q  <= (cfg.sched.age_cap <= 12'(cfg.timing[cfg.timing_sel].t_rfcab) + 12'd16);
+    end
+  end
+
+  // Track empty queues for same-cycle candidacy
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_quiet_q <= 1'b1;
+      wr_quiet_q <= 1'b1;
+    end else begin
+      rd_quiet_q <= (rd_alloc_next == '0);
+      wr_quiet_q <= (wr_alloc_next == '0);
+    end
+  end
+
+  // Register the organization, which is locked before any traffic
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merged_q <= 1'b0;
+    end else begin
+      merged_q <= cfg.boot.merged;
+    end
+  end
+
   lmc_queue_rd_entries #(
       .RD_ENTRIES(RD_ENTRIES),
       .WR_ENTRIES(WR_ENTRIES)
   ) u_rd_entries (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .cfg_merged          (cfg.boot.merged),
-      .cfg_age_cap         (cfg.sched.age_cap),
+      .cfg_merged          (merged_q),
+      .cfg_age_cap         (age_cap_q),
+      .cfg_cap_zero        (age_cap_zero_q),
+      .cfg_cap_due         (age_cap_due_q),
       .enq_addr            (enq_req.addr),
+      .view_addr           (map_queue_req.addr),
       .rd_line_eq          (rd_line_eq),
       .alloc_valid         (rd_alloc_valid),
+      .alloc_view_load     (accept),
+      .alloc_view_valid    (rd_alloc_view_valid),
       .alloc_fwd           (rd_alloc_fwd),
       .alloc_drop          (rd_alloc_drop),
       .alloc_link          (wr_newest_index),
@@ -449,12 +537,16 @@ module lmc_cmd_queue
   ) u_wr_entries (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .cfg_merged          (cfg.boot.merged),
-      .cfg_age_cap         (cfg.sched.age_cap),
+      .cfg_merged          (merged_q),
+      .cfg_age_cap         (age_cap_q),
+      .cfg_cap_zero        (age_cap_zero_q),
+      .cfg_cap_due         (age_cap_due_q),
       .enq_addr            (enq_req.addr),
+      .view_addr           (map_queue_req.addr),
       .wr_line_eq          (wr_line_eq),
       .enq_hit             (enq_hit),
       .alloc_valid         (wr_alloc_valid),
+      .alloc_view_load     (accept),
       .alloc_view_valid    (wr_alloc_view_valid),
       .alloc_strb          (enq_req.strb),
       .alloc_poison        (enq_req.poison),

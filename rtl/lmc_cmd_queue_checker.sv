@@ -31,15 +31,21 @@ module lmc_cmd_queue_checker
     // verilator lint_on UNUSEDSIGNAL
 
     // Enqueue stage
-    input logic                  accept,
-    input logic                  enq_valid,
-    input logic                  enq_wr_merge,
-    input logic [  WR_IDX_W-1:0] wr_newest_index,
-    input logic                  rd_alloc_valid,
-    input logic                  wr_alloc_valid,
-    input logic [RD_ENTRIES-1:0] rd_first_free,
-    input logic [WR_ENTRIES-1:0] wr_first_free,
-    input logic [WR_ENTRIES-1:0] enq_hit,
+    input logic                      accept,
+    input logic                      enq_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the address of the request in the enqueue stage is compared
+    input lmc_req_t                  enq_req,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                      merged_q,
+    input logic                      enq_wr_merge,
+    input logic     [ LMC_WORDS-1:0] merge_rmw,
+    input logic     [  WR_IDX_W-1:0] wr_newest_index,
+    input logic                      rd_alloc_valid,
+    input logic                      wr_alloc_valid,
+    input logic     [RD_ENTRIES-1:0] rd_first_free,
+    input logic     [WR_ENTRIES-1:0] wr_first_free,
+    input logic     [WR_ENTRIES-1:0] enq_hit,
 
     // Entry state
     input logic           [RD_ENTRIES-1:0]               rd_alloc,
@@ -76,17 +82,19 @@ module lmc_cmd_queue_checker
 
   localparam int unsigned FILL_TAGS = 1 << LMC_TAG_IDX_W;
 
-  logic                 open_conflict;
-  logic                 newest_conflict;
-  logic                 pin_mismatch;
-  logic                 war_mismatch;
-  logic                 pick_write_ready;
-  logic                 pick_fill_ready;
-  logic                 pick_read_ready;
-  logic [FILL_TAGS-1:0] fill_outstanding;
-  logic [         31:0] reads_accepted;
-  logic [         31:0] reads_retired;
-  logic                 fill_forward_source_complete;
+  logic                      open_conflict;
+  logic                      newest_conflict;
+  logic                      pin_mismatch;
+  logic                      war_mismatch;
+  logic                      pick_write_ready;
+  logic                      pick_fill_ready;
+  logic                      pick_read_ready;
+  logic [     FILL_TAGS-1:0] fill_outstanding;
+  logic [              31:0] reads_accepted;
+  logic [              31:0] reads_retired;
+  logic                      fill_forward_source_complete;
+  logic                      early_view_mismatch;
+  logic [LMC_BANK_IDX_W-1:0] enq_bank_index;
 
   // One open and one newest entry per line
   always_comb begin
@@ -130,6 +138,31 @@ module lmc_cmd_queue_checker
       end
       if (int'(wr_war_count[entry]) != waits) begin
         war_mismatch = 1'b1;
+      end
+    end
+  end
+
+  // An entry shown in its enqueue cycle carries the enqueued request
+  assign enq_bank_index = lmc_bank_index(
+      merged_q ? '0 : enq_req.addr.layer, {enq_req.addr.bank_group, enq_req.addr.bank}
+  );
+
+  always_comb begin
+    early_view_mismatch = 1'b0;
+    for (int entry = 0; entry < RD_ENTRIES; entry++) begin
+      if (rd_first_free[entry] && queue_sched_rd_ent[entry].valid &&
+          (!rd_alloc_valid || (queue_sched_rd_ent[entry].bank != enq_bank_index) ||
+           (queue_sched_rd_ent[entry].row != enq_req.addr.row) ||
+           (queue_sched_rd_ent[entry].col != enq_req.addr.col))) begin
+        early_view_mismatch = 1'b1;
+      end
+    end
+    for (int entry = 0; entry < WR_ENTRIES; entry++) begin
+      if (wr_first_free[entry] && queue_sched_wr_ent[entry].valid &&
+          (!wr_alloc_valid || (queue_sched_wr_ent[entry].bank != enq_bank_index) ||
+           (queue_sched_wr_ent[entry].row != enq_req.addr.row) ||
+           (queue_sched_wr_ent[entry].col != enq_req.addr.col))) begin
+        early_view_mismatch = 1'b1;
       end
     end
   end
@@ -263,6 +296,13 @@ module lmc_cmd_queue_checker
   // Buffer ports
   a_one_buffer_write :
   assert property (@(posedge clk) disable iff (!rst_n) !(enq_write_m1 && fill_write_m1));
+
+  a_early_view :
+  assert property (@(posedge clk) disable iff (!rst_n) !early_view_mismatch);
+
+  a_merge_read_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    enq_wr_merge && (merge_rmw != '0) |-> enq_rmw_read);
 
   a_one_portb_user :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(

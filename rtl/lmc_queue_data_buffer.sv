@@ -42,6 +42,12 @@ module lmc_queue_data_buffer
   localparam int unsigned BYTES_PER_WORD = LMC_AXI_STRB_WIDTH / LMC_WORDS;
   localparam int unsigned COPIES = 2;
 
+  // Round the RAMs up to the macro depth, because the PDK has no shallower
+  // two-port register file for the reduced layout size
+  localparam int unsigned MACRO_DEPTH = 64;
+  localparam int unsigned RAM_DEPTH = (WR_ENTRIES < MACRO_DEPTH) ? MACRO_DEPTH : WR_ENTRIES;
+  localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
+
   logic [          WR_IDX_W-1:0]                    enq_line_m1;
   logic [         LMC_WORDS-1:0]                    enq_words_m1;
   logic [         LMC_WORDS-1:0]                    enq_rmw_m1;
@@ -120,14 +126,14 @@ module lmc_queue_data_buffer
     for (genvar word = 0; word < LMC_WORDS; word++) begin : g_word
       lmc_ram_1r1w #(
           .WIDTH(LMC_WORD_BITS),
-          .DEPTH(WR_ENTRIES)
+          .DEPTH(RAM_DEPTH)
       ) u_ram (
           .clk         (clk),
           .write_enable(ram_write_valid && ram_write_words[word]),
-          .write_addr  (ram_write_line),
+          .write_addr  (RAM_ADDR_W'(ram_write_line)),
           .write_data  (ram_write_data[word*LMC_WORD_BITS+:LMC_WORD_BITS]),
           .read_enable ((copy == 0) ? issue_read_valid : portb_read_valid),
-          .read_addr   ((copy == 0) ? issue_read_line : portb_read_line),
+          .read_addr   (RAM_ADDR_W'((copy == 0) ? issue_read_line : portb_read_line)),
           .read_data   (ram_read_data[copy][word*LMC_WORD_BITS+:LMC_WORD_BITS])
       );
     end

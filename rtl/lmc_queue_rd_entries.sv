@@ -13,13 +13,18 @@ module lmc_queue_rd_entries
     input logic        cfg_merged,
     input logic [11:0] cfg_age_cap,
     input logic [11:0] cfg_due_window,
+    input logic        cfg_cap_zero,
+    input logic        cfg_cap_due,
 
     // Enqueue compare address
     input  lmc_dram_addr_t                  enq_addr,
+    input  lmc_dram_addr_t                  view_addr,
     output logic           [RD_ENTRIES-1:0] rd_line_eq,
 
     // Allocation of the first free entry
     input  logic                            alloc_valid,
+    input  logic                            alloc_view_load,
+    input  logic                            alloc_view_valid,
     input  logic                            alloc_fwd,
     input  logic                            alloc_drop,
     input  logic           [  WR_IDX_W-1:0] alloc_link,
@@ -75,6 +80,7 @@ module lmc_queue_rd_entries
   logic           [    RD_ENTRIES-1:0]                     rd_retire;
   logic           [    RD_ENTRIES-1:0]                     rd_pick_onehot;
   logic           [LMC_BANK_IDX_W-1:0]                     alloc_bank;
+  logic           [LMC_BANK_IDX_W-1:0]                     view_bank;
 
   // Find the first free entry
   always_comb begin
@@ -107,6 +113,9 @@ module lmc_queue_rd_entries
 
   assign alloc_bank = lmc_bank_index(
       cfg_merged ? '0 : enq_addr.layer, {enq_addr.bank_group, enq_addr.bank}
+  );
+  assign view_bank = lmc_bank_index(
+      cfg_merged ? '0 : view_addr.layer, {view_addr.bank_group, view_addr.bank}
   );
 
   // Control state
@@ -189,30 +198,32 @@ module lmc_queue_rd_entries
       .older     (queue_sched_rd_older)
   );
 
-  // Scheduler view, with the entry being allocated shown in its own cycle
+  // Scheduler view, with the entry being allocated shown in its own cycle.
+  // The fields of the first free entry always show the request port, since
+  // they mean nothing while that entry is invalid, and only valid waits for
+  // the allocation decision.
   always_comb begin
     for (int entry = 0; entry < RD_ENTRIES; entry++) begin
       lmc_sched_ent_t view;
-      if (rd_load[entry]) begin
-        view.valid     = !alloc_fwd && !alloc_drop;
-        view.fill      = 1'b0;
-        view.bank      = alloc_bank;
-        view.row       = enq_addr.row;
-        view.col       = enq_addr.col;
+      view.fill = 1'b0;
+      if (rd_first_free[entry]) begin
+        view.valid     = alloc_view_load && alloc_view_valid;
+        view.bank      = view_bank;
+        view.row       = view_addr.row;
+        view.col       = view_addr.col;
         view.row_state = alloc_row_state;
         view.qos_high  = alloc_qos_high;
-        view.past_cap  = (cfg_age_cap == '0);
-        queue_sched_rd_due[entry] = view.valid && (cfg_age_cap <= cfg_due_window);
+        view.past_cap  = cfg_cap_zero;
+        queue_sched_rd_due[entry] = view.valid && cfg_cap_due;
       end else begin
         view.valid     = rd_alloc[entry] && !rd_fwd[entry] && !rd_drop[entry] && !rd_picked[entry];
-        queue_sched_rd_due[entry] = view.valid && (rd_age[entry] <= cfg_due_window);
-        view.fill      = 1'b0;
         view.bank      = rd_bank[entry];
         view.row       = rd_addr[entry].row;
         view.col       = rd_addr[entry].col;
         view.row_state = rd_row_state[entry];
         view.qos_high  = rd_qos_high[entry];
         view.past_cap  = (rd_age[entry] == '0);
+        queue_sched_rd_due[entry] = view.valid && (rd_age[entry] <= cfg_due_window);
       end
       queue_sched_rd_ent[entry] = view;
     end

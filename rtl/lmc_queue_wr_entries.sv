@@ -13,14 +13,18 @@ module lmc_queue_wr_entries
     input logic        cfg_merged,
     input logic [11:0] cfg_age_cap,
     input logic [11:0] cfg_due_window,
+    input logic        cfg_cap_zero,
+    input logic        cfg_cap_due,
 
     // Enqueue compare address
     input  lmc_dram_addr_t                  enq_addr,
+    input  lmc_dram_addr_t                  view_addr,
     output logic           [WR_ENTRIES-1:0] wr_line_eq,
     input  logic           [WR_ENTRIES-1:0] enq_hit,
 
     // Allocation of the first free entry
     input  logic                                    alloc_valid,
+    input  logic                                    alloc_view_load,
     input  logic                                    alloc_view_valid,
     input  logic           [LMC_AXI_STRB_WIDTH-1:0] alloc_strb,
     input  logic           [         LMC_WORDS-1:0] alloc_poison,
@@ -104,6 +108,7 @@ module lmc_queue_wr_entries
   logic           [    WR_ENTRIES-1:0][     LMC_ROW_W-1:0] wr_row;
   lmc_row_state_e [    WR_ENTRIES-1:0]                     wr_row_state;
   logic           [    WR_ENTRIES-1:0]                     wr_load;
+  logic           [    WR_ENTRIES-1:0]                     wr_view_load;
   logic           [    WR_ENTRIES-1:0]                     wr_retire;
   logic           [    WR_ENTRIES-1:0]                     wr_issue_onehot;
   logic           [    WR_ENTRIES-1:0]                     wr_pick_onehot;
@@ -113,6 +118,7 @@ module lmc_queue_wr_entries
   logic           [    WR_ENTRIES-1:0]                     wr_pin_down;
   logic           [    WR_ENTRIES-1:0]                     wr_war_down;
   logic           [LMC_BANK_IDX_W-1:0]                     alloc_bank;
+  logic           [LMC_BANK_IDX_W-1:0]                     view_bank;
   logic           [     LMC_WORDS-1:0]                     merge_full;
   logic           [     LMC_WORDS-1:0]                     merge_any;
   logic           [     LMC_WORDS-1:0]                     alloc_full;
@@ -145,6 +151,7 @@ module lmc_queue_wr_entries
   always_comb begin
     for (int entry = 0; entry < WR_ENTRIES; entry++) begin
       wr_load[entry] = alloc_valid && wr_first_free[entry];
+      wr_view_load[entry] = alloc_view_load && wr_first_free[entry];
       wr_issue_onehot[entry] = issue_valid && (issue_index == WR_IDX_W'(entry));
       wr_pick_onehot[entry] = pick_valid && (pick_index == WR_IDX_W'(entry));
       wr_merge_onehot[entry] = merge_valid && (merge_index == WR_IDX_W'(entry));
@@ -170,6 +177,9 @@ module lmc_queue_wr_entries
   assign wr_alloc_next = (wr_alloc & ~wr_retire) | wr_load;
   assign alloc_bank = lmc_bank_index(
       cfg_merged ? '0 : enq_addr.layer, {enq_addr.bank_group, enq_addr.bank}
+  );
+  assign view_bank = lmc_bank_index(
+      cfg_merged ? '0 : view_addr.layer, {view_addr.bank_group, view_addr.bank}
   );
 
   // Control state
@@ -315,7 +325,8 @@ module lmc_queue_wr_entries
   );
 
   // Scheduler view. An entry that the request in the enqueue stage hits is
-  // hidden for that cycle, so a merge or a forward never meets a pick.
+  // hidden for that cycle, so a merge or a forward never meets a pick. The
+  // first free entry shows the request port as in the read queue.
   always_comb begin
     for (int entry = 0; entry < WR_ENTRIES; entry++) begin
       lmc_sched_ent_t view;
@@ -323,16 +334,16 @@ module lmc_queue_wr_entries
       logic           fill_ready;
       write_ready = !wr_needs_fill[entry] && !entry_hold[entry] && !wr_war_wait[entry];
       fill_ready  = wr_needs_fill[entry] && entry_fill_ready[entry];
-      if (wr_load[entry]) begin
-        view.valid     = alloc_view_valid;
+      if (wr_first_free[entry]) begin
+        view.valid     = wr_view_load[entry] && alloc_view_valid;
         view.fill      = 1'b0;
-        view.bank      = alloc_bank;
-        view.row       = enq_addr.row;
-        view.col       = enq_addr.col;
+        view.bank      = view_bank;
+        view.row       = view_addr.row;
+        view.col       = view_addr.col;
         view.row_state = alloc_row_state;
         view.qos_high  = alloc_qos_high;
-        view.past_cap  = (cfg_age_cap == '0);
-        queue_sched_wr_due[entry] = alloc_view_valid && (cfg_age_cap <= cfg_due_window);
+        view.past_cap  = cfg_cap_zero;
+        queue_sched_wr_due[entry] = view.valid && cfg_cap_due;
       end else begin
         queue_sched_wr_due[entry] = wr_alloc[entry] && !wr_issued[entry] && !wr_picked[entry]
                                     && (wr_age[entry] <= cfg_due_window);

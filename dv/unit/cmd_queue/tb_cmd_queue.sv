@@ -788,7 +788,7 @@ module tb_cmd_queue;
   always @(posedge clk) begin
     if (rst_n) begin
       cover_copy_fill <= cover_copy_fill + int'(u_dut.copy_grant);
-      cover_rmw_merge <= cover_rmw_merge + int'(u_dut.enq_rmw_read);
+      cover_rmw_merge <= cover_rmw_merge + int'(u_dut.enq_wr_merge && (u_dut.merge_rmw != '0));
       cover_mirror_half <= cover_mirror_half + int'(u_dut.mirror_go);
       cover_war_wait <= cover_war_wait + int'(u_dut.wr_alloc_valid && (u_dut.war_set != '0));
       cover_waw_wait <= cover_waw_wait + int'(u_dut.wr_alloc_valid && u_dut.wr_alloc_waw);
