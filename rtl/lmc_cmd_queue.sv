@@ -156,8 +156,9 @@ module lmc_cmd_queue
   logic                                                            fill_done_valid;
   logic           [          WR_IDX_W-1:0]                         fill_done_index;
   logic           [         LMC_WORDS-1:0]                         fill_done_bad;
-  logic                                                            fill_poison_valid;
-  logic           [         LMC_WORDS-1:0]                         fill_poison_words;
+  logic                                                            fwd_poison_valid;
+  logic           [          WR_IDX_W-1:0]                         fwd_poison_line;
+  logic           [         LMC_WORDS-1:0]                         fwd_poison_words;
   logic                                                            hold_busy;
   logic                                                            merge_pending_next;
 
@@ -640,8 +641,6 @@ module lmc_cmd_queue
       .fill_done_valid   (fill_done_valid),
       .fill_done_index   (fill_done_index),
       .fill_done_bad     (fill_done_bad),
-      .fill_poison_valid (fill_poison_valid),
-      .fill_poison_words (fill_poison_words),
       .hold_busy         (hold_busy),
       .merge_pending_next(merge_pending_next)
   );
@@ -670,6 +669,9 @@ module lmc_cmd_queue
       .unpin_index         (unpin_index),
       .queue_all_fwd       (queue_all_fwd),
       .host_queue_fwd_ready(host_queue_fwd_ready),
+      .poison_valid        (fwd_poison_valid),
+      .poison_line         (fwd_poison_line),
+      .poison_words        (fwd_poison_words),
       .fwd_busy            (fwd_busy),
       .fwd_denied          (fwd_denied)
   );
@@ -762,11 +764,11 @@ module lmc_cmd_queue
       queue_sched_wr_count <= wr_pending;
       queue_seq_empty      <= (rd_alloc_next == '0) && (wr_alloc_next == '0) && !mirror_valid_q &&
                               !(accept && map_queue_req.mirror) && !fwd_busy && !hold_busy;
-      queue_regs_err.valid <= fill_poison_valid;
-      if (fill_poison_valid) begin
+      queue_regs_err.valid <= fwd_poison_valid;
+      if (fwd_poison_valid) begin
         queue_regs_err.kind  <= LMC_ERR_POISON;
-        queue_regs_err.addr  <= wr_addr[fill_done_index];
-        queue_regs_err.words <= fill_poison_words;
+        queue_regs_err.addr  <= wr_addr[fwd_poison_line];
+        queue_regs_err.words <= fwd_poison_words;
       end
     end
   end

@@ -9,7 +9,10 @@ module lmc_host_read_data
   /* verilator lint_off UNUSEDSIGNAL */
   input  lmc_rd_cpl_t                   slot_all_cpl,
   /* verilator lint_on UNUSEDSIGNAL */
+  // Per-word poison is for copies, the response already covers the host
+  /* verilator lint_off UNUSEDSIGNAL */
   input  lmc_rd_fwd_t                   queue_all_fwd,
+  /* verilator lint_on UNUSEDSIGNAL */
   output logic                          host_queue_fwd_ready,
   output logic                          data_tags_complete,
   output logic [LMC_TAG_IDX_W-1:0]      data_tags_complete_tag,

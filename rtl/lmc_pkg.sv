@@ -245,6 +245,7 @@ package lmc_pkg;
     logic                     valid;
     lmc_ret_tag_t             tag;
     lmc_resp_e                resp;
+    logic [LMC_WORDS-1:0]     poison;
     logic [LMC_LINE_BITS-1:0] data;
   } lmc_rd_fwd_t;
 

@@ -29,7 +29,7 @@ module lmc_queue_fill
     input logic                       pick_valid,
     input logic        [WR_IDX_W-1:0] pick_index,
     // verilator lint_off UNUSEDSIGNAL
-    // Corrected words need no action here
+    // Only the data and the uncorrectable words are taken
     input lmc_rd_cpl_t                slot_all_cpl,
     // verilator lint_on UNUSEDSIGNAL
 
@@ -50,8 +50,6 @@ module lmc_queue_fill
     output logic                          fill_done_valid,
     output logic [          WR_IDX_W-1:0] fill_done_index,
     output logic [         LMC_WORDS-1:0] fill_done_bad,
-    output logic                          fill_poison_valid,
-    output logic [         LMC_WORDS-1:0] fill_poison_words,
 
     // Occupancy
     output logic hold_busy,
@@ -72,7 +70,6 @@ module lmc_queue_fill
   hold_state_e [FILL_LINES-1:0]                    hold_state;
   hold_state_e [FILL_LINES-1:0]                    hold_state_next;
   logic        [FILL_LINES-1:0][     WR_IDX_W-1:0] hold_owner;
-  logic        [FILL_LINES-1:0]                    hold_from_copy;
   logic        [FILL_LINES-1:0][    LMC_WORDS-1:0] hold_bad;
   logic        [FILL_LINES-1:0][LMC_LINE_BITS-1:0] hold_data;
 
@@ -222,33 +219,33 @@ module lmc_queue_fill
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_state     <= {FILL_LINES{HOLD_FREE}};
-      hold_owner     <= '0;
-      hold_from_copy <= '0;
-      copy_m1        <= 1'b0;
-      copy_line_m1   <= '0;
-      copy_bad_m1    <= '0;
+      hold_state   <= {FILL_LINES{HOLD_FREE}};
+      hold_owner   <= '0;
+      copy_m1      <= 1'b0;
+      copy_line_m1 <= '0;
+      copy_bad_m1  <= '0;
     end else begin
       hold_state <= hold_state_next;
       copy_m1    <= copy_grant;
       if (reserve_valid) begin
-        hold_owner[line_free_index]     <= reserve_entry;
-        hold_from_copy[line_free_index] <= 1'b0;
+        hold_owner[line_free_index] <= reserve_entry;
       end
       if (copy_grant) begin
-        copy_line_m1              <= copy_line;
-        copy_bad_m1               <= wr_poison[copy_source];
-        hold_from_copy[copy_line] <= 1'b1;
+        copy_line_m1 <= copy_line;
+        copy_bad_m1  <= wr_poison[copy_source];
       end
     end
   end
 
   // Line data from the slot engine or from the older entry
+  //
+  // A missing beat already marks its own two words uncorrectable, so the PHY
+  // error flag is not spread over the rest of the line.
   always_ff @(posedge clk) begin
     for (int line = 0; line < FILL_LINES; line++) begin
       if (fill_return && (fill_return_line == HOLD_W'(line)) && (hold_state[line] == HOLD_READ)) begin
         hold_data[line] <= slot_all_cpl.data;
-        hold_bad[line]  <= slot_all_cpl.uncorrectable | {LMC_WORDS{slot_all_cpl.phy_error}};
+        hold_bad[line]  <= slot_all_cpl.uncorrectable;
       end
       if (copy_m1 && (copy_line_m1 == HOLD_W'(line))) begin
         hold_data[line] <= portb_data_m1;
@@ -269,10 +266,7 @@ module lmc_queue_fill
     end
     fill_done_valid = merge_grant;
     fill_done_index = owner;
-    fill_done_bad = hold_bad[merge_line];
-    fill_poison_valid = merge_grant && !hold_from_copy[merge_line] &&
-                        ((hold_bad[merge_line] & ~wr_full[owner]) != '0);
-    fill_poison_words = hold_bad[merge_line] & ~wr_full[owner];
+    fill_done_bad   = hold_bad[merge_line] & ~wr_full[owner];
   end
 
   always_ff @(posedge clk) begin

@@ -32,6 +32,11 @@ module lmc_queue_forward
     output logic                unpin_valid,
     output logic [WR_IDX_W-1:0] unpin_index,
 
+    // Poisoned words returned to the host
+    output logic                 poison_valid,
+    output logic [ WR_IDX_W-1:0] poison_line,
+    output logic [LMC_WORDS-1:0] poison_words,
+
     // Forward output
     output lmc_rd_fwd_t queue_all_fwd,
     input  logic        host_queue_fwd_ready,
@@ -48,11 +53,13 @@ module lmc_queue_forward
   logic                          grant_drop;
   logic                          credit;
   logic                          start;
+  logic                          poison_host;
 
   logic                          stage_valid_m1;
   logic                          stage_drop_m1;
   lmc_ret_tag_t                  stage_tag_m1;
   lmc_resp_e                     stage_resp_m1;
+  logic         [ LMC_WORDS-1:0] stage_poison_m1;
 
   logic         [     DEPTH-1:0] fifo_valid;
   lmc_rd_fwd_t  [     DEPTH-1:0] fifo_entry;
@@ -98,6 +105,15 @@ module lmc_queue_forward
   assign unpin_valid   = start && !grant_drop;
   assign unpin_index   = rd_link[grant_index];
 
+  // Report poison on host forwards only
+  //
+  // Copy reads carry the poison along and scrub drops read no data, so
+  // neither logs anything here.
+  assign poison_line   = rd_link[grant_index];
+  assign poison_words  = wr_poison[poison_line];
+  assign poison_host   = (rd_tag[grant_index].kind == LMC_RET_HOST) && (poison_words != '0);
+  assign poison_valid  = start && !grant_drop && poison_host;
+
   // Read stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -111,8 +127,8 @@ module lmc_queue_forward
     if (start) begin
       stage_drop_m1 <= grant_drop;
       stage_tag_m1 <= rd_tag[grant_index];
-      stage_resp_m1 <= (!grant_drop && (wr_poison[rd_link[grant_index]] != '0)) ? LMC_RESP_SLVERR
-                                                                                : LMC_RESP_OKAY;
+      stage_poison_m1 <= grant_drop ? '0 : poison_words;
+      stage_resp_m1 <= (!grant_drop && (poison_words != '0)) ? LMC_RESP_SLVERR : LMC_RESP_OKAY;
     end
   end
 
@@ -145,9 +161,10 @@ module lmc_queue_forward
   always_ff @(posedge clk) begin
     lmc_rd_fwd_t incoming;
     incoming.valid = 1'b1;
-    incoming.tag   = stage_tag_m1;
-    incoming.resp  = stage_resp_m1;
-    incoming.data  = stage_drop_m1 ? '0 : portb_data_m1;
+    incoming.tag    = stage_tag_m1;
+    incoming.resp   = stage_resp_m1;
+    incoming.poison = stage_poison_m1;
+    incoming.data   = stage_drop_m1 ? '0 : portb_data_m1;
     if (fifo_pop) begin
       fifo_entry[0] <= fifo_entry[1];
     end

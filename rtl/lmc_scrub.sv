@@ -216,6 +216,6 @@ module lmc_scrub
   // Fields the scrubber does not look at
   logic unused_inputs;
   assign unused_inputs = ^{cfg, slot_all_cpl.tag.index, queue_all_fwd.tag.index,
-                           queue_all_fwd.resp, queue_all_fwd.data};
+                           queue_all_fwd.resp, queue_all_fwd.poison, queue_all_fwd.data};
 
 endmodule

@@ -141,11 +141,10 @@ module lmc_seq_copy
     end
   end
 
-  // A forward carries no word mask, so an error response poisons the whole line.
-  // A PHY error is retried, then poisons the whole line.
+  // A PHY error is retried, then poisons the whole line
   assign cpl_retry      = slot_all_cpl.phy_error;
   assign cpl_poison     = slot_all_cpl.uncorrectable | {LMC_WORDS{slot_all_cpl.phy_error}};
-  assign fwd_poison     = {LMC_WORDS{queue_all_fwd.resp == LMC_RESP_SLVERR}};
+  assign fwd_poison     = (queue_all_fwd.resp == LMC_RESP_SLVERR) ? queue_all_fwd.poison : '0;
 
   // Corrected words need nothing, the data is already corrected
   logic unused_corrected;

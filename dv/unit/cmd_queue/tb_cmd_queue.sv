@@ -100,6 +100,12 @@ module tb_cmd_queue;
       .queue_regs_wr_count  (queue_regs_wr_count)
   );
 
+  // Poison event waiting for its forward
+  typedef struct {
+    int unsigned          addr;
+    logic [LMC_WORDS-1:0] words;
+  } poison_event_t;
+
   // Testbench state
   queue_model                   model;
   longint                       cycle;
@@ -112,7 +118,7 @@ module tb_cmd_queue;
   pick_record_t                 issue_q;
   completion_t                  completions     [            $];
   fill_record_t                 fills           [   FILL_LINES];
-  logic         [LMC_WORDS-1:0] fill_bad_seen   [int unsigned];
+  poison_event_t                poison_events   [            $];
   logic         [LMC_WORDS-1:0] last_wline_mask [int unsigned];
   bit                           bank_open       [LMC_BANKS_MAX];
   logic         [LMC_ROW_W-1:0] bank_row        [LMC_BANKS_MAX];
@@ -389,12 +395,6 @@ module tb_cmd_queue;
         fills[queue_slot_rtag.index].valid = 1'b1;
         fills[queue_slot_rtag.index].addr = issue_q.addr;
         fills[queue_slot_rtag.index].bad = completion.cpl.uncorrectable;
-        if (completion.cpl.uncorrectable != '0) begin
-          if (!fill_bad_seen.exists(int'(issue_q.addr))) begin
-            fill_bad_seen[int'(issue_q.addr)] = '0;
-          end
-          fill_bad_seen[int'(issue_q.addr)] |= completion.cpl.uncorrectable;
-        end
         count_fills++;
       end else begin
         if (!model.reads.exists(model.tag_key(queue_slot_rtag))) begin
@@ -444,16 +444,15 @@ module tb_cmd_queue;
       fail("host write acknowledge missing or extra");
     end
 
-    // Poison events name a line whose fill returned that error
+    // Poison events wait for the host forward that returned the line
     if (queue_regs_err.valid) begin
       if (queue_regs_err.kind != LMC_ERR_POISON) begin
         fail("queue error event of a kind other than poison");
       end
-      if (!fill_bad_seen.exists(
-              int'(queue_regs_err.addr)
-          ) || ((queue_regs_err.words & ~fill_bad_seen[int'(queue_regs_err.addr)]) != '0)) begin
-        fail("poison event for words no fill returned uncorrectable");
+      if (queue_regs_err.words == '0) begin
+        fail("poison event with no word marked");
       end
+      poison_events.push_back('{addr: int'(queue_regs_err.addr), words: queue_regs_err.words});
       count_poison_events++;
     end
   endtask
@@ -485,7 +484,7 @@ module tb_cmd_queue;
         end else begin
           line_value_t got;
           got.data   = queue_all_fwd.data;
-          got.poison = record.expected.poison;
+          got.poison = queue_all_fwd.poison;
           if ((queue_all_fwd.resp == LMC_RESP_SLVERR) != (record.expected.poison != '0)) begin
             fail("forward response does not match the poison of the line");
           end
@@ -501,6 +500,21 @@ module tb_cmd_queue;
           count_forward++;
           if (queue_all_fwd.resp == LMC_RESP_SLVERR) begin
             count_forward_slverr++;
+          end
+          if ((queue_all_fwd.tag.kind == LMC_RET_HOST) && (record.expected.poison != '0)) begin
+            int found;
+            found = -1;
+            foreach (poison_events[index]) begin
+              if ((found < 0) && (poison_events[index].addr == int'(record.addr))
+                  && (poison_events[index].words == record.expected.poison)) begin
+                found = index;
+              end
+            end
+            if (found < 0) begin
+              fail("host forward of a poisoned line logged no matching poison event");
+            end else begin
+              poison_events.delete(found);
+            end
           end
         end
         model.reads.delete(model.tag_key(queue_all_fwd.tag));
@@ -846,6 +860,10 @@ module tb_cmd_queue;
       end
     end
     run_cycles(4);
+    if (poison_events.size() != 0) begin
+      fail({name, ": poison event with no host forward of its line"});
+      poison_events.delete();
+    end
     foreach (model.lines[key]) begin
       if (!line_equal(model.lines[key].dram, model.lines[key].latest())) begin
         $display("line %h", key);
@@ -1055,7 +1073,9 @@ module tb_cmd_queue;
     run_cycles(60);
     drain("poison_fill");
     expect_count("poison_fill", slverr, count_forward_slverr, 2);
-    expect_count("poison_fill", events, count_poison_events, 1);
+    if (count_poison_events - events != 1) begin
+      fail("poison_fill: expected one poison event, from the host forward only");
+    end
     if (!model.lines[int'(addr)].dram.poison[2]) begin
       fail("poison_fill: poisoned word was not written as poisoned");
     end
@@ -1069,6 +1089,32 @@ module tb_cmd_queue;
     drain("poison_clear");
     if (count_forward_slverr != forwards || model.lines[int'(addr)].dram.poison != '0) begin
       fail("poison_clear: a whole-word write did not clear poison");
+    end
+  endtask
+
+  // Poison carried by a write entry, returned by a host forward and a copy forward
+  task automatic case_poison_forward();
+    lmc_dram_addr_t addr;
+    lmc_req_t       copy_write;
+    int unsigned    slverr;
+    int unsigned    events;
+    case_begin("poison_forward");
+    addr   = fixed_addr(1, 0, 20);
+    slverr = count_forward_slverr;
+    events = count_poison_events;
+    void'(model.line(addr));
+    copy_write        = write_request(LMC_REQ_COPY_WR, addr, '1);
+    copy_write.poison = 8'h24;
+    allow_write       = 1'b0;
+    send(copy_write);
+    send(read_request(LMC_REQ_HOST_RD, addr));
+    send(read_request(LMC_REQ_COPY_RD, addr));
+    wait_sent();
+    run_cycles(40);
+    drain("poison_forward");
+    expect_count("poison_forward", slverr, count_forward_slverr, 2);
+    if (count_poison_events - events != 1) begin
+      fail("poison_forward: expected one poison event, from the host forward only");
     end
   endtask
 
@@ -1328,6 +1374,7 @@ module tb_cmd_queue;
       case_narrow_write_read();
       case_drain_with_fills();
       case_poison_fill();
+      case_poison_forward();
       case_scrub();
       case_mirror();
       case_merge_after_fill();

@@ -710,8 +710,9 @@ module tb_reconfig_seq;
         copy_expect[item.col].data   = item.data;
         copy_expect[item.col].poison = '0;
         if (chance(knob_err_rate / 2)) begin
-          fwd.resp = LMC_RESP_SLVERR;
-          copy_expect[item.col].poison = '1;
+          fwd.resp   = LMC_RESP_SLVERR;
+          fwd.poison = LMC_WORDS'($urandom_range(1, (1 << LMC_WORDS) - 1));
+          copy_expect[item.col].poison = fwd.poison;
           errors_seen++;
         end
         fwd_sent = 1'b1;
