@@ -3,34 +3,34 @@
 module lmc_sched_cand
   import lmc_pkg::*;
 #(
-  parameter int unsigned ENTRIES     = 64,
-  parameter bit          WRITE_QUEUE = 1'b0
+    parameter int unsigned ENTRIES     = 64,
+    parameter bit          WRITE_QUEUE = 1'b0
 ) (
-  input  lmc_sched_ent_t [ENTRIES-1:0]           queue_sched_ent,
-  input  logic [ENTRIES-1:0]                     queue_sched_due,
-  input  logic                                   mode_write_s0,
-  input  logic                                   merged,
-  input  logic                                   eight_layers,
-  input  logic [LMC_BANKS_MAX-1:0]               row_ready_s0,
-  input  logic [LMC_BANKS_MAX-1:0]               col_ready_s0,
-  input  logic [1:0]                             group_ready_s0,
-  input  lmc_ref_req_t [LMC_LAYERS_MAX-1:0]      ref_live_s0,
-  input  logic                                   ref_all_bank,
-  input  logic [LMC_LAYERS_MAX-1:0]              ref_serve_s0,
-  output logic [ENTRIES-1:0][LMC_BANK_IDX_W-1:0] bank_s0,
-  output logic [ENTRIES-1:0]                     read_type_s0,
-  output logic [ENTRIES-1:0]                     write_type_s0,
-  output logic [ENTRIES-1:0]                     dir_valid_s0,
-  output logic [ENTRIES-1:0]                     hit_s0,
-  output logic [ENTRIES-1:0]                     conflict_s0,
-  output logic [ENTRIES-1:0]                     urgent_s0,
-  output logic [ENTRIES-1:0]                     qos_s0,
-  output logic [ENTRIES-1:0]                     capped_s0,
-  output logic [ENTRIES-1:0]                     odd_port_s0,
-  output logic [ENTRIES-1:0]                     row_cand_s0,
-  output logic [ENTRIES-1:0]                     col_cand_s0,
-  output logic [LMC_LAYERS_MAX-1:0]              ref_queued_s0,
-  output logic [LMC_LAYERS_MAX-1:0]              ref_due_s0
+    input  lmc_sched_ent_t [       ENTRIES-1:0]                     queue_sched_ent,
+    input  logic           [       ENTRIES-1:0]                     queue_sched_due,
+    input  logic                                                    mode_write_s0,
+    input  logic                                                    merged,
+    input  logic                                                    eight_layers,
+    input  logic           [ LMC_BANKS_MAX-1:0]                     col_ready_s0,
+    input  logic           [LMC_LAYERS_MAX-1:0]                     slot_ok_s0,
+    input  lmc_ref_req_t   [LMC_LAYERS_MAX-1:0]                     ref_live_s0,
+    input  logic                                                    ref_all_bank,
+    input  logic           [LMC_LAYERS_MAX-1:0]                     ref_serve_s0,
+    output logic           [       ENTRIES-1:0][LMC_BANK_IDX_W-1:0] bank_s0,
+    output logic           [       ENTRIES-1:0]                     read_type_s0,
+    output logic           [       ENTRIES-1:0]                     write_type_s0,
+    output logic           [       ENTRIES-1:0]                     dir_valid_s0,
+    output logic           [       ENTRIES-1:0]                     hit_s0,
+    output logic           [       ENTRIES-1:0]                     conflict_s0,
+    output logic           [       ENTRIES-1:0]                     urgent_s0,
+    output logic           [       ENTRIES-1:0]                     qos_s0,
+    output logic           [       ENTRIES-1:0]                     capped_s0,
+    output logic           [       ENTRIES-1:0]                     odd_port_s0,
+    output logic           [       ENTRIES-1:0]                     row_need_s0,
+    output logic           [       ENTRIES-1:0]                     col_need_s0,
+    output logic           [       ENTRIES-1:0]                     col_cand_s0,
+    output logic           [LMC_LAYERS_MAX-1:0]                     ref_queued_s0,
+    output logic           [LMC_LAYERS_MAX-1:0]                     ref_due_s0
 );
 
   logic [ENTRIES-1:0][LMC_LAYER_W-1:0] layer;
@@ -38,26 +38,24 @@ module lmc_sched_cand
   logic [ENTRIES-1:0]                  target;
   logic [ENTRIES-1:0]                  forced_target;
   logic [ENTRIES-1:0]                  serve_block;
-  logic [ENTRIES-1:0]                  group_ok;
-  logic [ENTRIES-1:0]                  row_ready;
+  logic [ENTRIES-1:0]                  slot_ok;
   logic [ENTRIES-1:0]                  col_ready;
 
-  // Decode bank, layer and type
+  // Decode bank, layer and type. Merged entries carry layer 0 in their bank index, so no mask is needed.
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      bank_s0[i]       = merged ? {3'b000, queue_sched_ent[i].bank[3:0]} : queue_sched_ent[i].bank;
-      layer[i]         = bank_s0[i][LMC_BANK_IDX_W-1:LMC_BANK_W];
-      read_type_s0[i]  = queue_sched_ent[i].valid && (!WRITE_QUEUE || queue_sched_ent[i].fill);
+      bank_s0[i] = queue_sched_ent[i].bank;
+      layer[i] = bank_s0[i][LMC_BANK_IDX_W-1:LMC_BANK_W];
+      read_type_s0[i] = queue_sched_ent[i].valid && (!WRITE_QUEUE || queue_sched_ent[i].fill);
       write_type_s0[i] = queue_sched_ent[i].valid && WRITE_QUEUE && !queue_sched_ent[i].fill;
-      dir_valid_s0[i]  = mode_write_s0 ? write_type_s0[i] : read_type_s0[i];
-      hit_s0[i]        = queue_sched_ent[i].valid && (queue_sched_ent[i].row_state == LMC_ROWST_HIT);
+      dir_valid_s0[i] = mode_write_s0 ? write_type_s0[i] : read_type_s0[i];
+      hit_s0[i] = queue_sched_ent[i].valid && (queue_sched_ent[i].row_state == LMC_ROWST_HIT);
       conflict_s0[i]   = queue_sched_ent[i].valid &&
                          (queue_sched_ent[i].row_state == LMC_ROWST_CONFLICT);
-      closed[i]        = queue_sched_ent[i].valid &&
-                         (queue_sched_ent[i].row_state == LMC_ROWST_CLOSED);
-      qos_s0[i]        = queue_sched_ent[i].qos_high;
-      capped_s0[i]     = queue_sched_ent[i].valid && queue_sched_ent[i].past_cap;
-      odd_port_s0[i]   = !merged && layer[i][0];
+      closed[i] = queue_sched_ent[i].valid && (queue_sched_ent[i].row_state == LMC_ROWST_CLOSED);
+      qos_s0[i] = queue_sched_ent[i].qos_high;
+      capped_s0[i] = queue_sched_ent[i].valid && queue_sched_ent[i].past_cap;
+      odd_port_s0[i] = !merged && layer[i][0];
     end
   end
 
@@ -67,7 +65,7 @@ module lmc_sched_cand
       target[i]        = ref_live_s0[layer[i]].valid &&
                          (ref_all_bank || (ref_live_s0[layer[i]].bank == bank_s0[i][LMC_BANK_W-1:0]));
       forced_target[i] = target[i] && ref_live_s0[layer[i]].forced;
-      urgent_s0[i]     = queue_sched_ent[i].past_cap || (queue_sched_due[i] && forced_target[i]);
+      urgent_s0[i] = queue_sched_ent[i].past_cap || (queue_sched_due[i] && forced_target[i]);
     end
   end
 
@@ -90,18 +88,18 @@ module lmc_sched_cand
   // Look up readiness by bank index
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      row_ready[i] = row_ready_s0[bank_s0[i]];
       col_ready[i] = col_ready_s0[bank_s0[i]];
-      group_ok[i]  = !merged || group_ready_s0[eight_layers && queue_sched_ent[i].col[0]];
+      slot_ok[i]   = merged ? slot_ok_s0[{2'b00, eight_layers && queue_sched_ent[i].col[0]}] : slot_ok_s0[layer[i]];
     end
   end
 
-  // Form row and column candidates
+  // Form the terms that need no bank lookup, and the column candidates of the fast path
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       serve_block[i] = forced_target[i] && ref_serve_s0[layer[i]] && !urgent_s0[i];
-      row_cand_s0[i] = dir_valid_s0[i] && row_ready[i] && ((closed[i] && !serve_block[i]) || conflict_s0[i]);
-      col_cand_s0[i] = dir_valid_s0[i] && hit_s0[i] && col_ready[i] && group_ok[i];
+      row_need_s0[i] = dir_valid_s0[i] && ((closed[i] && !serve_block[i]) || conflict_s0[i]);
+      col_need_s0[i] = dir_valid_s0[i] && hit_s0[i] && slot_ok[i];
+      col_cand_s0[i] = col_need_s0[i] && col_ready[i];
     end
   end
 

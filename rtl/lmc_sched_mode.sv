@@ -3,28 +3,28 @@
 module lmc_sched_mode
   import lmc_pkg::*;
 #(
-  parameter int unsigned RD_ENTRIES = 64,
-  parameter int unsigned WR_ENTRIES = 64
+    parameter int unsigned RD_ENTRIES = 64,
+    parameter int unsigned WR_ENTRIES = 64
 ) (
-  input  logic                  clk,
-  input  logic                  rst_n,
-  input  lmc_sched_cfg_t        sched_cfg,
-  input  logic [6:0]            queue_sched_wr_count,
-  input  logic [RD_ENTRIES-1:0] rd_read_type_s0,
-  input  logic [RD_ENTRIES-1:0] rd_capped_s0,
-  input  logic [WR_ENTRIES-1:0] wr_read_type_s0,
-  input  logic [WR_ENTRIES-1:0] wr_write_type_s0,
-  input  logic [WR_ENTRIES-1:0] wr_capped_s0,
-  input  logic                  col_issue_s0,
-  input  logic [RD_ENTRIES-1:0] col_rd_sel_s0,
-  input  logic [WR_ENTRIES-1:0] col_wr_sel_s0,
-  output logic                  mode_write_s0,
-  output logic                  mode_change_s0
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  lmc_sched_cfg_t                  sched_cfg,
+    input  logic           [           6:0] queue_sched_wr_count,
+    input  logic           [RD_ENTRIES-1:0] rd_read_type_s0,
+    input  logic           [RD_ENTRIES-1:0] rd_capped_s0,
+    input  logic           [WR_ENTRIES-1:0] wr_read_type_s0,
+    input  logic           [WR_ENTRIES-1:0] wr_write_type_s0,
+    input  logic           [WR_ENTRIES-1:0] wr_capped_s0,
+    input  logic                            col_issue_s0,
+    input  logic           [RD_ENTRIES-1:0] col_rd_sel_s0,
+    input  logic           [WR_ENTRIES-1:0] col_wr_sel_s0,
+    output logic                            mode_write_s0,
+    output logic                            mode_change_s0
 );
 
   logic                  mode_write_q;
-  logic [3:0]            switch_count_q;
-  logic [3:0]            switch_count_d;
+  logic [           3:0] switch_count_q;
+  logic [           3:0] switch_count_d;
   logic [RD_ENTRIES-1:0] rd_owed_q;
   logic [WR_ENTRIES-1:0] wr_owed_q;
   logic [RD_ENTRIES-1:0] rd_owed_d;

@@ -3,28 +3,28 @@
 module lmc_sched_page
   import lmc_pkg::*;
 (
-  input  logic                                clk,
-  input  logic                                rst_n,
-  input  logic                                merged,
-  input  logic [7:0]                          page_idle,
-  input  lmc_cmd_issue_t                      cmd_s1,
-  input  logic [LMC_BANKS_MAX-1:0]            bank_all_open,
-  input  logic                                mode_change_s0,
-  input  logic [1:0]                          idle_veto_s0,
-  input  logic [1:0][LMC_BANK_IDX_W-1:0]      idle_veto_bank_s0,
-  input  logic [1:0]                          pre_hold_set_s0,
-  input  logic [1:0][LMC_BANK_IDX_W-1:0]      pre_hold_bank_s0,
-  input  logic                                col_hold_set_s0,
-  input  logic [LMC_BANK_IDX_W-1:0]           col_hold_bank_s0,
-  output logic [LMC_BANKS_MAX-1:0]            idle_expired_s0,
-  output logic [LMC_BANKS_MAX-1:0]            pre_hold_s0,
-  output logic [LMC_BANKS_MAX-1:0]            col_hold_s0
+    input  logic                                                    clk,
+    input  logic                                                    rst_n,
+    input  logic                                                    merged,
+    input  logic           [               7:0]                     page_idle,
+    input  lmc_cmd_issue_t                                          cmd_s1,
+    input  logic           [ LMC_BANKS_MAX-1:0]                     bank_all_open,
+    input  logic                                                    mode_change_s0,
+    input  logic           [               1:0]                     idle_veto_s0,
+    input  logic           [               1:0][LMC_BANK_IDX_W-1:0] idle_veto_bank_s0,
+    input  logic           [               1:0]                     pre_hold_set_s0,
+    input  logic           [               1:0][LMC_BANK_IDX_W-1:0] pre_hold_bank_s0,
+    input  logic                                                    col_hold_set_s0,
+    input  logic           [LMC_BANK_IDX_W-1:0]                     col_hold_bank_s0,
+    output logic           [ LMC_BANKS_MAX-1:0]                     idle_expired_s0,
+    output logic           [ LMC_BANKS_MAX-1:0]                     pre_hold_s0,
+    output logic           [ LMC_BANKS_MAX-1:0]                     col_hold_s0
 );
 
   logic [LMC_BANKS_MAX-1:0][7:0] idle_left_q;
   logic [LMC_BANKS_MAX-1:0]      idle_restart;
   logic [LMC_BANKS_MAX-1:0]      idle_left_en;
-  logic [7:0]                    idle_load;
+  logic [              7:0]      idle_load;
   logic [LMC_BANKS_MAX-1:0]      pre_hold_q;
   logic [LMC_BANKS_MAX-1:0]      col_hold_q;
   logic [LMC_BANKS_MAX-1:0]      pre_set;
@@ -36,14 +36,14 @@ module lmc_sched_page
     idle_restart = '0;
     for (int p = 0; p < 2; p++) begin
       if (cmd_s1.row[p].valid && (cmd_s1.row[p].op == LMC_ROW_ACT)) begin
-        idle_restart[{merged ? 3'b000 : cmd_s1.row[p].layer, cmd_s1.row[p].bank}] = 1'b1;
+        idle_restart[{merged?3'b000 : cmd_s1.row[p].layer, cmd_s1.row[p].bank}] = 1'b1;
       end
       if (idle_veto_s0[p]) begin
         idle_restart[idle_veto_bank_s0[p]] = 1'b1;
       end
     end
     if (cmd_s1.col.valid) begin
-      idle_restart[{merged ? 3'b000 : cmd_s1.col.layer, cmd_s1.col.bank}] = 1'b1;
+      idle_restart[{merged?3'b000 : cmd_s1.col.layer, cmd_s1.col.bank}] = 1'b1;
     end
   end
 
@@ -81,7 +81,7 @@ module lmc_sched_page
     col_set    = '0;
     col_access = '0;
     if (cmd_s1.col.valid) begin
-      col_access[{merged ? 3'b000 : cmd_s1.col.layer, cmd_s1.col.bank}] = 1'b1;
+      col_access[{merged?3'b000 : cmd_s1.col.layer, cmd_s1.col.bank}] = 1'b1;
     end
     for (int p = 0; p < 2; p++) begin
       if (pre_hold_set_s0[p]) begin

@@ -1,20 +1,20 @@
 // Scheduler oldest-first pick
 
 module lmc_sched_pick #(
-  parameter int unsigned ENTRIES = 64
+    parameter int unsigned ENTRIES = 64
 ) (
-  input  logic [ENTRIES-1:0]              cand_s0,
-  input  logic [ENTRIES-1:0]              urgent_s0,
-  input  logic [ENTRIES-1:0]              qos_s0,
-  input  logic [ENTRIES-1:0][ENTRIES-1:0] older_s0,
-  input  logic                            rank_enable,
-  output logic [ENTRIES-1:0]              grant_s0,
-  output logic                            found_s0,
-  output logic [1:0]                      rank_s0
+    input  logic [ENTRIES-1:0]              cand_s0,
+    input  logic [ENTRIES-1:0]              urgent_s0,
+    input  logic [ENTRIES-1:0]              qos_s0,
+    input  logic [ENTRIES-1:0][ENTRIES-1:0] older_s0,
+    input  logic                            rank_enable,
+    output logic [ENTRIES-1:0]              grant_s0,
+    output logic                            found_s0,
+    output logic [        1:0]              rank_s0
 );
 
-  logic [3:0]         rank_present;
-  logic [1:0]         rank_top;
+  logic [        3:0] rank_present;
+  logic [        1:0] rank_top;
   logic [ENTRIES-1:0] rank_match;
   logic [ENTRIES-1:0] pool;
 

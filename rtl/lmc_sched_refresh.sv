@@ -3,48 +3,48 @@
 module lmc_sched_refresh
   import lmc_pkg::*;
 (
-  input  logic                              clk,
-  input  logic                              rst_n,
-  input  lmc_ref_req_t [LMC_LAYERS_MAX-1:0] ref_sched_req,
-  input  logic [LMC_LAYERS_MAX-1:0]         layer_active,
-  input  logic                              merged,
-  input  logic                              all_bank,
-  input  logic [9:0]                        serve_limit,
-  input  logic [LMC_LAYERS_MAX-1:0]         ref_queued_s0,
-  input  logic [LMC_LAYERS_MAX-1:0]         ref_due_s0,
-  input  logic                              quiesce_s0,
-  input  logic                              maint_pending_s0,
-  input  logic                              cmd_empty_s1,
-  input  logic [LMC_BANKS_MAX-1:0]          bank_all_open,
-  input  logic [LMC_BANKS_MAX-1:0]          bank_sched_pre_ok,
-  input  logic [LMC_BANKS_MAX-1:0]          bank_sched_refpb_ok,
-  input  logic [LMC_LAYERS_MAX-1:0]         bank_sched_refab_ok,
-  input  logic                              chan_refab_ok,
-  input  logic [LMC_BANKS_MAX-1:0]          act_block_s0,
-  input  logic [LMC_BANKS_MAX-1:0]          pre_block_s0,
-  output lmc_ref_req_t [LMC_LAYERS_MAX-1:0] ref_live_s0,
-  output logic [LMC_LAYERS_MAX-1:0]         ref_serve_s0,
-  output logic [LMC_BANKS_MAX-1:0]          ref_close_s0,
-  output lmc_row_cmd_t [1:0]                forced_cmd_s0,
-  output lmc_row_cmd_t [1:0]                polite_cmd_s0,
-  output logic [1:0]                        forced_chan_s0,
-  output logic [1:0]                        polite_chan_s0
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  lmc_ref_req_t [LMC_LAYERS_MAX-1:0] ref_sched_req,
+    input  logic         [LMC_LAYERS_MAX-1:0] layer_active,
+    input  logic                              merged,
+    input  logic                              all_bank,
+    input  logic         [               9:0] serve_limit,
+    input  logic         [LMC_LAYERS_MAX-1:0] ref_queued_s0,
+    input  logic         [LMC_LAYERS_MAX-1:0] ref_due_s0,
+    input  logic                              quiesce_s0,
+    input  logic                              maint_pending_s0,
+    input  logic                              cmd_empty_s1,
+    input  logic         [ LMC_BANKS_MAX-1:0] bank_all_open,
+    input  logic         [ LMC_BANKS_MAX-1:0] bank_sched_pre_ok,
+    input  logic         [ LMC_BANKS_MAX-1:0] bank_sched_refpb_ok,
+    input  logic         [LMC_LAYERS_MAX-1:0] bank_sched_refab_ok,
+    input  logic                              chan_refab_ok,
+    input  logic         [ LMC_BANKS_MAX-1:0] act_block_s0,
+    input  logic         [ LMC_BANKS_MAX-1:0] pre_block_s0,
+    output lmc_ref_req_t [LMC_LAYERS_MAX-1:0] ref_live_s0,
+    output logic         [LMC_LAYERS_MAX-1:0] ref_serve_s0,
+    output logic         [ LMC_BANKS_MAX-1:0] ref_close_s0,
+    output lmc_row_cmd_t [               1:0] forced_cmd_s0,
+    output lmc_row_cmd_t [               1:0] polite_cmd_s0,
+    output logic         [               1:0] forced_chan_s0,
+    output logic         [               1:0] polite_chan_s0
 );
 
   localparam int unsigned BPL = LMC_BANKS_PER_LAYER;
 
-  logic [LMC_LAYERS_MAX-1:0][9:0]     serve_count_q;
-  logic [LMC_LAYERS_MAX-1:0][BPL-1:0] target;
-  logic [LMC_LAYERS_MAX-1:0][BPL-1:0] open_target;
-  logic [LMC_LAYERS_MAX-1:0][BPL-1:0] pre_can;
-  logic [LMC_LAYERS_MAX-1:0][BPL-1:0] layer_busy;
-  logic [LMC_LAYERS_MAX-1:0]          forced;
-  logic [LMC_LAYERS_MAX-1:0]          close;
-  logic [LMC_LAYERS_MAX-1:0]          polite;
-  logic [LMC_LAYERS_MAX-1:0]          ref_go;
-  logic [LMC_LAYERS_MAX-1:0]          action_ok;
-  logic [LMC_LAYERS_MAX-1:0]          action_chan;
-  lmc_row_cmd_t [LMC_LAYERS_MAX-1:0]  action_cmd;
+  logic         [LMC_LAYERS_MAX-1:0][    9:0] serve_count_q;
+  logic         [LMC_LAYERS_MAX-1:0][BPL-1:0] target;
+  logic         [LMC_LAYERS_MAX-1:0][BPL-1:0] open_target;
+  logic         [LMC_LAYERS_MAX-1:0][BPL-1:0] pre_can;
+  logic         [LMC_LAYERS_MAX-1:0][BPL-1:0] layer_busy;
+  logic         [LMC_LAYERS_MAX-1:0]          forced;
+  logic         [LMC_LAYERS_MAX-1:0]          close;
+  logic         [LMC_LAYERS_MAX-1:0]          polite;
+  logic         [LMC_LAYERS_MAX-1:0]          ref_go;
+  logic         [LMC_LAYERS_MAX-1:0]          action_ok;
+  logic         [LMC_LAYERS_MAX-1:0]          action_chan;
+  lmc_row_cmd_t [LMC_LAYERS_MAX-1:0]          action_cmd;
 
   // Mask requests of absent layers
   always_comb begin
@@ -59,7 +59,7 @@ module lmc_sched_refresh
   always_comb begin
     for (int l = 0; l < LMC_LAYERS_MAX; l++) begin
       ref_serve_s0[l] = forced[l] && ref_due_s0[l] && (serve_count_q[l] < serve_limit);
-      close[l]        = forced[l] && !ref_serve_s0[l];
+      close[l] = forced[l] && !ref_serve_s0[l];
       polite[l]       = ref_live_s0[l].valid && !ref_sched_req[l].forced && !ref_queued_s0[l] &&
                         !quiesce_s0;
     end
@@ -84,11 +84,10 @@ module lmc_sched_refresh
     for (int l = 0; l < LMC_LAYERS_MAX; l++) begin
       target[l] = all_bank ? '1 : (BPL'(1) << ref_live_s0[l].bank);
       for (int b = 0; b < BPL; b++) begin
-        open_target[l][b]        = bank_all_open[l*BPL+b] && target[l][b];
-        pre_can[l][b]            = open_target[l][b] && bank_sched_pre_ok[l*BPL+b] &&
-                                   !pre_block_s0[l*BPL+b];
-        layer_busy[l][b]         = act_block_s0[l*BPL+b] || pre_block_s0[l*BPL+b];
-        ref_close_s0[l*BPL+b]    = close[l] && target[l][b];
+        open_target[l][b] = bank_all_open[l*BPL+b] && target[l][b];
+        pre_can[l][b] = open_target[l][b] && bank_sched_pre_ok[l*BPL+b] && !pre_block_s0[l*BPL+b];
+        layer_busy[l][b] = act_block_s0[l*BPL+b] || pre_block_s0[l*BPL+b];
+        ref_close_s0[l*BPL+b] = close[l] && target[l][b];
       end
     end
   end
@@ -112,18 +111,18 @@ module lmc_sched_refresh
       action_cmd[l].layer      = merged ? '0 : LMC_LAYER_W'(l);
       action_chan[l]           = 1'b0;
       if (|open_target[l]) begin
-        action_ok[l]        = |pre_can[l];
-        action_cmd[l].op    = LMC_ROW_PRE;
+        action_ok[l]     = |pre_can[l];
+        action_cmd[l].op = LMC_ROW_PRE;
         for (int b = BPL - 1; b >= 0; b--) begin
           if (pre_can[l][b]) begin
             action_cmd[l].bank = LMC_BANK_W'(b);
           end
         end
       end else begin
-        action_ok[l]        = ref_go[l];
-        action_cmd[l].op    = all_bank ? LMC_ROW_REFAB : LMC_ROW_REFPB;
-        action_cmd[l].bank  = ref_live_s0[l].bank;
-        action_chan[l]      = merged && all_bank;
+        action_ok[l]       = ref_go[l];
+        action_cmd[l].op   = all_bank ? LMC_ROW_REFAB : LMC_ROW_REFPB;
+        action_cmd[l].bank = ref_live_s0[l].bank;
+        action_chan[l]     = merged && all_bank;
       end
       action_cmd[l].valid = action_ok[l] && !maint_pending_s0;
     end

@@ -3,44 +3,44 @@
 module lmc_scheduler
   import lmc_pkg::*;
 #(
-  parameter int unsigned RD_ENTRIES = LMC_RD_ENTRIES,
-  parameter int unsigned WR_ENTRIES = LMC_WR_ENTRIES
+    parameter int unsigned RD_ENTRIES = LMC_RD_ENTRIES,
+    parameter int unsigned WR_ENTRIES = LMC_WR_ENTRIES
 ) (
-  input logic                                  clk,
-  input logic                                  rst_n,
-  input lmc_cfg_t                              cfg,
-  input lmc_sched_ent_t [RD_ENTRIES-1:0]       queue_sched_rd_ent,
-  input lmc_sched_ent_t [WR_ENTRIES-1:0]       queue_sched_wr_ent,
-  input logic [RD_ENTRIES-1:0][RD_ENTRIES-1:0] queue_sched_rd_older,
-  input logic [WR_ENTRIES-1:0][WR_ENTRIES-1:0] queue_sched_wr_older,
-  input logic [6:0]                            queue_sched_wr_count,
-  input logic [RD_ENTRIES-1:0]                 queue_sched_rd_due,
-  input logic [WR_ENTRIES-1:0]                 queue_sched_wr_due,
-  output lmc_pick_t                            sched_queue_pick,
-  input logic [LMC_BANKS_MAX-1:0]              bank_sched_act_ok,
-  input logic [LMC_BANKS_MAX-1:0]              bank_sched_pre_ok,
-  input logic [LMC_BANKS_MAX-1:0]              bank_sched_rd_ok,
-  input logic [LMC_BANKS_MAX-1:0]              bank_sched_wr_ok,
-  input logic [LMC_BANKS_MAX-1:0]              bank_sched_refpb_ok,
-  input logic [LMC_LAYERS_MAX-1:0]             bank_sched_refab_ok,
-  input logic [15:0]                           bank_sched_chan_ok,
-  input logic [LMC_BANKS_MAX-1:0]              bank_all_open,
-  input logic                                  bank_all_closed,
-  input logic [LMC_LAYERS_MAX-1:0]             slot_sched_rd_ok,
-  input logic [LMC_LAYERS_MAX-1:0]             slot_sched_wr_ok,
-  input lmc_ref_req_t [LMC_LAYERS_MAX-1:0]     ref_sched_req,
-  input lmc_row_cmd_t                          pwr_sched_cmd,
-  output logic                                 sched_pwr_ready,
-  input lmc_row_cmd_t                          seq_sched_cmd,
-  output logic                                 sched_seq_ready,
-  input lmc_row_cmd_t                          init_sched_cmd,
-  output logic                                 sched_init_ready,
-  input logic                                  seq_sched_quiesce,
-  input logic                                  init_sched_quiesce,
-  input logic                                  pwr_sched_quiesce,
-  output logic                                 sched_all_quiesced,
-  output logic                                 sched_pwr_idle,
-  output lmc_cmd_issue_t                       sched_all_cmd
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  lmc_cfg_t                                            cfg,
+    input  lmc_sched_ent_t [    RD_ENTRIES-1:0]                 queue_sched_rd_ent,
+    input  lmc_sched_ent_t [    WR_ENTRIES-1:0]                 queue_sched_wr_ent,
+    input  logic           [    RD_ENTRIES-1:0][RD_ENTRIES-1:0] queue_sched_rd_older,
+    input  logic           [    WR_ENTRIES-1:0][WR_ENTRIES-1:0] queue_sched_wr_older,
+    input  logic           [               6:0]                 queue_sched_wr_count,
+    input  logic           [    RD_ENTRIES-1:0]                 queue_sched_rd_due,
+    input  logic           [    WR_ENTRIES-1:0]                 queue_sched_wr_due,
+    output lmc_pick_t                                           sched_queue_pick,
+    input  logic           [ LMC_BANKS_MAX-1:0]                 bank_sched_act_ok,
+    input  logic           [ LMC_BANKS_MAX-1:0]                 bank_sched_pre_ok,
+    input  logic           [ LMC_BANKS_MAX-1:0]                 bank_sched_rd_ok,
+    input  logic           [ LMC_BANKS_MAX-1:0]                 bank_sched_wr_ok,
+    input  logic           [ LMC_BANKS_MAX-1:0]                 bank_sched_refpb_ok,
+    input  logic           [LMC_LAYERS_MAX-1:0]                 bank_sched_refab_ok,
+    input  logic           [              15:0]                 bank_sched_chan_ok,
+    input  logic           [ LMC_BANKS_MAX-1:0]                 bank_all_open,
+    input  logic                                                bank_all_closed,
+    input  logic           [LMC_LAYERS_MAX-1:0]                 slot_sched_rd_ok,
+    input  logic           [LMC_LAYERS_MAX-1:0]                 slot_sched_wr_ok,
+    input  lmc_ref_req_t   [LMC_LAYERS_MAX-1:0]                 ref_sched_req,
+    input  lmc_row_cmd_t                                        pwr_sched_cmd,
+    output logic                                                sched_pwr_ready,
+    input  lmc_row_cmd_t                                        seq_sched_cmd,
+    output logic                                                sched_seq_ready,
+    input  lmc_row_cmd_t                                        init_sched_cmd,
+    output logic                                                sched_init_ready,
+    input  logic                                                seq_sched_quiesce,
+    input  logic                                                init_sched_quiesce,
+    input  logic                                                pwr_sched_quiesce,
+    output logic                                                sched_all_quiesced,
+    output logic                                                sched_pwr_idle,
+    output lmc_cmd_issue_t                                      sched_all_cmd
 );
 
   localparam int unsigned BANKS = LMC_BANKS_MAX;
@@ -56,14 +56,16 @@ module lmc_scheduler
   } row_kind_e;
 
   // Active configuration
-  lmc_timing_t               timing;
-  logic                      merged;
-  logic                      eight_layers;
-  logic [LMC_LAYERS_MAX-1:0] layer_active;
+  lmc_timing_t                      timing;
+  logic                             merged;
+  logic                             eight_layers;
+  logic        [LMC_LAYERS_MAX-1:0] layer_active;
+  logic                             in_order;
 
   assign timing       = cfg.timing[cfg.timing_sel];
   assign merged       = cfg.boot.merged;
   assign eight_layers = cfg.boot.layers_log2 == 2'd3;
+  assign in_order     = cfg.sched.in_order;
 
   always_comb begin
     for (int l = 0; l < LMC_LAYERS_MAX; l++) begin
@@ -98,12 +100,12 @@ module lmc_scheduler
   end
 
   assign maint_pending_s0 = init_sched_cmd.valid || seq_sched_cmd.valid || pwr_sched_cmd.valid;
-  assign maint_accept_s0  = maint_pending_s0 && cmd_empty_s1 && bank_sched_chan_ok[maint_cmd_s0.op];
+  assign maint_accept_s0 = maint_pending_s0 && cmd_empty_s1 && bank_sched_chan_ok[maint_cmd_s0.op];
   assign sched_init_ready = maint_accept_s0 && init_sched_cmd.valid;
-  assign sched_seq_ready  = maint_accept_s0 && !init_sched_cmd.valid && seq_sched_cmd.valid;
-  assign sched_pwr_ready  = maint_accept_s0 && !init_sched_cmd.valid && !seq_sched_cmd.valid;
+  assign sched_seq_ready = maint_accept_s0 && !init_sched_cmd.valid && seq_sched_cmd.valid;
+  assign sched_pwr_ready = maint_accept_s0 && !init_sched_cmd.valid && !seq_sched_cmd.valid;
 
-  assign quiesce_s0    = seq_sched_quiesce || init_sched_quiesce || pwr_sched_quiesce;
+  assign quiesce_s0 = seq_sched_quiesce || init_sched_quiesce || pwr_sched_quiesce;
   assign entry_hold_s0 = quiesce_s0 || maint_pending_s0;
   // Precharge all under quiesce even while a maintenance command waits, since that command may need closed banks
   assign prea_go_s0    = quiesce_s0 && cmd_empty_s1 && (|bank_all_open) && bank_sched_chan_ok[LMC_ROW_PREA];
@@ -144,7 +146,7 @@ module lmc_scheduler
         logic layer_hit;
         logic bank_hit;
         layer_hit = cmd_s1.row[p].all_layers || (cmd_s1.row[p].layer == bank_idx[IDX_W-1:LMC_BANK_W]);
-        bank_hit  = layer_hit && (cmd_s1.row[p].bank == bank_idx[LMC_BANK_W-1:0]);
+        bank_hit = layer_hit && (cmd_s1.row[p].bank == bank_idx[LMC_BANK_W-1:0]);
         if (cmd_s1.row[p].valid) begin
           unique case (cmd_s1.row[p].op)
             LMC_ROW_ACT, LMC_ROW_REFPB: begin
@@ -189,100 +191,95 @@ module lmc_scheduler
 
   // Refresh
   lmc_ref_req_t [LMC_LAYERS_MAX-1:0] ref_live_s0;
-  logic [LMC_LAYERS_MAX-1:0]         ref_serve_s0;
-  logic [LMC_LAYERS_MAX-1:0]         ref_queued_s0;
-  logic [LMC_LAYERS_MAX-1:0]         ref_due_s0;
-  logic [LMC_LAYERS_MAX-1:0]         rd_ref_queued;
-  logic [LMC_LAYERS_MAX-1:0]         rd_ref_due;
-  logic [LMC_LAYERS_MAX-1:0]         wr_ref_queued;
-  logic [LMC_LAYERS_MAX-1:0]         wr_ref_due;
-  logic [BANKS-1:0]                  ref_close_s0;
-  lmc_row_cmd_t [1:0]                forced_cmd_s0;
-  lmc_row_cmd_t [1:0]                polite_cmd_s0;
-  logic [1:0]                        forced_chan_s0;
-  logic [1:0]                        polite_chan_s0;
+  logic         [LMC_LAYERS_MAX-1:0] ref_serve_s0;
+  logic         [LMC_LAYERS_MAX-1:0] ref_queued_s0;
+  logic         [LMC_LAYERS_MAX-1:0] ref_due_s0;
+  logic         [LMC_LAYERS_MAX-1:0] rd_ref_queued;
+  logic         [LMC_LAYERS_MAX-1:0] rd_ref_due;
+  logic         [LMC_LAYERS_MAX-1:0] wr_ref_queued;
+  logic         [LMC_LAYERS_MAX-1:0] wr_ref_due;
+  logic         [         BANKS-1:0] ref_close_s0;
+  lmc_row_cmd_t [               1:0] forced_cmd_s0;
+  lmc_row_cmd_t [               1:0] polite_cmd_s0;
+  logic         [               1:0] forced_chan_s0;
+  logic         [               1:0] polite_chan_s0;
 
   assign ref_queued_s0 = rd_ref_queued | wr_ref_queued;
   assign ref_due_s0    = rd_ref_due | wr_ref_due;
 
   lmc_sched_refresh u_refresh (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .ref_sched_req       (ref_sched_req),
-    .layer_active        (layer_active),
-    .merged              (merged),
-    .all_bank            (cfg.power.all_bank),
-    .serve_limit         (cfg.power.all_bank ? timing.t_rfcab : timing.t_rfcpb),
-    .ref_queued_s0       (ref_queued_s0),
-    .ref_due_s0          (ref_due_s0),
-    .quiesce_s0          (quiesce_s0),
-    .maint_pending_s0    (maint_pending_s0),
-    .cmd_empty_s1        (cmd_empty_s1),
-    .bank_all_open       (bank_all_open),
-    .bank_sched_pre_ok   (bank_sched_pre_ok),
-    .bank_sched_refpb_ok (bank_sched_refpb_ok),
-    .bank_sched_refab_ok (bank_sched_refab_ok),
-    .chan_refab_ok       (bank_sched_chan_ok[LMC_ROW_REFAB]),
-    .act_block_s0        (act_block_s0),
-    .pre_block_s0        (pre_block_s0),
-    .ref_live_s0         (ref_live_s0),
-    .ref_serve_s0        (ref_serve_s0),
-    .ref_close_s0        (ref_close_s0),
-    .forced_cmd_s0       (forced_cmd_s0),
-    .polite_cmd_s0       (polite_cmd_s0),
-    .forced_chan_s0      (forced_chan_s0),
-    .polite_chan_s0      (polite_chan_s0)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ref_sched_req      (ref_sched_req),
+      .layer_active       (layer_active),
+      .merged             (merged),
+      .all_bank           (cfg.power.all_bank),
+      .serve_limit        (cfg.power.all_bank ? timing.t_rfcab : timing.t_rfcpb),
+      .ref_queued_s0      (ref_queued_s0),
+      .ref_due_s0         (ref_due_s0),
+      .quiesce_s0         (quiesce_s0),
+      .maint_pending_s0   (maint_pending_s0),
+      .cmd_empty_s1       (cmd_empty_s1),
+      .bank_all_open      (bank_all_open),
+      .bank_sched_pre_ok  (bank_sched_pre_ok),
+      .bank_sched_refpb_ok(bank_sched_refpb_ok),
+      .bank_sched_refab_ok(bank_sched_refab_ok),
+      .chan_refab_ok      (bank_sched_chan_ok[LMC_ROW_REFAB]),
+      .act_block_s0       (act_block_s0),
+      .pre_block_s0       (pre_block_s0),
+      .ref_live_s0        (ref_live_s0),
+      .ref_serve_s0       (ref_serve_s0),
+      .ref_close_s0       (ref_close_s0),
+      .forced_cmd_s0      (forced_cmd_s0),
+      .polite_cmd_s0      (polite_cmd_s0),
+      .forced_chan_s0     (forced_chan_s0),
+      .polite_chan_s0     (polite_chan_s0)
   );
 
   // Page timers and bank holds
-  logic [BANKS-1:0]             idle_expired_s0;
-  logic [BANKS-1:0]             pre_hold_s0;
-  logic [BANKS-1:0]             col_hold_s0;
-  logic [1:0]                   idle_veto_s0;
-  logic [1:0][IDX_W-1:0]        row_bank_s0;
-  logic [1:0]                   pre_veto_s0;
-  logic                         col_hold_set_s0;
-  logic [IDX_W-1:0]             col_bank_s0;
+  logic [BANKS-1:0]            idle_expired_s0;
+  logic [BANKS-1:0]            pre_hold_s0;
+  logic [BANKS-1:0]            col_hold_s0;
+  logic [      1:0]            idle_veto_s0;
+  logic [      1:0][IDX_W-1:0] row_bank_s0;
+  logic [      1:0]            pre_veto_s0;
+  logic                        col_hold_set_s0;
+  logic [IDX_W-1:0]            col_bank_s0;
 
   lmc_sched_page u_page (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .merged            (merged),
-    .page_idle         (cfg.sched.page_idle),
-    .cmd_s1            (cmd_s1),
-    .bank_all_open     (bank_all_open),
-    .mode_change_s0    (mode_change_s0),
-    .idle_veto_s0      (idle_veto_s0),
-    .idle_veto_bank_s0 (row_bank_s0),
-    .pre_hold_set_s0   (pre_veto_s0),
-    .pre_hold_bank_s0  (row_bank_s0),
-    .col_hold_set_s0   (col_hold_set_s0),
-    .col_hold_bank_s0  (col_bank_s0),
-    .idle_expired_s0   (idle_expired_s0),
-    .pre_hold_s0       (pre_hold_s0),
-    .col_hold_s0       (col_hold_s0)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .merged           (merged),
+      .page_idle        (cfg.sched.page_idle),
+      .cmd_s1           (cmd_s1),
+      .bank_all_open    (bank_all_open),
+      .mode_change_s0   (mode_change_s0),
+      .idle_veto_s0     (idle_veto_s0),
+      .idle_veto_bank_s0(row_bank_s0),
+      .pre_hold_set_s0  (pre_veto_s0),
+      .pre_hold_bank_s0 (row_bank_s0),
+      .col_hold_set_s0  (col_hold_set_s0),
+      .col_hold_bank_s0 (col_bank_s0),
+      .idle_expired_s0  (idle_expired_s0),
+      .pre_hold_s0      (pre_hold_s0),
+      .col_hold_s0      (col_hold_s0)
   );
 
-  // Fold readiness and masks per bank before the entry lookup
-  logic [BANKS-1:0]          row_ready_s0;
-  logic [BANKS-1:0]          col_ready_s0;
-  logic [1:0]                group_ready_s0;
+  // Fold readiness and masks per bank before the entry lookup. The slot order is applied per entry.
+  logic [         BANKS-1:0] row_ready_s0;
+  logic [         BANKS-1:0] col_ready_s0;
   logic [LMC_LAYERS_MAX-1:0] slot_ok_s0;
 
-  assign slot_ok_s0     = mode_write_s0 ? slot_sched_wr_ok : slot_sched_rd_ok;
-  assign group_ready_s0 = slot_ok_s0[1:0];
+  assign slot_ok_s0 = mode_write_s0 ? slot_sched_wr_ok : slot_sched_rd_ok;
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      logic [IDX_W-1:0] bank_idx;
-      logic             col_ok;
-      bank_idx        = IDX_W'(b);
-      col_ok          = mode_write_s0 ? bank_sched_wr_ok[b] : bank_sched_rd_ok[b];
+      logic col_ok;
+      col_ok = mode_write_s0 ? bank_sched_wr_ok[b] : bank_sched_rd_ok[b];
       row_ready_s0[b] = !entry_hold_s0 &&
                         (bank_all_open[b] ? (bank_sched_pre_ok[b] && !pre_block_s0[b] && !pre_hold_s0[b])
                                           : (bank_sched_act_ok[b] && !act_block_s0[b] && !ref_close_s0[b]));
-      col_ready_s0[b] = !entry_hold_s0 && col_ok && !col_block_s0[b] && !col_hold_s0[b] &&
-                        !ref_close_s0[b] && (merged || slot_ok_s0[bank_idx[IDX_W-1:LMC_BANK_W]]);
+      col_ready_s0[b] = !entry_hold_s0 && col_ok && !col_block_s0[b] && !col_hold_s0[b] && !ref_close_s0[b];
     end
   end
 
@@ -297,6 +294,9 @@ module lmc_scheduler
   logic [RD_ENTRIES-1:0]            rd_qos;
   logic [RD_ENTRIES-1:0]            rd_capped;
   logic [RD_ENTRIES-1:0]            rd_odd;
+  logic [RD_ENTRIES-1:0]            rd_row_need;
+  logic [RD_ENTRIES-1:0]            rd_col_need;
+  logic [RD_ENTRIES-1:0]            rd_col_now;
   logic [RD_ENTRIES-1:0]            rd_row_cand;
   logic [RD_ENTRIES-1:0]            rd_col_cand;
   logic [WR_ENTRIES-1:0][IDX_W-1:0] wr_bank;
@@ -309,158 +309,231 @@ module lmc_scheduler
   logic [WR_ENTRIES-1:0]            wr_qos;
   logic [WR_ENTRIES-1:0]            wr_capped;
   logic [WR_ENTRIES-1:0]            wr_odd;
+  logic [WR_ENTRIES-1:0]            wr_row_need;
+  logic [WR_ENTRIES-1:0]            wr_col_need;
+  logic [WR_ENTRIES-1:0]            wr_col_now;
   logic [WR_ENTRIES-1:0]            wr_row_cand;
   logic [WR_ENTRIES-1:0]            wr_col_cand;
 
   lmc_sched_cand #(
-    .ENTRIES     (RD_ENTRIES),
-    .WRITE_QUEUE (1'b0)
+      .ENTRIES    (RD_ENTRIES),
+      .WRITE_QUEUE(1'b0)
   ) u_rd_cand (
-    .queue_sched_ent (queue_sched_rd_ent),
-    .queue_sched_due (queue_sched_rd_due),
-    .mode_write_s0   (mode_write_s0),
-    .merged          (merged),
-    .eight_layers    (eight_layers),
-    .row_ready_s0    (row_ready_s0),
-    .col_ready_s0    (col_ready_s0),
-    .group_ready_s0  (group_ready_s0),
-    .ref_live_s0     (ref_live_s0),
-    .ref_all_bank    (cfg.power.all_bank),
-    .ref_serve_s0    (ref_serve_s0),
-    .bank_s0         (rd_bank),
-    .read_type_s0    (rd_read_type),
-    .write_type_s0   (rd_write_type),
-    .dir_valid_s0    (rd_dir_valid),
-    .hit_s0          (rd_hit),
-    .conflict_s0     (rd_conflict),
-    .urgent_s0       (rd_urgent),
-    .qos_s0          (rd_qos),
-    .capped_s0       (rd_capped),
-    .odd_port_s0     (rd_odd),
-    .row_cand_s0     (rd_row_cand),
-    .col_cand_s0     (rd_col_cand),
-    .ref_queued_s0   (rd_ref_queued),
-    .ref_due_s0      (rd_ref_due)
+      .queue_sched_ent(queue_sched_rd_ent),
+      .queue_sched_due(queue_sched_rd_due),
+      .mode_write_s0  (mode_write_s0),
+      .merged         (merged),
+      .eight_layers   (eight_layers),
+      .col_ready_s0   (col_ready_s0),
+      .slot_ok_s0     (slot_ok_s0),
+      .ref_live_s0    (ref_live_s0),
+      .ref_all_bank   (cfg.power.all_bank),
+      .ref_serve_s0   (ref_serve_s0),
+      .bank_s0        (rd_bank),
+      .read_type_s0   (rd_read_type),
+      .write_type_s0  (rd_write_type),
+      .dir_valid_s0   (rd_dir_valid),
+      .hit_s0         (rd_hit),
+      .conflict_s0    (rd_conflict),
+      .urgent_s0      (rd_urgent),
+      .qos_s0         (rd_qos),
+      .capped_s0      (rd_capped),
+      .odd_port_s0    (rd_odd),
+      .row_need_s0    (rd_row_need),
+      .col_need_s0    (rd_col_need),
+      .col_cand_s0    (rd_col_now),
+      .ref_queued_s0  (rd_ref_queued),
+      .ref_due_s0     (rd_ref_due)
   );
 
   lmc_sched_cand #(
-    .ENTRIES     (WR_ENTRIES),
-    .WRITE_QUEUE (1'b1)
+      .ENTRIES    (WR_ENTRIES),
+      .WRITE_QUEUE(1'b1)
   ) u_wr_cand (
-    .queue_sched_ent (queue_sched_wr_ent),
-    .queue_sched_due (queue_sched_wr_due),
-    .mode_write_s0   (mode_write_s0),
-    .merged          (merged),
-    .eight_layers    (eight_layers),
-    .row_ready_s0    (row_ready_s0),
-    .col_ready_s0    (col_ready_s0),
-    .group_ready_s0  (group_ready_s0),
-    .ref_live_s0     (ref_live_s0),
-    .ref_all_bank    (cfg.power.all_bank),
-    .ref_serve_s0    (ref_serve_s0),
-    .bank_s0         (wr_bank),
-    .read_type_s0    (wr_read_type),
-    .write_type_s0   (wr_write_type),
-    .dir_valid_s0    (wr_dir_valid),
-    .hit_s0          (wr_hit),
-    .conflict_s0     (wr_conflict),
-    .urgent_s0       (wr_urgent),
-    .qos_s0          (wr_qos),
-    .capped_s0       (wr_capped),
-    .odd_port_s0     (wr_odd),
-    .row_cand_s0     (wr_row_cand),
-    .col_cand_s0     (wr_col_cand),
-    .ref_queued_s0   (wr_ref_queued),
-    .ref_due_s0      (wr_ref_due)
+      .queue_sched_ent(queue_sched_wr_ent),
+      .queue_sched_due(queue_sched_wr_due),
+      .mode_write_s0  (mode_write_s0),
+      .merged         (merged),
+      .eight_layers   (eight_layers),
+      .col_ready_s0   (col_ready_s0),
+      .slot_ok_s0     (slot_ok_s0),
+      .ref_live_s0    (ref_live_s0),
+      .ref_all_bank   (cfg.power.all_bank),
+      .ref_serve_s0   (ref_serve_s0),
+      .bank_s0        (wr_bank),
+      .read_type_s0   (wr_read_type),
+      .write_type_s0  (wr_write_type),
+      .dir_valid_s0   (wr_dir_valid),
+      .hit_s0         (wr_hit),
+      .conflict_s0    (wr_conflict),
+      .urgent_s0      (wr_urgent),
+      .qos_s0         (wr_qos),
+      .capped_s0      (wr_capped),
+      .odd_port_s0    (wr_odd),
+      .row_need_s0    (wr_row_need),
+      .col_need_s0    (wr_col_need),
+      .col_cand_s0    (wr_col_now),
+      .ref_queued_s0  (wr_ref_queued),
+      .ref_due_s0     (wr_ref_due)
   );
 
+  // Registered bank index of every entry, so that the readiness lookup does not wait for the queue view. An
+  // entry becomes a candidate in its second cycle in the view, or at once through the idle fast path.
+  logic [RD_ENTRIES-1:0]            rd_valid_q;
+  logic [RD_ENTRIES-1:0][IDX_W-1:0] rd_bank_q;
+  logic [WR_ENTRIES-1:0]            wr_valid_q;
+  logic [WR_ENTRIES-1:0][IDX_W-1:0] wr_bank_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid_q <= '0;
+      rd_bank_q  <= '0;
+      wr_valid_q <= '0;
+      wr_bank_q  <= '0;
+    end else begin
+      for (int i = 0; i < RD_ENTRIES; i++) begin
+        rd_valid_q[i] <= queue_sched_rd_ent[i].valid;
+      end
+      for (int i = 0; i < WR_ENTRIES; i++) begin
+        wr_valid_q[i] <= queue_sched_wr_ent[i].valid;
+      end
+      rd_bank_q <= rd_bank;
+      wr_bank_q <= wr_bank;
+    end
+  end
+
+  // Look up readiness with the registered index
+  always_comb begin
+    for (int i = 0; i < RD_ENTRIES; i++) begin
+      rd_row_cand[i] = rd_valid_q[i] && rd_row_need[i] && row_ready_s0[rd_bank_q[i]];
+      rd_col_cand[i] = rd_valid_q[i] && rd_col_need[i] && col_ready_s0[rd_bank_q[i]];
+    end
+    for (int i = 0; i < WR_ENTRIES; i++) begin
+      wr_row_cand[i] = wr_valid_q[i] && wr_row_need[i] && row_ready_s0[wr_bank_q[i]];
+      wr_col_cand[i] = wr_valid_q[i] && wr_col_need[i] && col_ready_s0[wr_bank_q[i]];
+    end
+  end
+
+  // Idle fast path: a lone valid entry is a column candidate on its own lookup, so an idle read is picked in the
+  // cycle it is enqueued and a read behind a power-down exit in the first cycle its bank is ready
+  logic                  fast_one;
+  logic                  fast_found;
+  logic [RD_ENTRIES-1:0] rd_fast;
+  logic [WR_ENTRIES-1:0] wr_fast;
+
+  localparam int unsigned VIEW_W = RD_ENTRIES + WR_ENTRIES;
+  localparam int unsigned TREE_W = 1 << $clog2(VIEW_W);
+
+  // Find a lone valid entry with a reduction tree of any and several
+  always_comb begin
+    logic [TREE_W-1:0] any_valid;
+    logic [TREE_W-1:0] several_valid;
+    any_valid     = '0;
+    several_valid = '0;
+    for (int i = 0; i < RD_ENTRIES; i++) begin
+      any_valid[i] = queue_sched_rd_ent[i].valid;
+    end
+    for (int i = 0; i < WR_ENTRIES; i++) begin
+      any_valid[RD_ENTRIES+i] = queue_sched_wr_ent[i].valid;
+    end
+    for (int width = TREE_W / 2; width >= 1; width = width / 2) begin
+      for (int i = 0; i < width; i++) begin
+        several_valid[i] = several_valid[2*i] || several_valid[2*i+1] || (any_valid[2*i] && any_valid[2*i+1]);
+        any_valid[i] = any_valid[2*i] || any_valid[2*i+1];
+      end
+    end
+    fast_one   = any_valid[0] && !several_valid[0];
+    rd_fast    = !fast_one ? '0 : in_order ? rd_dir_valid : rd_col_now;
+    wr_fast    = !fast_one ? '0 : in_order ? wr_dir_valid : wr_col_now;
+    fast_found = |rd_fast || |wr_fast;
+  end
+
   // Column pick, or the head of the current direction when in order
-  logic                  in_order;
   logic [RD_ENTRIES-1:0] col_rd_grant_s0;
   logic [WR_ENTRIES-1:0] col_wr_grant_s0;
   logic                  col_rd_found;
   logic                  col_wr_found;
-  logic [1:0]            col_rd_rank;
-  logic [1:0]            col_wr_rank;
-
-  assign in_order = cfg.sched.in_order;
+  logic [           1:0] col_rd_rank;
+  logic [           1:0] col_wr_rank;
 
   lmc_sched_pick #(
-    .ENTRIES (RD_ENTRIES)
+      .ENTRIES(RD_ENTRIES)
   ) u_col_rd_pick (
-    .cand_s0     (in_order ? rd_dir_valid : rd_col_cand),
-    .urgent_s0   (rd_urgent),
-    .qos_s0      (rd_qos),
-    .older_s0    (queue_sched_rd_older),
-    .rank_enable (!in_order),
-    .grant_s0    (col_rd_grant_s0),
-    .found_s0    (col_rd_found),
-    .rank_s0     (col_rd_rank)
+      .cand_s0    (in_order ? rd_dir_valid : rd_col_cand),
+      .urgent_s0  (rd_urgent),
+      .qos_s0     (rd_qos),
+      .older_s0   (queue_sched_rd_older),
+      .rank_enable(!in_order),
+      .grant_s0   (col_rd_grant_s0),
+      .found_s0   (col_rd_found),
+      .rank_s0    (col_rd_rank)
   );
 
   lmc_sched_pick #(
-    .ENTRIES (WR_ENTRIES)
+      .ENTRIES(WR_ENTRIES)
   ) u_col_wr_pick (
-    .cand_s0     (in_order ? wr_dir_valid : wr_col_cand),
-    .urgent_s0   (wr_urgent),
-    .qos_s0      (wr_qos),
-    .older_s0    (queue_sched_wr_older),
-    .rank_enable (!in_order),
-    .grant_s0    (col_wr_grant_s0),
-    .found_s0    (col_wr_found),
-    .rank_s0     (col_wr_rank)
+      .cand_s0    (in_order ? wr_dir_valid : wr_col_cand),
+      .urgent_s0  (wr_urgent),
+      .qos_s0     (wr_qos),
+      .older_s0   (queue_sched_wr_older),
+      .rank_enable(!in_order),
+      .grant_s0   (col_wr_grant_s0),
+      .found_s0   (col_wr_found),
+      .rank_s0    (col_wr_rank)
   );
 
   // Take the write queue only when it ranks higher, so reads win ties with fills
-  logic                  col_take_wr;
-  logic [RD_ENTRIES-1:0] col_rd_sel;
-  logic [WR_ENTRIES-1:0] col_wr_sel;
-  logic                  head_found;
-  logic                  head_col_ready;
-  logic                  head_row_ready;
-  logic                  head_odd;
-  logic                  head_urgent;
-  logic                  head_qos;
-  logic                  head_fill;
-  lmc_row_state_e        head_state;
-  logic [LMC_ROW_W-1:0]  head_row;
-  logic [LMC_COL_W-1:0]  head_col;
-  logic [LMC_WR_IDX_W-1:0] head_index;
+  logic                              col_take_wr;
+  logic           [  RD_ENTRIES-1:0] col_rd_sel;
+  logic           [  WR_ENTRIES-1:0] col_wr_sel;
+  logic                              head_found;
+  logic                              head_col_ready;
+  logic                              head_row_ready;
+  logic                              head_odd;
+  logic                              head_urgent;
+  logic                              head_qos;
+  logic                              head_fill;
+  lmc_row_state_e                    head_state;
+  logic           [   LMC_ROW_W-1:0] head_row;
+  logic           [   LMC_COL_W-1:0] head_col;
+  logic           [LMC_WR_IDX_W-1:0] head_index;
 
-  assign col_take_wr = col_wr_found && (!col_rd_found || (col_wr_rank > col_rd_rank));
-  assign col_rd_sel  = col_take_wr ? '0 : col_rd_grant_s0;
-  assign col_wr_sel  = col_take_wr ? col_wr_grant_s0 : '0;
-  assign head_found  = col_rd_found || col_wr_found;
+  // With a lone valid entry there is nothing else to pick, so the fast path decides alone
+  assign col_take_wr = fast_one ? |wr_fast : (col_wr_found && (!col_rd_found || (col_wr_rank > col_rd_rank)));
+  assign col_rd_sel = fast_one ? rd_fast : (col_take_wr ? '0 : col_rd_grant_s0);
+  assign col_wr_sel = fast_one ? wr_fast : (col_take_wr ? col_wr_grant_s0 : '0);
+  assign head_found = fast_one ? fast_found : (col_rd_found || col_wr_found);
 
   always_comb begin
-    head_col_ready = |(col_rd_sel & rd_col_cand) || |(col_wr_sel & wr_col_cand);
+    head_col_ready = fast_one ? (|(col_rd_sel & rd_col_now) || |(col_wr_sel & wr_col_now))
+                              : (|(col_rd_sel & rd_col_cand) || |(col_wr_sel & wr_col_cand));
     head_row_ready = |(col_rd_sel & rd_row_cand) || |(col_wr_sel & wr_row_cand);
-    head_odd       = |(col_rd_sel & rd_odd) || |(col_wr_sel & wr_odd);
-    head_urgent    = |(col_rd_sel & rd_urgent) || |(col_wr_sel & wr_urgent);
-    head_qos       = |(col_rd_sel & rd_qos) || |(col_wr_sel & wr_qos);
-    col_bank_s0    = '0;
-    head_row       = '0;
-    head_col       = '0;
-    head_state     = LMC_ROWST_CLOSED;
-    head_fill      = 1'b0;
-    head_index     = '0;
+    head_odd = |(col_rd_sel & rd_odd) || |(col_wr_sel & wr_odd);
+    head_urgent = |(col_rd_sel & rd_urgent) || |(col_wr_sel & wr_urgent);
+    head_qos = |(col_rd_sel & rd_qos) || |(col_wr_sel & wr_qos);
+    col_bank_s0 = '0;
+    head_row = '0;
+    head_col = '0;
+    head_state = LMC_ROWST_CLOSED;
+    head_fill = 1'b0;
+    head_index = '0;
     for (int i = 0; i < RD_ENTRIES; i++) begin
       if (col_rd_sel[i]) begin
         col_bank_s0 |= rd_bank[i];
-        head_row    |= queue_sched_rd_ent[i].row;
-        head_col    |= queue_sched_rd_ent[i].col;
-        head_state   = lmc_row_state_e'(head_state | queue_sched_rd_ent[i].row_state);
-        head_index  |= LMC_WR_IDX_W'(i);
+        head_row |= queue_sched_rd_ent[i].row;
+        head_col |= queue_sched_rd_ent[i].col;
+        head_state = lmc_row_state_e'(head_state | queue_sched_rd_ent[i].row_state);
+        head_index |= LMC_WR_IDX_W'(i);
       end
     end
     for (int i = 0; i < WR_ENTRIES; i++) begin
       if (col_wr_sel[i]) begin
         col_bank_s0 |= wr_bank[i];
-        head_row    |= queue_sched_wr_ent[i].row;
-        head_col    |= queue_sched_wr_ent[i].col;
-        head_state   = lmc_row_state_e'(head_state | queue_sched_wr_ent[i].row_state);
-        head_fill   |= queue_sched_wr_ent[i].fill;
-        head_index  |= LMC_WR_IDX_W'(i);
+        head_row |= queue_sched_wr_ent[i].row;
+        head_col |= queue_sched_wr_ent[i].col;
+        head_state = lmc_row_state_e'(head_state | queue_sched_wr_ent[i].row_state);
+        head_fill |= queue_sched_wr_ent[i].fill;
+        head_index |= LMC_WR_IDX_W'(i);
       end
     end
   end
@@ -470,34 +543,34 @@ module lmc_scheduler
   logic [1:0][WR_ENTRIES-1:0] row_wr_grant_s0;
   logic [1:0]                 row_rd_found;
   logic [1:0]                 row_wr_found;
-  logic [1:0][1:0]            row_rd_rank;
-  logic [1:0][1:0]            row_wr_rank;
+  logic [1:0][           1:0] row_rd_rank;
+  logic [1:0][           1:0] row_wr_rank;
 
   for (genvar p = 0; p < 2; p++) begin : g_row_pick
     lmc_sched_pick #(
-      .ENTRIES (RD_ENTRIES)
+        .ENTRIES(RD_ENTRIES)
     ) u_row_rd_pick (
-      .cand_s0     (in_order ? '0 : (rd_row_cand & (p == 1 ? rd_odd : ~rd_odd))),
-      .urgent_s0   (rd_urgent),
-      .qos_s0      (rd_qos),
-      .older_s0    (queue_sched_rd_older),
-      .rank_enable (1'b1),
-      .grant_s0    (row_rd_grant_s0[p]),
-      .found_s0    (row_rd_found[p]),
-      .rank_s0     (row_rd_rank[p])
+        .cand_s0    (in_order ? '0 : (rd_row_cand & (p == 1 ? rd_odd : ~rd_odd))),
+        .urgent_s0  (rd_urgent),
+        .qos_s0     (rd_qos),
+        .older_s0   (queue_sched_rd_older),
+        .rank_enable(1'b1),
+        .grant_s0   (row_rd_grant_s0[p]),
+        .found_s0   (row_rd_found[p]),
+        .rank_s0    (row_rd_rank[p])
     );
 
     lmc_sched_pick #(
-      .ENTRIES (WR_ENTRIES)
+        .ENTRIES(WR_ENTRIES)
     ) u_row_wr_pick (
-      .cand_s0     (in_order ? '0 : (wr_row_cand & (p == 1 ? wr_odd : ~wr_odd))),
-      .urgent_s0   (wr_urgent),
-      .qos_s0      (wr_qos),
-      .older_s0    (queue_sched_wr_older),
-      .rank_enable (1'b1),
-      .grant_s0    (row_wr_grant_s0[p]),
-      .found_s0    (row_wr_found[p]),
-      .rank_s0     (row_wr_rank[p])
+        .cand_s0    (in_order ? '0 : (wr_row_cand & (p == 1 ? wr_odd : ~wr_odd))),
+        .urgent_s0  (wr_urgent),
+        .qos_s0     (wr_qos),
+        .older_s0   (queue_sched_wr_older),
+        .rank_enable(1'b1),
+        .grant_s0   (row_wr_grant_s0[p]),
+        .found_s0   (row_wr_found[p]),
+        .rank_s0    (row_wr_rank[p])
     );
   end
 
@@ -507,10 +580,10 @@ module lmc_scheduler
 
   always_comb begin
     for (int p = 0; p < 2; p++) begin
-      logic           take_wr;
-      logic [IDX_W-1:0] bank_idx;
-      logic [LMC_ROW_W-1:0] row;
-      lmc_row_state_e state;
+      logic                           take_wr;
+      logic           [    IDX_W-1:0] bank_idx;
+      logic           [LMC_ROW_W-1:0] row;
+      lmc_row_state_e                 state;
 
       take_wr  = row_wr_found[p] && (!row_rd_found[p] || (row_wr_rank[p] > row_rd_rank[p]));
       bank_idx = '0;
@@ -519,15 +592,15 @@ module lmc_scheduler
       for (int i = 0; i < RD_ENTRIES; i++) begin
         if (row_rd_grant_s0[p][i] && !take_wr) begin
           bank_idx |= rd_bank[i];
-          row      |= queue_sched_rd_ent[i].row;
-          state     = lmc_row_state_e'(state | queue_sched_rd_ent[i].row_state);
+          row |= queue_sched_rd_ent[i].row;
+          state = lmc_row_state_e'(state | queue_sched_rd_ent[i].row_state);
         end
       end
       for (int i = 0; i < WR_ENTRIES; i++) begin
         if (row_wr_grant_s0[p][i] && take_wr) begin
           bank_idx |= wr_bank[i];
-          row      |= queue_sched_wr_ent[i].row;
-          state     = lmc_row_state_e'(state | queue_sched_wr_ent[i].row_state);
+          row |= queue_sched_wr_ent[i].row;
+          state = lmc_row_state_e'(state | queue_sched_wr_ent[i].row_state);
         end
       end
       entry_rank_s0[p] = take_wr ? row_wr_rank[p] : row_rd_rank[p];
@@ -578,8 +651,8 @@ module lmc_scheduler
 
   // Choose each row port source in priority order
   lmc_row_cmd_t [1:0] row_sel_s0;
-  row_kind_e [1:0]    row_kind_s0;
-  logic [1:0]         row_chan_s0;
+  row_kind_e    [1:0] row_kind_s0;
+  logic         [1:0] row_chan_s0;
   logic               chan_excl_s0;
 
   always_comb begin
@@ -630,37 +703,37 @@ module lmc_scheduler
   logic [3:0] col_wr_dir_hit_unused;
 
   lmc_sched_match #(
-    .ENTRIES (RD_ENTRIES)
+      .ENTRIES(RD_ENTRIES)
   ) u_col_rd_match (
-    .bank_s0              (rd_bank),
-    .hit_s0               (rd_hit),
-    .conflict_s0          (rd_conflict),
-    .dir_valid_s0         (rd_dir_valid),
-    .urgent_s0            (rd_urgent),
-    .qos_s0               (rd_qos),
-    .exclude_s0           (col_rd_sel),
-    .target_bank_s0       (col_bank_s0),
-    .any_hit_s0           (col_rd_any_hit),
-    .any_conflict_s0      (col_rd_any_conflict),
-    .dir_hit_rank_s0      (col_rd_dir_hit_unused),
-    .dir_conflict_rank_s0 (col_rd_dir_conflict)
+      .bank_s0             (rd_bank),
+      .hit_s0              (rd_hit),
+      .conflict_s0         (rd_conflict),
+      .dir_valid_s0        (rd_dir_valid),
+      .urgent_s0           (rd_urgent),
+      .qos_s0              (rd_qos),
+      .exclude_s0          (col_rd_sel),
+      .target_bank_s0      (col_bank_s0),
+      .any_hit_s0          (col_rd_any_hit),
+      .any_conflict_s0     (col_rd_any_conflict),
+      .dir_hit_rank_s0     (col_rd_dir_hit_unused),
+      .dir_conflict_rank_s0(col_rd_dir_conflict)
   );
 
   lmc_sched_match #(
-    .ENTRIES (WR_ENTRIES)
+      .ENTRIES(WR_ENTRIES)
   ) u_col_wr_match (
-    .bank_s0              (wr_bank),
-    .hit_s0               (wr_hit),
-    .conflict_s0          (wr_conflict),
-    .dir_valid_s0         (wr_dir_valid),
-    .urgent_s0            (wr_urgent),
-    .qos_s0               (wr_qos),
-    .exclude_s0           (col_wr_sel),
-    .target_bank_s0       (col_bank_s0),
-    .any_hit_s0           (col_wr_any_hit),
-    .any_conflict_s0      (col_wr_any_conflict),
-    .dir_hit_rank_s0      (col_wr_dir_hit_unused),
-    .dir_conflict_rank_s0 (col_wr_dir_conflict)
+      .bank_s0             (wr_bank),
+      .hit_s0              (wr_hit),
+      .conflict_s0         (wr_conflict),
+      .dir_valid_s0        (wr_dir_valid),
+      .urgent_s0           (wr_urgent),
+      .qos_s0              (wr_qos),
+      .exclude_s0          (col_wr_sel),
+      .target_bank_s0      (col_bank_s0),
+      .any_hit_s0          (col_wr_any_hit),
+      .any_conflict_s0     (col_wr_any_conflict),
+      .dir_hit_rank_s0     (col_wr_dir_hit_unused),
+      .dir_conflict_rank_s0(col_wr_dir_conflict)
   );
 
   logic [1:0]      row_rd_any_hit;
@@ -674,37 +747,37 @@ module lmc_scheduler
 
   for (genvar p = 0; p < 2; p++) begin : g_row_match
     lmc_sched_match #(
-      .ENTRIES (RD_ENTRIES)
+        .ENTRIES(RD_ENTRIES)
     ) u_row_rd_match (
-      .bank_s0              (rd_bank),
-      .hit_s0               (rd_hit),
-      .conflict_s0          (rd_conflict),
-      .dir_valid_s0         (rd_dir_valid),
-      .urgent_s0            (rd_urgent),
-      .qos_s0               (rd_qos),
-      .exclude_s0           ('0),
-      .target_bank_s0       (row_bank_s0[p]),
-      .any_hit_s0           (row_rd_any_hit[p]),
-      .any_conflict_s0      (row_rd_conflict_unused[p]),
-      .dir_hit_rank_s0      (row_rd_dir_hit[p]),
-      .dir_conflict_rank_s0 (row_rd_dir_conflict_unused[p])
+        .bank_s0             (rd_bank),
+        .hit_s0              (rd_hit),
+        .conflict_s0         (rd_conflict),
+        .dir_valid_s0        (rd_dir_valid),
+        .urgent_s0           (rd_urgent),
+        .qos_s0              (rd_qos),
+        .exclude_s0          ('0),
+        .target_bank_s0      (row_bank_s0[p]),
+        .any_hit_s0          (row_rd_any_hit[p]),
+        .any_conflict_s0     (row_rd_conflict_unused[p]),
+        .dir_hit_rank_s0     (row_rd_dir_hit[p]),
+        .dir_conflict_rank_s0(row_rd_dir_conflict_unused[p])
     );
 
     lmc_sched_match #(
-      .ENTRIES (WR_ENTRIES)
+        .ENTRIES(WR_ENTRIES)
     ) u_row_wr_match (
-      .bank_s0              (wr_bank),
-      .hit_s0               (wr_hit),
-      .conflict_s0          (wr_conflict),
-      .dir_valid_s0         (wr_dir_valid),
-      .urgent_s0            (wr_urgent),
-      .qos_s0               (wr_qos),
-      .exclude_s0           ('0),
-      .target_bank_s0       (row_bank_s0[p]),
-      .any_hit_s0           (row_wr_any_hit[p]),
-      .any_conflict_s0      (row_wr_conflict_unused[p]),
-      .dir_hit_rank_s0      (row_wr_dir_hit[p]),
-      .dir_conflict_rank_s0 (row_wr_dir_conflict_unused[p])
+        .bank_s0             (wr_bank),
+        .hit_s0              (wr_hit),
+        .conflict_s0         (wr_conflict),
+        .dir_valid_s0        (wr_dir_valid),
+        .urgent_s0           (wr_urgent),
+        .qos_s0              (wr_qos),
+        .exclude_s0          ('0),
+        .target_bank_s0      (row_bank_s0[p]),
+        .any_hit_s0          (row_wr_any_hit[p]),
+        .any_conflict_s0     (row_wr_conflict_unused[p]),
+        .dir_hit_rank_s0     (row_wr_dir_hit[p]),
+        .dir_conflict_rank_s0(row_wr_dir_conflict_unused[p])
     );
   end
 
@@ -714,8 +787,8 @@ module lmc_scheduler
   logic [3:0] col_outrank_mask;
   logic       col_auto_pre_s0;
 
-  assign col_issue_s0    = (in_order ? (head_found && head_col_ready) : head_found) && !chan_excl_s0;
-  assign col_rank_s0     = {head_urgent, head_qos};
+  assign col_issue_s0 = (in_order ? (head_found && head_col_ready) : head_found) && !chan_excl_s0;
+  assign col_rank_s0 = {head_urgent, head_qos};
   assign col_outrank_mask = 4'b1110 << col_rank_s0;
 
   // Close the row after this access when nothing else hits it and another row waits
@@ -739,7 +812,7 @@ module lmc_scheduler
     for (int p = 0; p < 2; p++) begin
       logic [3:0] keep_mask;
       logic       collide;
-      keep_mask       = 4'b1111 << entry_rank_s0[p];
+      keep_mask = 4'b1111 << entry_rank_s0[p];
       pre_veto_s0[p]  = (row_kind_s0[p] == ROW_ENTRY) && (row_sel_s0[p].op == LMC_ROW_PRE) && !in_order &&
                         |((row_rd_dir_hit[p] | row_wr_dir_hit[p]) & keep_mask);
       idle_veto_s0[p] = (row_kind_s0[p] == ROW_IDLE) && (row_rd_any_hit[p] || row_wr_any_hit[p]);
@@ -756,16 +829,16 @@ module lmc_scheduler
 
   // Next issue register
   always_comb begin
-    cmd_d.row                   = row_issue_s0;
-    cmd_d.col.valid             = col_issue_s0;
-    cmd_d.col.write             = col_take_wr && !head_fill;
-    cmd_d.col.auto_pre          = col_auto_pre_s0;
-    cmd_d.col.layer             = col_bank_s0[IDX_W-1:LMC_BANK_W];
-    cmd_d.col.layer_group       = merged && eight_layers && head_col[0];
-    cmd_d.col.bank              = col_bank_s0[LMC_BANK_W-1:0];
-    cmd_d.col.col               = head_col;
-    cmd_d.col_src               = sched_queue_pick.src;
-    cmd_d.col_entry             = head_index;
+    cmd_d.row             = row_issue_s0;
+    cmd_d.col.valid       = col_issue_s0;
+    cmd_d.col.write       = col_take_wr && !head_fill;
+    cmd_d.col.auto_pre    = col_auto_pre_s0;
+    cmd_d.col.layer       = col_bank_s0[IDX_W-1:LMC_BANK_W];
+    cmd_d.col.layer_group = merged && eight_layers && head_col[0];
+    cmd_d.col.bank        = col_bank_s0[LMC_BANK_W-1:0];
+    cmd_d.col.col         = head_col;
+    cmd_d.col_src         = sched_queue_pick.src;
+    cmd_d.col_entry       = head_index;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -778,23 +851,23 @@ module lmc_scheduler
 
   // Read and write mode
   lmc_sched_mode #(
-    .RD_ENTRIES (RD_ENTRIES),
-    .WR_ENTRIES (WR_ENTRIES)
+      .RD_ENTRIES(RD_ENTRIES),
+      .WR_ENTRIES(WR_ENTRIES)
   ) u_mode (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .sched_cfg            (cfg.sched),
-    .queue_sched_wr_count (queue_sched_wr_count),
-    .rd_read_type_s0      (rd_read_type),
-    .rd_capped_s0         (rd_capped),
-    .wr_read_type_s0      (wr_read_type),
-    .wr_write_type_s0     (wr_write_type),
-    .wr_capped_s0         (wr_capped),
-    .col_issue_s0         (col_issue_s0),
-    .col_rd_sel_s0        (col_rd_sel),
-    .col_wr_sel_s0        (col_wr_sel),
-    .mode_write_s0        (mode_write_s0),
-    .mode_change_s0       (mode_change_s0)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .sched_cfg           (cfg.sched),
+      .queue_sched_wr_count(queue_sched_wr_count),
+      .rd_read_type_s0     (rd_read_type),
+      .rd_capped_s0        (rd_capped),
+      .wr_read_type_s0     (wr_read_type),
+      .wr_write_type_s0    (wr_write_type),
+      .wr_capped_s0        (wr_capped),
+      .col_issue_s0        (col_issue_s0),
+      .col_rd_sel_s0       (col_rd_sel),
+      .col_wr_sel_s0       (col_wr_sel),
+      .mode_write_s0       (mode_write_s0),
+      .mode_change_s0      (mode_change_s0)
   );
 
   // Bursts in flight
@@ -808,7 +881,9 @@ module lmc_scheduler
     if (merged) begin
       burst_span = timing.half_rate ? 4'd2 : 4'd1;
     end else begin
-      unique case ({timing.half_rate, cfg.boot.layers_log2})
+      unique case ({
+        timing.half_rate, cfg.boot.layers_log2
+      })
         3'b0_01: burst_span = 4'd2;
         3'b0_10: burst_span = 4'd4;
         3'b0_11: burst_span = 4'd7;

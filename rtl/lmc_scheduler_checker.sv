@@ -3,40 +3,48 @@
 module lmc_scheduler_checker
   import lmc_pkg::*;
 #(
-  parameter int unsigned RD_ENTRIES = LMC_RD_ENTRIES,
-  parameter int unsigned WR_ENTRIES = LMC_WR_ENTRIES
+    parameter int unsigned RD_ENTRIES = LMC_RD_ENTRIES,
+    parameter int unsigned WR_ENTRIES = LMC_WR_ENTRIES
 ) (
-  input logic                            clk,
-  input logic                            rst_n,
-  input lmc_cfg_t                        cfg,
-  input lmc_sched_ent_t [RD_ENTRIES-1:0] queue_sched_rd_ent,
-  input lmc_sched_ent_t [WR_ENTRIES-1:0] queue_sched_wr_ent,
-  input lmc_pick_t                       sched_queue_pick,
-  input logic [LMC_BANKS_MAX-1:0]        bank_all_open,
-  input logic                            seq_sched_quiesce,
-  input logic                            init_sched_quiesce,
-  input logic                            pwr_sched_quiesce,
-  input lmc_row_cmd_t                    init_sched_cmd,
-  input lmc_row_cmd_t                    seq_sched_cmd,
-  input lmc_row_cmd_t                    pwr_sched_cmd,
-  input logic                            sched_init_ready,
-  input logic                            sched_seq_ready,
-  input logic                            sched_pwr_ready,
-  input lmc_cmd_issue_t                  sched_all_cmd,
-  input logic [RD_ENTRIES-1:0]           col_rd_grant_s0,
-  input logic [WR_ENTRIES-1:0]           col_wr_grant_s0,
-  input logic [1:0][RD_ENTRIES-1:0]      row_rd_grant_s0,
-  input logic [1:0][WR_ENTRIES-1:0]      row_wr_grant_s0
+    input logic                                                   clk,
+    input logic                                                   rst_n,
+    input lmc_cfg_t                                               cfg,
+    input lmc_sched_ent_t [   RD_ENTRIES-1:0]                     queue_sched_rd_ent,
+    input lmc_sched_ent_t [   WR_ENTRIES-1:0]                     queue_sched_wr_ent,
+    input lmc_pick_t                                              sched_queue_pick,
+    input logic           [LMC_BANKS_MAX-1:0]                     bank_all_open,
+    input logic                                                   seq_sched_quiesce,
+    input logic                                                   init_sched_quiesce,
+    input logic                                                   pwr_sched_quiesce,
+    input lmc_row_cmd_t                                           init_sched_cmd,
+    input lmc_row_cmd_t                                           seq_sched_cmd,
+    input lmc_row_cmd_t                                           pwr_sched_cmd,
+    input logic                                                   sched_init_ready,
+    input logic                                                   sched_seq_ready,
+    input logic                                                   sched_pwr_ready,
+    input lmc_cmd_issue_t                                         sched_all_cmd,
+    input logic           [   RD_ENTRIES-1:0]                     col_rd_grant_s0,
+    input logic           [   WR_ENTRIES-1:0]                     col_wr_grant_s0,
+    input logic           [              1:0][    RD_ENTRIES-1:0] row_rd_grant_s0,
+    input logic           [              1:0][    WR_ENTRIES-1:0] row_wr_grant_s0,
+    input logic           [   RD_ENTRIES-1:0]                     rd_row_cand,
+    input logic           [   RD_ENTRIES-1:0]                     rd_col_cand,
+    input logic           [   WR_ENTRIES-1:0]                     wr_row_cand,
+    input logic           [   WR_ENTRIES-1:0]                     wr_col_cand,
+    input logic           [   RD_ENTRIES-1:0][LMC_BANK_IDX_W-1:0] rd_bank_q,
+    input logic           [   WR_ENTRIES-1:0][LMC_BANK_IDX_W-1:0] wr_bank_q
 );
 
-  logic       merged;
-  logic       quiesce;
-  logic [1:0] row_valid;
-  logic [1:0] row_act;
-  logic [1:0] row_chan;
-  logic [1:0][LMC_BANK_IDX_W-1:0] row_bank;
-  logic [LMC_BANK_IDX_W-1:0] col_bank;
-  lmc_row_cmd_t maint_cmd;
+  logic                                                  merged;
+  logic                                                  quiesce;
+  logic         [               1:0]                     row_valid;
+  logic         [               1:0]                     row_act;
+  logic         [               1:0]                     row_chan;
+  logic         [               1:0][LMC_BANK_IDX_W-1:0] row_bank;
+  logic         [LMC_BANK_IDX_W-1:0]                     col_bank;
+  lmc_row_cmd_t                                          maint_cmd;
+  logic                                                  merged_layer_ok;
+  logic                                                  registered_bank_ok;
 
   assign merged  = cfg.boot.merged;
   assign quiesce = seq_sched_quiesce || init_sched_quiesce || pwr_sched_quiesce;
@@ -44,12 +52,12 @@ module lmc_scheduler_checker
   always_comb begin
     for (int p = 0; p < 2; p++) begin
       row_valid[p] = sched_all_cmd.row[p].valid;
-      row_act[p]   = row_valid[p] && (sched_all_cmd.row[p].op == LMC_ROW_ACT);
+      row_act[p] = row_valid[p] && (sched_all_cmd.row[p].op == LMC_ROW_ACT);
       row_chan[p]  = row_valid[p] &&
                      ((sched_all_cmd.row[p].op inside {LMC_ROW_PREA, LMC_ROW_PDE, LMC_ROW_PDX, LMC_ROW_SRE,
                                                        LMC_ROW_SRX, LMC_ROW_MRW}) ||
                       ((sched_all_cmd.row[p].op == LMC_ROW_REFAB) && sched_all_cmd.row[p].all_layers));
-      row_bank[p]  = {merged ? 3'b000 : sched_all_cmd.row[p].layer, sched_all_cmd.row[p].bank};
+      row_bank[p] = {merged ? 3'b000 : sched_all_cmd.row[p].layer, sched_all_cmd.row[p].bank};
     end
     col_bank = {merged ? 3'b000 : sched_all_cmd.col.layer, sched_all_cmd.col.bank};
     if (init_sched_cmd.valid) begin
@@ -62,115 +70,191 @@ module lmc_scheduler_checker
   end
 
   // One-hot picks
-  a_col_rd_onehot: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(col_rd_grant_s0));
-  a_col_wr_onehot: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(col_wr_grant_s0));
-  a_row0_rd_onehot: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(row_rd_grant_s0[0]));
-  a_row0_wr_onehot: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(row_wr_grant_s0[0]));
-  a_row1_rd_onehot: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(row_rd_grant_s0[1]));
-  a_row1_wr_onehot: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(row_wr_grant_s0[1]));
+  a_col_rd_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(col_rd_grant_s0));
+  a_col_wr_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(col_wr_grant_s0));
+  a_row0_rd_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(row_rd_grant_s0[0]));
+  a_row0_wr_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(row_wr_grant_s0[0]));
+  a_row1_rd_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(row_rd_grant_s0[1]));
+  a_row1_wr_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(row_wr_grant_s0[1]));
 
   // Never pick an entry that is not valid
-  a_pick_read_valid: assert property (@(posedge clk) disable iff (!rst_n)
+  a_pick_read_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
     sched_queue_pick.valid && (sched_queue_pick.src == LMC_SRC_READ) |->
       (32'(sched_queue_pick.entry) < RD_ENTRIES) && queue_sched_rd_ent[sched_queue_pick.entry].valid);
 
-  a_pick_write_valid: assert property (@(posedge clk) disable iff (!rst_n)
+  a_pick_write_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
     sched_queue_pick.valid && (sched_queue_pick.src != LMC_SRC_READ) |->
       (32'(sched_queue_pick.entry) < WR_ENTRIES) && queue_sched_wr_ent[sched_queue_pick.entry].valid &&
       (queue_sched_wr_ent[sched_queue_pick.entry].fill == (sched_queue_pick.src == LMC_SRC_FILL)));
 
-  a_pick_issued: assert property (@(posedge clk) disable iff (!rst_n)
+  a_pick_issued :
+  assert property (@(posedge clk) disable iff (!rst_n)
     sched_queue_pick.valid |=>
-      sched_all_cmd.col.valid && (sched_all_cmd.col_entry == $past(sched_queue_pick.entry)) &&
-      (sched_all_cmd.col_src == $past(sched_queue_pick.src)));
+      sched_all_cmd.col.valid && (sched_all_cmd.col_entry == $past(
+      sched_queue_pick.entry
+  )) && (sched_all_cmd.col_src == $past(
+      sched_queue_pick.src
+  )));
 
-  a_pick_only_issued: assert property (@(posedge clk) disable iff (!rst_n)
+  a_pick_only_issued :
+  assert property (@(posedge clk) disable iff (!rst_n)
     !sched_queue_pick.valid |=> !sched_all_cmd.col.valid);
 
+  // Merged entries use layer 0 of the bank index
+  always_comb begin
+    merged_layer_ok = 1'b1;
+    for (int i = 0; i < RD_ENTRIES; i++) begin
+      if (queue_sched_rd_ent[i].valid && queue_sched_rd_ent[i].bank[LMC_BANK_IDX_W-1:LMC_BANK_W] != '0) begin
+        merged_layer_ok = 1'b0;
+      end
+    end
+    for (int i = 0; i < WR_ENTRIES; i++) begin
+      if (queue_sched_wr_ent[i].valid && queue_sched_wr_ent[i].bank[LMC_BANK_IDX_W-1:LMC_BANK_W] != '0) begin
+        merged_layer_ok = 1'b0;
+      end
+    end
+  end
+
+  // A candidate looked up with a registered bank index still holds that bank
+  always_comb begin
+    registered_bank_ok = 1'b1;
+    for (int i = 0; i < RD_ENTRIES; i++) begin
+      if ((rd_row_cand[i] || rd_col_cand[i]) &&
+          (!queue_sched_rd_ent[i].valid || (rd_bank_q[i] != queue_sched_rd_ent[i].bank))) begin
+        registered_bank_ok = 1'b0;
+      end
+    end
+    for (int i = 0; i < WR_ENTRIES; i++) begin
+      if ((wr_row_cand[i] || wr_col_cand[i]) &&
+          (!queue_sched_wr_ent[i].valid || (wr_bank_q[i] != queue_sched_wr_ent[i].bank))) begin
+        registered_bank_ok = 1'b0;
+      end
+    end
+  end
+
+  a_registered_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) registered_bank_ok);
+
+  a_merged_layer_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) merged |-> merged_layer_ok);
+
   // Row ports
-  a_row_layers_differ: assert property (@(posedge clk) disable iff (!rst_n)
+  a_row_layers_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
     row_valid[0] && row_valid[1] |->
       !sched_all_cmd.row[0].all_layers && !sched_all_cmd.row[1].all_layers &&
       (sched_all_cmd.row[0].layer != sched_all_cmd.row[1].layer));
 
-  a_row1_parity: assert property (@(posedge clk) disable iff (!rst_n)
+  a_row1_parity :
+  assert property (@(posedge clk) disable iff (!rst_n)
     row_valid[1] |-> !merged && sched_all_cmd.row[1].layer[0]);
 
-  a_row0_parity: assert property (@(posedge clk) disable iff (!rst_n)
+  a_row0_parity :
+  assert property (@(posedge clk) disable iff (!rst_n)
     row_valid[0] && !row_chan[0] && !merged |-> !sched_all_cmd.row[0].layer[0]);
 
-  a_chan_alone: assert property (@(posedge clk) disable iff (!rst_n)
+  a_chan_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
     row_chan[0] |-> !row_valid[1] && !sched_all_cmd.col.valid);
 
-  a_chan_port0: assert property (@(posedge clk) disable iff (!rst_n) !row_chan[1]);
+  a_chan_port0 :
+  assert property (@(posedge clk) disable iff (!rst_n) !row_chan[1]);
 
   // Open-row table
-  a_act_closed0: assert property (@(posedge clk) disable iff (!rst_n)
-    row_act[0] |-> !bank_all_open[row_bank[0]]);
+  a_act_closed0 :
+  assert property (@(posedge clk) disable iff (!rst_n) row_act[0] |-> !bank_all_open[row_bank[0]]);
 
-  a_act_closed1: assert property (@(posedge clk) disable iff (!rst_n)
-    row_act[1] |-> !bank_all_open[row_bank[1]]);
+  a_act_closed1 :
+  assert property (@(posedge clk) disable iff (!rst_n) row_act[1] |-> !bank_all_open[row_bank[1]]);
 
-  a_col_open: assert property (@(posedge clk) disable iff (!rst_n)
+  a_col_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
     sched_all_cmd.col.valid |-> bank_all_open[col_bank]);
 
-  a_row_col_apart0: assert property (@(posedge clk) disable iff (!rst_n)
+  a_row_col_apart0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
     row_valid[0] && !row_chan[0] && sched_all_cmd.col.valid |-> row_bank[0] != col_bank);
 
-  a_row_col_apart1: assert property (@(posedge clk) disable iff (!rst_n)
+  a_row_col_apart1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
     row_valid[1] && sched_all_cmd.col.valid |-> row_bank[1] != col_bank);
 
   // Quiesce
-  a_quiesce_no_act: assert property (@(posedge clk) disable iff (!rst_n)
-    $past(quiesce) |-> !row_act[0] && !row_act[1]);
+  a_quiesce_no_act :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      quiesce
+  ) |-> !row_act[0] && !row_act[1]);
 
-  a_quiesce_no_col: assert property (@(posedge clk) disable iff (!rst_n)
-    $past(quiesce) |-> !sched_all_cmd.col.valid);
+  a_quiesce_no_col :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(quiesce) |-> !sched_all_cmd.col.valid);
 
   // Maintenance handshakes
-  a_ready_onehot: assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0({sched_init_ready, sched_seq_ready, sched_pwr_ready}));
+  a_ready_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {sched_init_ready, sched_seq_ready, sched_pwr_ready}
+  ));
 
-  a_init_ready_valid: assert property (@(posedge clk) disable iff (!rst_n)
-    sched_init_ready |-> init_sched_cmd.valid);
+  a_init_ready_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_init_ready |-> init_sched_cmd.valid);
 
-  a_seq_ready_valid: assert property (@(posedge clk) disable iff (!rst_n)
+  a_seq_ready_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
     sched_seq_ready |-> seq_sched_cmd.valid && !init_sched_cmd.valid);
 
-  a_pwr_ready_valid: assert property (@(posedge clk) disable iff (!rst_n)
+  a_pwr_ready_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
     sched_pwr_ready |-> pwr_sched_cmd.valid && !init_sched_cmd.valid && !seq_sched_cmd.valid);
 
-  a_maint_issued: assert property (@(posedge clk) disable iff (!rst_n)
+  a_maint_issued :
+  assert property (@(posedge clk) disable iff (!rst_n)
     sched_init_ready || sched_seq_ready || sched_pwr_ready |=>
-      row_valid[0] && (sched_all_cmd.row[0].op == $past(maint_cmd.op)) &&
-      (sched_all_cmd.row[0].mr_addr == $past(maint_cmd.mr_addr)) &&
-      (sched_all_cmd.row[0].mr_data == $past(maint_cmd.mr_data)));
+      row_valid[0] && (sched_all_cmd.row[0].op == $past(
+      maint_cmd.op
+  )) && (sched_all_cmd.row[0].mr_addr == $past(
+      maint_cmd.mr_addr
+  )) && (sched_all_cmd.row[0].mr_data == $past(
+      maint_cmd.mr_data
+  )));
 
 endmodule
 
 bind lmc_scheduler lmc_scheduler_checker #(
-  .RD_ENTRIES (RD_ENTRIES),
-  .WR_ENTRIES (WR_ENTRIES)
+    .RD_ENTRIES(RD_ENTRIES),
+    .WR_ENTRIES(WR_ENTRIES)
 ) u_lmc_scheduler_checker (
-  .clk                (clk),
-  .rst_n              (rst_n),
-  .cfg                (cfg),
-  .queue_sched_rd_ent (queue_sched_rd_ent),
-  .queue_sched_wr_ent (queue_sched_wr_ent),
-  .sched_queue_pick   (sched_queue_pick),
-  .bank_all_open      (bank_all_open),
-  .seq_sched_quiesce  (seq_sched_quiesce),
-  .init_sched_quiesce (init_sched_quiesce),
-  .pwr_sched_quiesce  (pwr_sched_quiesce),
-  .init_sched_cmd     (init_sched_cmd),
-  .seq_sched_cmd      (seq_sched_cmd),
-  .pwr_sched_cmd      (pwr_sched_cmd),
-  .sched_init_ready   (sched_init_ready),
-  .sched_seq_ready    (sched_seq_ready),
-  .sched_pwr_ready    (sched_pwr_ready),
-  .sched_all_cmd      (sched_all_cmd),
-  .col_rd_grant_s0    (col_rd_grant_s0),
-  .col_wr_grant_s0    (col_wr_grant_s0),
-  .row_rd_grant_s0    (row_rd_grant_s0),
-  .row_wr_grant_s0    (row_wr_grant_s0)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .cfg               (cfg),
+    .queue_sched_rd_ent(queue_sched_rd_ent),
+    .queue_sched_wr_ent(queue_sched_wr_ent),
+    .sched_queue_pick  (sched_queue_pick),
+    .bank_all_open     (bank_all_open),
+    .seq_sched_quiesce (seq_sched_quiesce),
+    .init_sched_quiesce(init_sched_quiesce),
+    .pwr_sched_quiesce (pwr_sched_quiesce),
+    .init_sched_cmd    (init_sched_cmd),
+    .seq_sched_cmd     (seq_sched_cmd),
+    .pwr_sched_cmd     (pwr_sched_cmd),
+    .sched_init_ready  (sched_init_ready),
+    .sched_seq_ready   (sched_seq_ready),
+    .sched_pwr_ready   (sched_pwr_ready),
+    .sched_all_cmd     (sched_all_cmd),
+    .col_rd_grant_s0   (col_rd_grant_s0),
+    .col_wr_grant_s0   (col_wr_grant_s0),
+    .row_rd_grant_s0   (row_rd_grant_s0),
+    .row_wr_grant_s0   (row_wr_grant_s0),
+    .rd_row_cand       (rd_row_cand),
+    .rd_col_cand       (rd_col_cand),
+    .wr_row_cand       (wr_row_cand),
+    .wr_col_cand       (wr_col_cand),
+    .rd_bank_q         (rd_bank_q),
+    .wr_bank_q         (wr_bank_q)
 );

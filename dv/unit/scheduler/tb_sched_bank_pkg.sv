@@ -78,23 +78,23 @@ package tb_sched_bank_pkg;
   endfunction
 
   class bank_model;
-    tb_timing_t t;
+    tb_timing_t  t;
     bit          merged;
     int          layers_log2;
     int          span;
 
-    bit          open[BANKS];
-    int unsigned open_row[BANKS];
-    longint      last_act[BANKS];
-    longint      pre_at[BANKS];
-    longint      ref_until[BANKS];
-    longint      last_rd[BANKS];
-    longint      last_wr[BANKS];
-    longint      act_group[8][4];
-    longint      act_window[8][$];
+    bit          open        [BANKS];
+    int unsigned open_row    [BANKS];
+    longint      last_act    [BANKS];
+    longint      pre_at      [BANKS];
+    longint      ref_until   [BANKS];
+    longint      last_rd     [BANKS];
+    longint      last_wr     [BANKS];
+    longint      act_group   [    8] [4];
+    longint      act_window  [    8] [$];
     longint      col_any;
-    longint      col_group[4];
-    longint      wr_end_group[8][4];
+    longint      col_group   [    4];
+    longint      wr_end_group[    8] [4];
     longint      chan_until;
     int          power;
     longint      power_at;
@@ -154,13 +154,34 @@ package tb_sched_bank_pkg;
       int g;
       l = scope(b);
       g = (b % 16) / 4;
-      if (!bank_exists(b))                  begin why = "ACT to absent bank";              return 0; end
-      if (power != 0)                       begin why = "ACT in a power state";            return 0; end
-      if (now < chan_until)                 begin why = "ACT inside a channel command";    return 0; end
-      if (open[b])                          begin why = "ACT to an open bank";             return 0; end
-      if (now < last_act[b] + t.t_rc)       begin why = "ACT within tRC";                  return 0; end
-      if (now < pre_at[b] + t.t_rp)         begin why = "ACT within tRP";                  return 0; end
-      if (now < ref_until[b])               begin why = "ACT inside refresh";              return 0; end
+      if (!bank_exists(b)) begin
+        why = "ACT to absent bank";
+        return 0;
+      end
+      if (power != 0) begin
+        why = "ACT in a power state";
+        return 0;
+      end
+      if (now < chan_until) begin
+        why = "ACT inside a channel command";
+        return 0;
+      end
+      if (open[b]) begin
+        why = "ACT to an open bank";
+        return 0;
+      end
+      if (now < last_act[b] + t.t_rc) begin
+        why = "ACT within tRC";
+        return 0;
+      end
+      if (now < pre_at[b] + t.t_rp) begin
+        why = "ACT within tRP";
+        return 0;
+      end
+      if (now < ref_until[b]) begin
+        why = "ACT inside refresh";
+        return 0;
+      end
       for (int h = 0; h < 4; h++) begin
         if (now < act_group[l][h] + ((h == g) ? t.t_rrd_l : t.t_rrd_s)) begin
           why = "ACT within tRRD";
@@ -175,13 +196,34 @@ package tb_sched_bank_pkg;
     endfunction
 
     function bit pre_legal(int b, longint now, output string why);
-      if (!bank_exists(b))                  begin why = "PRE to absent bank";              return 0; end
-      if (power != 0)                       begin why = "PRE in a power state";            return 0; end
-      if (now < chan_until)                 begin why = "PRE inside a channel command";    return 0; end
-      if (!open[b])                         begin why = "PRE to a closed bank";            return 0; end
-      if (now < last_act[b] + t.t_ras)      begin why = "PRE within tRAS";                 return 0; end
-      if (now < last_rd[b] + t.t_rtp)       begin why = "PRE within tRTP";                 return 0; end
-      if (now < wr_recovery(b))             begin why = "PRE within write recovery";       return 0; end
+      if (!bank_exists(b)) begin
+        why = "PRE to absent bank";
+        return 0;
+      end
+      if (power != 0) begin
+        why = "PRE in a power state";
+        return 0;
+      end
+      if (now < chan_until) begin
+        why = "PRE inside a channel command";
+        return 0;
+      end
+      if (!open[b]) begin
+        why = "PRE to a closed bank";
+        return 0;
+      end
+      if (now < last_act[b] + t.t_ras) begin
+        why = "PRE within tRAS";
+        return 0;
+      end
+      if (now < last_rd[b] + t.t_rtp) begin
+        why = "PRE within tRTP";
+        return 0;
+      end
+      if (now < wr_recovery(b)) begin
+        why = "PRE within write recovery";
+        return 0;
+      end
       return 1;
     endfunction
 
@@ -190,13 +232,34 @@ package tb_sched_bank_pkg;
       int g;
       l = scope(b);
       g = (b % 16) / 4;
-      if (!bank_exists(b))                  begin why = "column to absent bank";           return 0; end
-      if (power != 0)                       begin why = "column in a power state";         return 0; end
-      if (now < chan_until)                 begin why = "column inside a channel command"; return 0; end
-      if (!open[b])                         begin why = "column to a closed bank";         return 0; end
-      if (now < last_act[b] + t.t_rcd)      begin why = "column within tRCD";              return 0; end
-      if (merged && now < col_any + t.t_ccd_s)    begin why = "column within tCCD_S";      return 0; end
-      if (merged && now < col_group[g] + t.t_ccd_l) begin why = "column within tCCD_L";    return 0; end
+      if (!bank_exists(b)) begin
+        why = "column to absent bank";
+        return 0;
+      end
+      if (power != 0) begin
+        why = "column in a power state";
+        return 0;
+      end
+      if (now < chan_until) begin
+        why = "column inside a channel command";
+        return 0;
+      end
+      if (!open[b]) begin
+        why = "column to a closed bank";
+        return 0;
+      end
+      if (now < last_act[b] + t.t_rcd) begin
+        why = "column within tRCD";
+        return 0;
+      end
+      if (merged && now < col_any + t.t_ccd_s) begin
+        why = "column within tCCD_S";
+        return 0;
+      end
+      if (merged && now < col_group[g] + t.t_ccd_l) begin
+        why = "column within tCCD_L";
+        return 0;
+      end
       if (!write) begin
         for (int h = 0; h < 4; h++) begin
           if (now < wr_end_group[l][h] + ((h == g) ? t.t_wtr_l : t.t_wtr_s)) begin
@@ -213,15 +276,30 @@ package tb_sched_bank_pkg;
     endfunction
 
     function bit refpb_legal(int b, longint now, output string why);
-      if (!bank_exists(b) || power != 0 || now < chan_until) begin why = "REFPB not allowed"; return 0; end
-      if (!closed_for_refresh(b, now))     begin why = "REFPB to a busy bank";             return 0; end
+      if (!bank_exists(b) || power != 0 || now < chan_until) begin
+        why = "REFPB not allowed";
+        return 0;
+      end
+      if (!closed_for_refresh(b, now)) begin
+        why = "REFPB to a busy bank";
+        return 0;
+      end
       return 1;
     endfunction
 
     function bit refab_legal(int layer, bit all_layers, longint now, output string why);
-      if (power != 0 || now < chan_until)  begin why = "REFAB not allowed";               return 0; end
+      if (power != 0 || now < chan_until) begin
+        why = "REFAB not allowed";
+        return 0;
+      end
       for (int b = 0; b < BANKS; b++) begin
-        if (bank_exists(b) && (all_layers || scope(b) == layer) && !closed_for_refresh(b, now)) begin
+        if (bank_exists(
+                b
+            ) && (all_layers || scope(
+                b
+            ) == layer) && !closed_for_refresh(
+                b, now
+            )) begin
           why = "REFAB with a busy bank";
           return 0;
         end
@@ -240,7 +318,7 @@ package tb_sched_bank_pkg;
 
     function bit row_legal(lmc_row_cmd_t c, longint now, output string why);
       int b;
-      b = index(c.layer, c.bank);
+      b   = index(c.layer, c.bank);
       why = "";
       if (merged && !c.all_layers && c.op inside {LMC_ROW_ACT, LMC_ROW_PRE, LMC_ROW_REFPB}) begin
         why = "merged row command without all_layers";
@@ -252,7 +330,10 @@ package tb_sched_bank_pkg;
         LMC_ROW_REFPB: return refpb_legal(b, now, why);
         LMC_ROW_REFAB: return refab_legal(c.layer, c.all_layers, now, why);
         LMC_ROW_PREA: begin
-          if (power != 0 || now < chan_until) begin why = "PREA not allowed"; return 0; end
+          if (power != 0 || now < chan_until) begin
+            why = "PREA not allowed";
+            return 0;
+          end
           for (int x = 0; x < BANKS; x++) begin
             if (bank_exists(x) && open[x] && !pre_legal(x, now, why)) begin
               why = {"PREA: ", why};
@@ -262,23 +343,38 @@ package tb_sched_bank_pkg;
           return 1;
         end
         LMC_ROW_MRW: begin
-          if (power != 0 || now < chan_until || !all_closed(now)) begin why = "MRW not allowed"; return 0; end
+          if (power != 0 || now < chan_until || !all_closed(now)) begin
+            why = "MRW not allowed";
+            return 0;
+          end
           return 1;
         end
         LMC_ROW_PDE: begin
-          if (power != 0 || now < chan_until) begin why = "PDE not allowed"; return 0; end
+          if (power != 0 || now < chan_until) begin
+            why = "PDE not allowed";
+            return 0;
+          end
           return 1;
         end
         LMC_ROW_PDX: begin
-          if (power != 1 || now < power_at + t.t_cke) begin why = "PDX not allowed"; return 0; end
+          if (power != 1 || now < power_at + t.t_cke) begin
+            why = "PDX not allowed";
+            return 0;
+          end
           return 1;
         end
         LMC_ROW_SRE: begin
-          if (power != 0 || now < chan_until || !all_closed(now)) begin why = "SRE not allowed"; return 0; end
+          if (power != 0 || now < chan_until || !all_closed(now)) begin
+            why = "SRE not allowed";
+            return 0;
+          end
           return 1;
         end
         LMC_ROW_SRX: begin
-          if (power != 2 || now < power_at + t.t_ckesr) begin why = "SRX not allowed"; return 0; end
+          if (power != 2 || now < power_at + t.t_ckesr) begin
+            why = "SRX not allowed";
+            return 0;
+          end
           return 1;
         end
         default: begin
@@ -295,10 +391,10 @@ package tb_sched_bank_pkg;
       l = scope(b);
       case (c.op)
         LMC_ROW_ACT: begin
-          open[b]     = 1;
-          open_row[b] = c.row;
-          last_act[b] = now;
-          act_group[l][(b % 16) / 4] = now;
+          open[b]                = 1;
+          open_row[b]            = c.row;
+          last_act[b]            = now;
+          act_group[l][(b%16)/4] = now;
           act_window[l].push_back(now);
           if (act_window[l].size() > 4) begin
             void'(act_window[l].pop_front());
@@ -325,10 +421,22 @@ package tb_sched_bank_pkg;
           end
         end
         LMC_ROW_MRW: chan_until = now + t.t_mrd;
-        LMC_ROW_PDE: begin power = 1; power_at = now; end
-        LMC_ROW_PDX: begin power = 0; chan_until = now + t.t_xp; end
-        LMC_ROW_SRE: begin power = 2; power_at = now; end
-        LMC_ROW_SRX: begin power = 0; chan_until = now + t.t_xs; end
+        LMC_ROW_PDE: begin
+          power = 1;
+          power_at = now;
+        end
+        LMC_ROW_PDX: begin
+          power = 0;
+          chan_until = now + t.t_xp;
+        end
+        LMC_ROW_SRE: begin
+          power = 2;
+          power_at = now;
+        end
+        LMC_ROW_SRX: begin
+          power = 0;
+          chan_until = now + t.t_xs;
+        end
         default: ;
       endcase
     endfunction
@@ -338,9 +446,9 @@ package tb_sched_bank_pkg;
       int     l;
       int     g;
       longint implied;
-      b = index(c.layer, c.bank);
-      l = scope(b);
-      g = (b % 16) / 4;
+      b            = index(c.layer, c.bank);
+      l            = scope(b);
+      g            = (b % 16) / 4;
       col_any      = now;
       col_group[g] = now;
       if (c.write) begin
@@ -363,14 +471,14 @@ package tb_sched_bank_pkg;
 
   // Data slots of the TSV bus, numbered from reset
   class slot_model;
-    int     layers;
-    int     lanes;
-    bit     merged;
-    int     rl;
-    int     wl;
-    int     gap_rw;
-    int     gap_wr;
-    int     owner[longint];
+    int layers;
+    int lanes;
+    bit merged;
+    int rl;
+    int wl;
+    int gap_rw;
+    int gap_wr;
+    int owner[longint];
 
     function new(lmc_timing_t t, bit merged_org, int log2_layers);
       layers = 1 << log2_layers;
@@ -421,13 +529,25 @@ package tb_sched_bank_pkg;
         for (int d = 1; d <= 15; d++) begin
           // Another direction before this beat
           if (owner.exists(slots[i] - d)) begin
-            if (write && owner[slots[i]-d] == 0 && d <= gap_rw) begin why = "write inside read gap"; return 0; end
-            if (!write && owner[slots[i]-d] == 1 && d <= gap_wr) begin why = "read inside write gap"; return 0; end
+            if (write && owner[slots[i]-d] == 0 && d <= gap_rw) begin
+              why = "write inside read gap";
+              return 0;
+            end
+            if (!write && owner[slots[i]-d] == 1 && d <= gap_wr) begin
+              why = "read inside write gap";
+              return 0;
+            end
           end
           // Another direction after this beat
           if (owner.exists(slots[i] + d)) begin
-            if (!write && owner[slots[i]+d] == 1 && d <= gap_rw) begin why = "read gap before write"; return 0; end
-            if (write && owner[slots[i]+d] == 0 && d <= gap_wr) begin why = "write gap before read"; return 0; end
+            if (!write && owner[slots[i]+d] == 1 && d <= gap_rw) begin
+              why = "read gap before write";
+              return 0;
+            end
+            if (write && owner[slots[i]+d] == 0 && d <= gap_wr) begin
+              why = "write gap before read";
+              return 0;
+            end
           end
         end
       end
@@ -445,7 +565,7 @@ package tb_sched_bank_pkg;
     // Forget slots far in the past
     function void prune(longint now);
       longint limit;
-      longint keys[$];
+      longint keys  [$];
       limit = (now - 40) * lanes;
       foreach (owner[s]) begin
         if (s < limit) begin

@@ -36,8 +36,8 @@ package tb_sched_queue_pkg;
   class queue_model;
     int           rd_entries;
     int           wr_entries;
-    tb_entry_t    rd[];
-    tb_entry_t    wr[];
+    tb_entry_t    rd            [];
+    tb_entry_t    wr            [];
     longint       next_seq;
     traffic_knobs knobs;
     int           layers;
@@ -90,17 +90,18 @@ package tb_sched_queue_pkg;
     function tb_entry_t make_entry(longint now, bit write);
       tb_entry_t e;
       int        layer;
-      e       = '{default: 0};
+      e = '{default: 0};
       e.alloc = 1;
-      layer   = merged ? 0 : $urandom_range(((knobs.layers_used < layers) ? knobs.layers_used : layers) - 1);
-      e.bank  = layer * 16 + $urandom_range(knobs.banks_used - 1);
-      e.row   = $urandom_range(knobs.rows_used - 1);
-      e.col   = $urandom_range(63);
-      e.qos   = ($urandom_range(99) < knobs.qos_pct);
-      e.enq   = now;
-      e.seq   = next_seq++;
-      e.fill  = write && ($urandom_range(99) < knobs.fill_pct);
-      e.wake  = now;
+      layer = merged ? 0 :
+          $urandom_range(((knobs.layers_used < layers) ? knobs.layers_used : layers) - 1);
+      e.bank = layer * 16 + $urandom_range(knobs.banks_used - 1);
+      e.row = $urandom_range(knobs.rows_used - 1);
+      e.col = $urandom_range(63);
+      e.qos = ($urandom_range(99) < knobs.qos_pct);
+      e.enq = now;
+      e.seq = next_seq++;
+      e.fill = write && ($urandom_range(99) < knobs.fill_pct);
+      e.wake = now;
       if (write && $urandom_range(99) < knobs.wait_pct) begin
         e.wake = now + $urandom_range(1, 12);
       end
@@ -162,8 +163,8 @@ package tb_sched_queue_pkg;
           end
           issued_rd++;
         end else begin
-          wr[pick.entry].valid      = 0;
-          wr[pick.entry].picked     = 1;
+          wr[pick.entry].valid  = 0;
+          wr[pick.entry].picked = 1;
           if (pick.src == LMC_SRC_FILL) begin
             wr[pick.entry].release_at = now + knobs.fill_delay;
             issued_fill++;

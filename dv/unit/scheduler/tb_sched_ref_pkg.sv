@@ -4,12 +4,12 @@ package tb_sched_ref_pkg;
   import lmc_pkg::*;
   import tb_sched_bank_pkg::*;
 
-  localparam int ROW_NONE    = 0;
-  localparam int ROW_MAINT   = 1;
-  localparam int ROW_PREA    = 2;
+  localparam int ROW_NONE = 0;
+  localparam int ROW_MAINT = 1;
+  localparam int ROW_PREA = 2;
   localparam int ROW_REFRESH = 3;
-  localparam int ROW_ENTRY   = 4;
-  localparam int ROW_IDLE    = 5;
+  localparam int ROW_ENTRY = 4;
+  localparam int ROW_IDLE = 5;
 
   // What the scheduler sees of one entry in one cycle
   typedef struct {
@@ -51,20 +51,28 @@ package tb_sched_ref_pkg;
   } ref_in_t;
 
   class ref_sched;
-    ref_entry_t  ent[$];
-    ref_in_t     in;
+    ref_entry_t     ent            [    $];
+    ref_in_t        in;
 
     // State kept across cycles
-    bit          mode_write;
-    int          count;
-    bit          owed[$];
-    bit          pre_hold[BANKS];
-    bit          col_hold[BANKS];
-    int          idle_count[BANKS];
-    bit          idle_seen[BANKS];
-    int          serve_count[8];
-    int          inflight;
-    bit          pwr_idle;
+    bit             mode_write;
+    int             count;
+    bit             owed           [    $];
+    bit             pre_hold       [BANKS];
+    bit             col_hold       [BANKS];
+    int             idle_count     [BANKS];
+    bit             idle_seen      [BANKS];
+    int             serve_count    [    8];
+    int             inflight;
+    bit             pwr_idle;
+
+    // Entries valid in the previous cycle, by queue and entry
+    bit             was_valid      [int];
+    bit             next_valid     [int];
+    bit             cand_row       [    $];
+    bit             cand_col       [    $];
+    longint         fast_picks;
+    longint         late_entries;
 
     // Results of one cycle
     lmc_pick_t      exp_pick;
@@ -73,29 +81,29 @@ package tb_sched_ref_pkg;
     bit             exp_seq_ready;
     bit             exp_pwr_ready;
     bit             exp_quiesced;
-    int             row_kind[2];
+    int             row_kind       [    2];
     bit             mode_change;
-    bit             pre_set[2];
-    int             pre_set_bank[2];
-    bit             idle_veto[2];
-    int             idle_veto_bank[2];
+    bit             pre_set        [    2];
+    int             pre_set_bank   [    2];
+    bit             idle_veto      [    2];
+    int             idle_veto_bank [    2];
     bit             col_set;
     int             col_set_bank;
     bit             next_pwr_idle;
 
     // Derived per cycle
-    lmc_timing_t t;
-    bit          merged;
-    bit          eight;
-    int          layers;
-    bit          in_order;
-    bit          entry_hold;
-    bit          cmd_empty;
-    bit          live[8];
-    bit          forced[8];
-    bit          serve[8];
-    bit          close_phase[8];
-    bit          polite[8];
+    lmc_timing_t    t;
+    bit             merged;
+    bit             eight;
+    int             layers;
+    bit             in_order;
+    bit             entry_hold;
+    bit             cmd_empty;
+    bit             live           [    8];
+    bit             forced         [    8];
+    bit             serve          [    8];
+    bit             close_phase    [    8];
+    bit             polite         [    8];
 
     function new();
       reset();
@@ -116,6 +124,13 @@ package tb_sched_ref_pkg;
       end
       inflight = 0;
       pwr_idle = 0;
+      was_valid.delete();
+      fast_picks   = 0;
+      late_entries = 0;
+    endfunction
+
+    function int key(ref_entry_t e);
+      return (e.wq ? 4096 : 0) + e.index;
     endfunction
 
     function int layer_of(int b);
@@ -170,7 +185,10 @@ package tb_sched_ref_pkg;
         lmc_row_cmd_t r;
         r = in.cmd.row[p];
         if (chan_cmd(r)) return 1;
-        if (r.valid && r.op inside {LMC_ROW_ACT, LMC_ROW_REFPB, LMC_ROW_REFAB} && row_touches(r, b, 1)) return 1;
+        if (r.valid && r.op inside {LMC_ROW_ACT, LMC_ROW_REFPB, LMC_ROW_REFAB} && row_touches(
+                r, b, 1
+            ))
+          return 1;
         if (r.valid && r.op == LMC_ROW_PRE && row_touches(r, b, 0)) return 1;
       end
       return in.cmd.col.valid && col_bank() == b;
@@ -182,7 +200,10 @@ package tb_sched_ref_pkg;
         r = in.cmd.row[p];
         if (chan_cmd(r)) return 1;
         if (r.valid && r.op == LMC_ROW_REFAB && row_touches(r, b, 1)) return 1;
-        if (r.valid && r.op inside {LMC_ROW_ACT, LMC_ROW_PRE, LMC_ROW_REFPB} && row_touches(r, b, 0)) return 1;
+        if (r.valid && r.op inside {LMC_ROW_ACT, LMC_ROW_PRE, LMC_ROW_REFPB} && row_touches(
+                r, b, 0
+            ))
+          return 1;
       end
       return in.cmd.col.valid && col_bank() == b;
     endfunction
@@ -210,7 +231,7 @@ package tb_sched_ref_pkg;
       bit [7:0] v;
       v = mode_write ? in.slot_wr_ok : in.slot_rd_ok;
       if (merged) begin
-        return v[eight ? e.col[0] : 0];
+        return v[eight?e.col[0] : 0];
       end
       return v[layer_of(e.bank)];
     endfunction
@@ -232,6 +253,38 @@ package tb_sched_ref_pkg;
       if (!in_dir(e) || e.state != LMC_ROWST_HIT || entry_hold) return 0;
       if (!(mode_write ? in.wr_ok[b] : in.rd_ok[b])) return 0;
       return !col_blocked(b) && !col_hold[b] && !closing(b) && slot_ok(e);
+    endfunction
+
+    // Candidates: an entry is looked up from its second cycle in the view. A lone valid entry is a column
+    // candidate at once.
+    function void candidates();
+      int valid_count;
+      int last_valid;
+      cand_row.delete();
+      cand_col.delete();
+      next_valid.delete();
+      valid_count = 0;
+      last_valid  = -1;
+      foreach (ent[i]) begin
+        bit seen;
+        seen = was_valid.exists(key(ent[i])) ? was_valid[key(ent[i])] : 0;
+        cand_row.push_back(seen && row_ready(ent[i]));
+        cand_col.push_back(seen && col_ready(ent[i]));
+        next_valid[key(ent[i])] = ent[i].valid;
+        if (ent[i].valid) begin
+          valid_count++;
+          last_valid = i;
+          if (!seen && (row_ready(ent[i]) || col_ready(ent[i]))) begin
+            late_entries++;
+          end
+        end
+      end
+      if (valid_count == 1) begin
+        cand_col[last_valid] = col_ready(ent[last_valid]);
+        if (cand_col[last_valid] && !(was_valid.exists(key(ent[last_valid])) && was_valid[key(ent[last_valid])])) begin
+          fast_picks++;
+        end
+      end
     endfunction
 
     function int port_of(int b);
@@ -281,7 +334,9 @@ package tb_sched_ref_pkg;
           int b;
           b = l * 16 + x;
           if ((in.cfg.power.all_bank || x == in.ref_req[l].bank) && in.open[b] && in.pre_ok[b] &&
-              !pre_blocked(b)) begin
+              !pre_blocked(
+                  b
+              )) begin
             r.valid = 1;
             r.op    = LMC_ROW_PRE;
             r.bank  = x;
@@ -321,29 +376,29 @@ package tb_sched_ref_pkg;
       bit           prea_go;
       int           col_pick;
       bit           col_issue;
-      lmc_row_cmd_t row_cmd[2];
-      bit           row_chan[2];
-      int           row_rank[2];
+      lmc_row_cmd_t row_cmd       [2];
+      bit           row_chan      [2];
+      int           row_rank      [2];
       int           n;
 
-      t        = in.cfg.timing[in.cfg.timing_sel];
-      merged   = in.cfg.boot.merged;
-      eight    = in.cfg.boot.layers_log2 == 3;
-      layers   = merged ? 1 : (1 << in.cfg.boot.layers_log2);
+      t = in.cfg.timing[in.cfg.timing_sel];
+      merged = in.cfg.boot.merged;
+      eight = in.cfg.boot.layers_log2 == 3;
+      layers = merged ? 1 : (1 << in.cfg.boot.layers_log2);
       in_order = in.cfg.sched.in_order;
-      n        = ent.size();
+      n = ent.size();
       cmd_empty = !in.cmd.row[0].valid && !in.cmd.row[1].valid && !in.cmd.col.valid;
 
       // Maintenance and quiesce
       maint = in.init_cmd.valid ? in.init_cmd : (in.seq_cmd.valid ? in.seq_cmd : in.pwr_cmd);
-      maint_pending  = in.init_cmd.valid || in.seq_cmd.valid || in.pwr_cmd.valid;
-      maint_accept   = maint_pending && cmd_empty && in.chan_ok[maint.op];
+      maint_pending = in.init_cmd.valid || in.seq_cmd.valid || in.pwr_cmd.valid;
+      maint_accept = maint_pending && cmd_empty && in.chan_ok[maint.op];
       exp_init_ready = maint_accept && in.init_cmd.valid;
-      exp_seq_ready  = maint_accept && !in.init_cmd.valid && in.seq_cmd.valid;
-      exp_pwr_ready  = maint_accept && !in.init_cmd.valid && !in.seq_cmd.valid;
-      entry_hold     = in.quiesce || maint_pending;
-      prea_go        = in.quiesce && cmd_empty && (|in.open) && in.chan_ok[LMC_ROW_PREA];
-      exp_quiesced   = in.quiesce && in.all_closed && cmd_empty && inflight == 0;
+      exp_seq_ready = maint_accept && !in.init_cmd.valid && in.seq_cmd.valid;
+      exp_pwr_ready = maint_accept && !in.init_cmd.valid && !in.seq_cmd.valid;
+      entry_hold = in.quiesce || maint_pending;
+      prea_go = in.quiesce && cmd_empty && (|in.open) && in.chan_ok[LMC_ROW_PREA];
+      exp_quiesced = in.quiesce && in.all_closed && cmd_empty && inflight == 0;
 
       // Refresh phases
       for (int l = 0; l < 8; l++) begin
@@ -364,8 +419,10 @@ package tb_sched_ref_pkg;
         serve[l]       = forced[l] && due_here &&
                          (serve_count[l] < (in.cfg.power.all_bank ? t.t_rfcab : t.t_rfcpb));
         close_phase[l] = forced[l] && !serve[l];
-        polite[l]      = live[l] && !in.ref_req[l].forced && !queued && !in.quiesce;
+        polite[l] = live[l] && !in.ref_req[l].forced && !queued && !in.quiesce;
       end
+
+      candidates();
 
       // Column pick
       col_pick = -1;
@@ -384,10 +441,10 @@ package tb_sched_ref_pkg;
         if (head_wr >= 0 && (head_rd < 0 || rank(ent[head_wr]) > rank(ent[head_rd]))) begin
           col_pick = head_wr;
         end
-        col_issue = col_pick >= 0 && col_ready(ent[col_pick]);
+        col_issue = col_pick >= 0 && cand_col[col_pick];
       end else begin
         for (int i = 0; i < n; i++) begin
-          if (col_ready(ent[i]) && better(i, col_pick, 1)) begin
+          if (cand_col[i] && better(i, col_pick, 1)) begin
             col_pick = i;
           end
         end
@@ -399,12 +456,12 @@ package tb_sched_ref_pkg;
         int best;
         best = -1;
         if (in_order) begin
-          if (col_pick >= 0 && row_ready(ent[col_pick]) && port_of(ent[col_pick].bank) == p) begin
+          if (col_pick >= 0 && cand_row[col_pick] && port_of(ent[col_pick].bank) == p) begin
             best = col_pick;
           end
         end else begin
           for (int i = 0; i < n; i++) begin
-            if (row_ready(ent[i]) && port_of(ent[i].bank) == p && better(i, best, 1)) begin
+            if (cand_row[i] && port_of(ent[i].bank) == p && better(i, best, 1)) begin
               best = i;
             end
           end
@@ -432,7 +489,9 @@ package tb_sched_ref_pkg;
           for (int l = 0; l < layers && !found; l++) begin
             lmc_row_cmd_t r;
             bit           chan;
-            if ((merged ? 0 : l % 2) == p && close_phase[l] && !maint_pending && refresh_step(l, r, chan)) begin
+            if ((merged ? 0 : l % 2) == p && close_phase[l] && !maint_pending && refresh_step(
+                    l, r, chan
+                )) begin
               row_cmd[p]  = r;
               row_chan[p] = chan;
               row_kind[p] = ROW_REFRESH;
@@ -447,7 +506,9 @@ package tb_sched_ref_pkg;
           for (int l = 0; l < layers && !found; l++) begin
             lmc_row_cmd_t r;
             bit           chan;
-            if ((merged ? 0 : l % 2) == p && polite[l] && !maint_pending && refresh_step(l, r, chan)) begin
+            if ((merged ? 0 : l % 2) == p && polite[l] && !maint_pending && refresh_step(
+                    l, r, chan
+                )) begin
               row_cmd[p]  = r;
               row_chan[p] = chan;
               row_kind[p] = ROW_REFRESH;
@@ -455,9 +516,15 @@ package tb_sched_ref_pkg;
             end
           end
           for (int b = 0; b < BANKS && !found; b++) begin
-            if (port_of(b) == p && layer_of(b) < layers && !entry_hold && in.open[b] &&
-                in.cfg.sched.page_idle != 0 && (!idle_seen[b] || idle_count[b] >= in.cfg.sched.page_idle) &&
-                in.pre_ok[b] && !pre_blocked(b)) begin
+            if (port_of(
+                    b
+                ) == p && layer_of(
+                    b
+                ) < layers && !entry_hold && in.open[b] && in.cfg.sched.page_idle != 0 &&
+                    (!idle_seen[b] || idle_count[b] >= in.cfg.sched.page_idle) && in.pre_ok[b] &&
+                    !pre_blocked(
+                    b
+                )) begin
               row_cmd[p].valid      = 1;
               row_cmd[p].op         = LMC_ROW_PRE;
               row_cmd[p].all_layers = merged;
@@ -476,9 +543,9 @@ package tb_sched_ref_pkg;
       end
 
       // Column command and its page decision
-      exp_pick       = '0;
-      exp_cmd        = '0;
-      col_set        = 0;
+      exp_pick = '0;
+      exp_cmd  = '0;
+      col_set  = 0;
       if (col_issue) begin
         bit other_hit;
         bit conflict;
@@ -488,43 +555,51 @@ package tb_sched_ref_pkg;
         exp_pick.src   = !ent[col_pick].wq ? LMC_SRC_READ : (ent[col_pick].fill ? LMC_SRC_FILL : LMC_SRC_WRITE);
         exp_pick.entry = ent[col_pick].index;
         other_hit = 0;
-        conflict  = 0;
+        conflict = 0;
         for (int i = 0; i < n; i++) begin
           if (ent[i].valid && ent[i].bank == b) begin
             if (ent[i].state == LMC_ROWST_HIT && i != col_pick) other_hit = 1;
             if (ent[i].state == LMC_ROWST_CONFLICT) conflict = 1;
-            if (!in_order && in_dir(ent[i]) && ent[i].state == LMC_ROWST_CONFLICT &&
-                rank(ent[i]) > rank(ent[col_pick])) begin
+            if (!in_order && in_dir(
+                    ent[i]
+                ) && ent[i].state == LMC_ROWST_CONFLICT && rank(
+                    ent[i]
+                ) > rank(
+                    ent[col_pick]
+                )) begin
               col_set = 1;
             end
           end
         end
-        col_set_bank          = b;
-        exp_cmd.col.valid     = 1;
-        exp_cmd.col.write     = ent[col_pick].wq && !ent[col_pick].fill;
-        exp_cmd.col.auto_pre  = in.cfg.sched.page_idle == 0 || (conflict && !other_hit);
-        exp_cmd.col.layer     = merged ? 0 : layer_of(b);
+        col_set_bank            = b;
+        exp_cmd.col.valid       = 1;
+        exp_cmd.col.write       = ent[col_pick].wq && !ent[col_pick].fill;
+        exp_cmd.col.auto_pre    = in.cfg.sched.page_idle == 0 || (conflict && !other_hit);
+        exp_cmd.col.layer       = merged ? 0 : layer_of(b);
         exp_cmd.col.layer_group = merged && eight && ent[col_pick].col[0];
-        exp_cmd.col.bank      = b % 16;
-        exp_cmd.col.col       = ent[col_pick].col;
-        exp_cmd.col_src       = exp_pick.src;
-        exp_cmd.col_entry     = ent[col_pick].index;
+        exp_cmd.col.bank        = b % 16;
+        exp_cmd.col.col         = ent[col_pick].col;
+        exp_cmd.col_src         = exp_pick.src;
+        exp_cmd.col_entry       = ent[col_pick].index;
       end
 
       // Row vetoes and collisions
       for (int p = 0; p < 2; p++) begin
-        int  b;
-        bit  drop;
-        b             = (merged ? 0 : row_cmd[p].layer) * 16 + row_cmd[p].bank;
-        pre_set[p]    = 0;
-        idle_veto[p]  = 0;
+        int b;
+        bit drop;
+        b                 = (merged ? 0 : row_cmd[p].layer) * 16 + row_cmd[p].bank;
+        pre_set[p]        = 0;
+        idle_veto[p]      = 0;
         pre_set_bank[p]   = b;
         idle_veto_bank[p] = b;
-        drop          = 0;
+        drop              = 0;
         if (row_kind[p] == ROW_ENTRY && row_cmd[p].op == LMC_ROW_PRE && !in_order) begin
           for (int i = 0; i < n; i++) begin
-            if (in_dir(ent[i]) && ent[i].bank == b && ent[i].state == LMC_ROWST_HIT &&
-                rank(ent[i]) >= row_rank[p]) begin
+            if (in_dir(
+                    ent[i]
+                ) && ent[i].bank == b && ent[i].state == LMC_ROWST_HIT && rank(
+                    ent[i]
+                ) >= row_rank[p]) begin
               pre_set[p] = 1;
             end
           end
@@ -609,7 +684,8 @@ package tb_sched_ref_pkg;
           owed[i] = ent[i].valid && ent[i].past_cap && new_dir;
         end else begin
           owed[i] = owed[i] && in_dir(ent[i]) &&
-                    !(exp_pick.valid && exp_pick.entry == ent[i].index && ((exp_pick.src != LMC_SRC_READ) == ent[i].wq));
+              !(exp_pick.valid && exp_pick.entry == ent[i].index &&
+                ((exp_pick.src != LMC_SRC_READ) == ent[i].wq));
         end
       end
       if (mode_change || !other_capped) begin
@@ -645,10 +721,12 @@ package tb_sched_ref_pkg;
         access = 0;
         for (int p = 0; p < 2; p++) begin
           if (in.cmd.row[p].valid && in.cmd.row[p].op == LMC_ROW_ACT &&
-              (merged ? 0 : in.cmd.row[p].layer) * 16 + in.cmd.row[p].bank == b) access = 1;
+              (merged ? 0 : in.cmd.row[p].layer) * 16 + in.cmd.row[p].bank == b)
+            access = 1;
           if (idle_veto[p] && idle_veto_bank[p] == b) access = 1;
         end
-        if (in.cmd.col.valid && (merged ? 0 : in.cmd.col.layer) * 16 + in.cmd.col.bank == b) access = 1;
+        if (in.cmd.col.valid && (merged ? 0 : in.cmd.col.layer) * 16 + in.cmd.col.bank == b)
+          access = 1;
         if (access) begin
           idle_count[b] = 1;
         end else if (idle_count[b] < 255) begin
@@ -668,12 +746,14 @@ package tb_sched_ref_pkg;
       // Bursts in flight
       inflight = (inflight > 0) ? inflight - 1 : 0;
       if (in.cmd.col.valid) begin
-        load = (in.cmd.col.write ? t.wl : t.rl) + burst_span(merged, t.half_rate, in.cfg.boot.layers_log2) + 2;
+        load = (in.cmd.col.write ? t.wl : t.rl) +
+            burst_span(merged, t.half_rate, in.cfg.boot.layers_log2) + 2;
         if (load > inflight) begin
           inflight = load;
         end
       end
       pwr_idle = !any_valid && !exp_cmd.col.valid && inflight == 0;
+      was_valid = next_valid;
     endfunction
   endclass
 

@@ -1,8 +1,8 @@
 // Scheduler unit testbench
 
 module tb_scheduler #(
-  parameter int RD_ENTRIES = 64,
-  parameter int WR_ENTRIES = 64
+    parameter int RD_ENTRIES = 64,
+    parameter int WR_ENTRIES = 64
 );
   import lmc_pkg::*;
   import tb_sched_bank_pkg::*;
@@ -58,116 +58,116 @@ module tb_scheduler #(
   end
 
   // Design under test
-  lmc_cfg_t                              cfg;
-  lmc_sched_ent_t [RD_ENTRIES-1:0]       rd_ent;
-  lmc_sched_ent_t [WR_ENTRIES-1:0]       wr_ent;
-  logic [RD_ENTRIES-1:0][RD_ENTRIES-1:0] rd_older;
-  logic [WR_ENTRIES-1:0][WR_ENTRIES-1:0] wr_older;
-  logic [6:0]                            wr_count;
-  logic [RD_ENTRIES-1:0]                 rd_due;
-  logic [WR_ENTRIES-1:0]                 wr_due;
-  lmc_pick_t                             pick;
-  logic [LMC_BANKS_MAX-1:0]              act_ok;
-  logic [LMC_BANKS_MAX-1:0]              pre_ok;
-  logic [LMC_BANKS_MAX-1:0]              rd_ok;
-  logic [LMC_BANKS_MAX-1:0]              wr_ok;
-  logic [LMC_BANKS_MAX-1:0]              refpb_ok;
-  logic [LMC_LAYERS_MAX-1:0]             refab_ok;
-  logic [15:0]                           chan_ok;
-  logic [LMC_BANKS_MAX-1:0]              open_table;
-  logic                                  all_closed;
-  logic [LMC_LAYERS_MAX-1:0]             slot_rd_ok;
-  logic [LMC_LAYERS_MAX-1:0]             slot_wr_ok;
-  lmc_ref_req_t [LMC_LAYERS_MAX-1:0]     ref_req;
-  lmc_row_cmd_t                          pwr_cmd;
-  lmc_row_cmd_t                          seq_cmd;
-  lmc_row_cmd_t                          init_cmd;
-  logic                                  pwr_ready;
-  logic                                  seq_ready;
-  logic                                  init_ready;
-  logic                                  seq_quiesce;
-  logic                                  init_quiesce;
-  logic                                  pwr_quiesce;
-  logic                                  quiesced;
-  logic                                  pwr_idle;
-  lmc_cmd_issue_t                        issue;
+  lmc_cfg_t                                            cfg;
+  lmc_sched_ent_t [    RD_ENTRIES-1:0]                 rd_ent;
+  lmc_sched_ent_t [    WR_ENTRIES-1:0]                 wr_ent;
+  logic           [    RD_ENTRIES-1:0][RD_ENTRIES-1:0] rd_older;
+  logic           [    WR_ENTRIES-1:0][WR_ENTRIES-1:0] wr_older;
+  logic           [               6:0]                 wr_count;
+  logic           [    RD_ENTRIES-1:0]                 rd_due;
+  logic           [    WR_ENTRIES-1:0]                 wr_due;
+  lmc_pick_t                                           pick;
+  logic           [ LMC_BANKS_MAX-1:0]                 act_ok;
+  logic           [ LMC_BANKS_MAX-1:0]                 pre_ok;
+  logic           [ LMC_BANKS_MAX-1:0]                 rd_ok;
+  logic           [ LMC_BANKS_MAX-1:0]                 wr_ok;
+  logic           [ LMC_BANKS_MAX-1:0]                 refpb_ok;
+  logic           [LMC_LAYERS_MAX-1:0]                 refab_ok;
+  logic           [              15:0]                 chan_ok;
+  logic           [ LMC_BANKS_MAX-1:0]                 open_table;
+  logic                                                all_closed;
+  logic           [LMC_LAYERS_MAX-1:0]                 slot_rd_ok;
+  logic           [LMC_LAYERS_MAX-1:0]                 slot_wr_ok;
+  lmc_ref_req_t   [LMC_LAYERS_MAX-1:0]                 ref_req;
+  lmc_row_cmd_t                                        pwr_cmd;
+  lmc_row_cmd_t                                        seq_cmd;
+  lmc_row_cmd_t                                        init_cmd;
+  logic                                                pwr_ready;
+  logic                                                seq_ready;
+  logic                                                init_ready;
+  logic                                                seq_quiesce;
+  logic                                                init_quiesce;
+  logic                                                pwr_quiesce;
+  logic                                                quiesced;
+  logic                                                pwr_idle;
+  lmc_cmd_issue_t                                      issue;
 
   lmc_scheduler #(
-    .RD_ENTRIES (RD_ENTRIES),
-    .WR_ENTRIES (WR_ENTRIES)
+      .RD_ENTRIES(RD_ENTRIES),
+      .WR_ENTRIES(WR_ENTRIES)
   ) u_dut (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .cfg                  (cfg),
-    .queue_sched_rd_ent   (rd_ent),
-    .queue_sched_wr_ent   (wr_ent),
-    .queue_sched_rd_older (rd_older),
-    .queue_sched_wr_older (wr_older),
-    .queue_sched_wr_count (wr_count),
-    .queue_sched_rd_due   (rd_due),
-    .queue_sched_wr_due   (wr_due),
-    .sched_queue_pick     (pick),
-    .bank_sched_act_ok    (act_ok),
-    .bank_sched_pre_ok    (pre_ok),
-    .bank_sched_rd_ok     (rd_ok),
-    .bank_sched_wr_ok     (wr_ok),
-    .bank_sched_refpb_ok  (refpb_ok),
-    .bank_sched_refab_ok  (refab_ok),
-    .bank_sched_chan_ok   (chan_ok),
-    .bank_all_open        (open_table),
-    .bank_all_closed      (all_closed),
-    .slot_sched_rd_ok     (slot_rd_ok),
-    .slot_sched_wr_ok     (slot_wr_ok),
-    .ref_sched_req        (ref_req),
-    .pwr_sched_cmd        (pwr_cmd),
-    .sched_pwr_ready      (pwr_ready),
-    .seq_sched_cmd        (seq_cmd),
-    .sched_seq_ready      (seq_ready),
-    .init_sched_cmd       (init_cmd),
-    .sched_init_ready     (init_ready),
-    .seq_sched_quiesce    (seq_quiesce),
-    .init_sched_quiesce   (init_quiesce),
-    .pwr_sched_quiesce    (pwr_quiesce),
-    .sched_all_quiesced   (quiesced),
-    .sched_pwr_idle       (pwr_idle),
-    .sched_all_cmd        (issue)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg                 (cfg),
+      .queue_sched_rd_ent  (rd_ent),
+      .queue_sched_wr_ent  (wr_ent),
+      .queue_sched_rd_older(rd_older),
+      .queue_sched_wr_older(wr_older),
+      .queue_sched_wr_count(wr_count),
+      .queue_sched_rd_due  (rd_due),
+      .queue_sched_wr_due  (wr_due),
+      .sched_queue_pick    (pick),
+      .bank_sched_act_ok   (act_ok),
+      .bank_sched_pre_ok   (pre_ok),
+      .bank_sched_rd_ok    (rd_ok),
+      .bank_sched_wr_ok    (wr_ok),
+      .bank_sched_refpb_ok (refpb_ok),
+      .bank_sched_refab_ok (refab_ok),
+      .bank_sched_chan_ok  (chan_ok),
+      .bank_all_open       (open_table),
+      .bank_all_closed     (all_closed),
+      .slot_sched_rd_ok    (slot_rd_ok),
+      .slot_sched_wr_ok    (slot_wr_ok),
+      .ref_sched_req       (ref_req),
+      .pwr_sched_cmd       (pwr_cmd),
+      .sched_pwr_ready     (pwr_ready),
+      .seq_sched_cmd       (seq_cmd),
+      .sched_seq_ready     (seq_ready),
+      .init_sched_cmd      (init_cmd),
+      .sched_init_ready    (init_ready),
+      .seq_sched_quiesce   (seq_quiesce),
+      .init_sched_quiesce  (init_quiesce),
+      .pwr_sched_quiesce   (pwr_quiesce),
+      .sched_all_quiesced  (quiesced),
+      .sched_pwr_idle      (pwr_idle),
+      .sched_all_cmd       (issue)
   );
 
   // Models
-  bank_model  bank;
-  slot_model  slots;
-  queue_model queue;
-  ref_sched   ref_model;
-  phase_t     ph;
+  bank_model      bank;
+  slot_model      slots;
+  queue_model     queue;
+  ref_sched       ref_model;
+  phase_t         ph;
 
-  longint     now;
-  longint     total_cycles;
-  bit         expect_valid;
+  longint         now;
+  longint         total_cycles;
+  bit             expect_valid;
   lmc_cmd_issue_t expected;
-  lmc_pick_t  last_pick;
-  bit         traffic_on;
-  bit         running;
-  bit         use_reference;
-  longint     stat_cols;
-  longint     stat_rows;
-  longint     stat_refresh;
-  longint     stat_back_to_back;
-  bit         prev_col;
-  int         checks_passed;
+  lmc_pick_t      last_pick;
+  bit             traffic_on;
+  bit             running;
+  bit             use_reference;
+  longint         stat_cols;
+  longint         stat_rows;
+  longint         stat_refresh;
+  longint         stat_back_to_back;
+  bit             prev_col;
+  int             checks_passed;
 
   // Refresh requests as the refresh unit would keep them
-  bit         rq_valid[8];
-  bit         rq_forced[8];
-  int         rq_bank[8];
-  longint     rq_start[8];
+  bit             rq_valid          [8];
+  bit             rq_forced         [8];
+  int             rq_bank           [8];
+  longint         rq_start          [8];
 
   // Directed idle-path probe
-  int         probe_state;
-  int         probe_bank;
-  int unsigned probe_row;
-  int         probe_entry;
-  longint     probe_cycle;
-  int         probe_done;
+  int             probe_state;
+  int             probe_bank;
+  int unsigned    probe_row;
+  int             probe_entry;
+  longint         probe_cycle;
+  int             probe_done;
 
   function automatic void fail(string reason);
     $display("TEST FAILED: %s (phase %s, cycle %0d)", reason, ph.name, now);
@@ -175,12 +175,23 @@ module tb_scheduler #(
   endfunction
 
   function automatic string row_text(lmc_row_cmd_t r);
-    return $sformatf("v%0d op%0d all%0d L%0d B%0d R%0d", r.valid, r.op, r.all_layers, r.layer, r.bank, r.row);
+    return $sformatf("v%0d op%0d all%0d L%0d B%0d R%0d", r.valid, r.op, r.all_layers, r.layer,
+                     r.bank, r.row);
   endfunction
 
   function automatic string col_text(lmc_cmd_issue_t c);
-    return $sformatf("v%0d w%0d ap%0d L%0d G%0d B%0d C%0d src%0d e%0d", c.col.valid, c.col.write, c.col.auto_pre,
-                     c.col.layer, c.col.layer_group, c.col.bank, c.col.col, c.col_src, c.col_entry);
+    return $sformatf(
+        "v%0d w%0d ap%0d L%0d G%0d B%0d C%0d src%0d e%0d",
+        c.col.valid,
+        c.col.write,
+        c.col.auto_pre,
+        c.col.layer,
+        c.col.layer_group,
+        c.col.bank,
+        c.col.col,
+        c.col_src,
+        c.col_entry
+    );
   endfunction
 
   function automatic bit same_row(lmc_row_cmd_t a, lmc_row_cmd_t b);
@@ -200,7 +211,7 @@ module tb_scheduler #(
   function automatic lmc_cfg_t make_cfg(phase_t p);
     lmc_cfg_t    c;
     lmc_timing_t t;
-    c = '0;
+    c                      = '0;
     c.boot.layers_log2     = p.layers_log2[1:0];
     c.boot.merged          = p.merged;
     c.sched.in_order       = p.in_order;
@@ -211,38 +222,38 @@ module tb_scheduler #(
     c.sched.page_idle      = p.page_idle[7:0];
     c.power.refresh_enable = 1'b1;
     c.power.all_bank       = p.all_bank;
-    t = '0;
-    t.t_rcd   = 4;
-    t.t_rp    = 4;
-    t.t_ras   = 9;
-    t.t_rc    = 13;
-    t.t_rrd_s = 2;
-    t.t_rrd_l = 3;
-    t.t_ccd_s = p.t_ccd_s[7:0];
-    t.t_ccd_l = 2;
-    t.t_faw   = 11;
-    t.t_rtp   = 3;
-    t.t_wr    = 4;
-    t.t_wtr_s = 1;
-    t.t_wtr_l = 3;
-    t.t_refi  = 1300;
-    t.t_rfcpb = 18;
-    t.t_rfcab = 34;
-    t.t_xp    = 3;
-    t.t_cke   = 3;
-    t.t_xs    = 24;
-    t.t_ckesr = 6;
-    t.t_mrd   = 3;
-    t.rl      = 11;
-    t.wl      = 5;
-    t.gap_rw  = 2;
-    t.gap_wr  = 2;
-    c.timing[0] = t;
-    t.half_rate = 1'b1;
-    t.rl        = 7;
-    t.wl        = 3;
-    c.timing[1] = t;
-    c.timing_sel = p.half_rate;
+    t                      = '0;
+    t.t_rcd                = 4;
+    t.t_rp                 = 4;
+    t.t_ras                = 9;
+    t.t_rc                 = 13;
+    t.t_rrd_s              = 2;
+    t.t_rrd_l              = 3;
+    t.t_ccd_s              = p.t_ccd_s[7:0];
+    t.t_ccd_l              = 2;
+    t.t_faw                = 11;
+    t.t_rtp                = 3;
+    t.t_wr                 = 4;
+    t.t_wtr_s              = 1;
+    t.t_wtr_l              = 3;
+    t.t_refi               = 1300;
+    t.t_rfcpb              = 18;
+    t.t_rfcab              = 34;
+    t.t_xp                 = 3;
+    t.t_cke                = 3;
+    t.t_xs                 = 24;
+    t.t_ckesr              = 6;
+    t.t_mrd                = 3;
+    t.rl                   = 11;
+    t.wl                   = 5;
+    t.gap_rw               = 2;
+    t.gap_wr               = 2;
+    c.timing[0]            = t;
+    t.half_rate            = 1'b1;
+    t.rl                   = 7;
+    t.wl                   = 3;
+    c.timing[1]            = t;
+    c.timing_sel           = p.half_rate;
     return c;
   endfunction
 
@@ -374,13 +385,17 @@ module tb_scheduler #(
         string why;
         b = bank.index(l, rq_bank[l]);
         void'(bank.refpb_legal(b, now + 1, why));
-        $display("  why: %s pre_at %0d last_act %0d ref_until %0d chan %0d", why, bank.pre_at[b], bank.last_act[b],
-                 bank.ref_until[b], bank.chan_until);
-        $display("  refresh target layer %0d bank %0d: open %0d pre_ok %0d refpb_ok %0d serve %0d close %0d",
-                 l, rq_bank[l], bank.open[b], pre_ok[b], refpb_ok[b], ref_model.serve[l], ref_model.close_phase[l]);
+        $display("  why: %s pre_at %0d last_act %0d ref_until %0d chan %0d", why, bank.pre_at[b],
+                 bank.last_act[b], bank.ref_until[b], bank.chan_until);
+        $display(
+            "  refresh target layer %0d bank %0d: open %0d pre_ok %0d refpb_ok %0d serve %0d close %0d",
+            l, rq_bank[l], bank.open[b], pre_ok[b], refpb_ok[b], ref_model.serve[l],
+            ref_model.close_phase[l]);
         fail($sformatf("forced refresh of layer %0d not served", l));
       end
-      if (!rq_valid[l] && ph.refresh_permille > 0 && $urandom_range(999) < ph.refresh_permille) begin
+      if (!rq_valid[l] && ph.refresh_permille > 0 && $urandom_range(
+              999
+          ) < ph.refresh_permille) begin
         rq_valid[l]  = 1;
         rq_forced[l] = 0;
         rq_bank[l]   = ph.all_bank ? 0 : $urandom_range(15);
@@ -396,16 +411,16 @@ module tb_scheduler #(
     for (int i = 0; i < RD_ENTRIES; i++) begin
       tb_entry_t e;
       e = queue.rd[i];
-      rd_ent[i]           = '0;
-      rd_ent[i].valid     = e.valid;
-      rd_ent[i].bank      = e.bank[6:0];
-      rd_ent[i].row       = e.row[15:0];
-      rd_ent[i].col       = e.col[5:0];
-      rd_ent[i].qos_high  = e.qos;
-      rd_ent[i].past_cap  = e.alloc && (now - e.enq >= ph.age_cap);
+      rd_ent[i] = '0;
+      rd_ent[i].valid = e.valid;
+      rd_ent[i].bank = e.bank[6:0];
+      rd_ent[i].row = e.row[15:0];
+      rd_ent[i].col = e.col[5:0];
+      rd_ent[i].qos_high = e.qos;
+      rd_ent[i].past_cap = e.alloc && (now - e.enq >= ph.age_cap);
       rd_ent[i].row_state = !bank.open[e.bank] ? LMC_ROWST_CLOSED :
                             (bank.open_row[e.bank] == e.row) ? LMC_ROWST_HIT : LMC_ROWST_CONFLICT;
-      rd_due[i]           = e.alloc && (now - e.enq + margin >= ph.age_cap);
+      rd_due[i] = e.alloc && (now - e.enq + margin >= ph.age_cap);
       for (int j = 0; j < RD_ENTRIES; j++) begin
         rd_older[i][j] = e.alloc && queue.rd[j].alloc && queue.rd[j].seq < e.seq;
       end
@@ -413,17 +428,17 @@ module tb_scheduler #(
     for (int i = 0; i < WR_ENTRIES; i++) begin
       tb_entry_t e;
       e = queue.wr[i];
-      wr_ent[i]           = '0;
-      wr_ent[i].valid     = e.valid;
-      wr_ent[i].fill      = e.fill;
-      wr_ent[i].bank      = e.bank[6:0];
-      wr_ent[i].row       = e.row[15:0];
-      wr_ent[i].col       = e.col[5:0];
-      wr_ent[i].qos_high  = e.qos;
-      wr_ent[i].past_cap  = e.alloc && (now - e.enq >= ph.age_cap);
+      wr_ent[i] = '0;
+      wr_ent[i].valid = e.valid;
+      wr_ent[i].fill = e.fill;
+      wr_ent[i].bank = e.bank[6:0];
+      wr_ent[i].row = e.row[15:0];
+      wr_ent[i].col = e.col[5:0];
+      wr_ent[i].qos_high = e.qos;
+      wr_ent[i].past_cap = e.alloc && (now - e.enq >= ph.age_cap);
       wr_ent[i].row_state = !bank.open[e.bank] ? LMC_ROWST_CLOSED :
                             (bank.open_row[e.bank] == e.row) ? LMC_ROWST_HIT : LMC_ROWST_CONFLICT;
-      wr_due[i]           = e.alloc && (now - e.enq + margin >= ph.age_cap);
+      wr_due[i] = e.alloc && (now - e.enq + margin >= ph.age_cap);
       for (int j = 0; j < WR_ENTRIES; j++) begin
         wr_older[i][j] = e.alloc && queue.wr[j].alloc && queue.wr[j].seq < e.seq;
       end
@@ -497,8 +512,9 @@ module tb_scheduler #(
     case (probe_state)
       0: begin
         if (queue.empty() && pwr_idle && pwr_step == 0) begin
-          probe_bank  = (ph.merged ? 0 : $urandom_range((1 << ph.layers_log2) - 1)) * 16 + $urandom_range(15);
-          probe_row   = $urandom_range(7);
+          probe_bank = (ph.merged ? 0 : $urandom_range((1 << ph.layers_log2) - 1)) * 16 +
+              $urandom_range(15);
+          probe_row = $urandom_range(7);
           probe_entry = queue.add(now, 0, 0, probe_bank, probe_row, 0);
           probe_state = 1;
         end
@@ -565,7 +581,9 @@ module tb_scheduler #(
     // Power-down entry and exit between idle probes
     if (ph.kind == PHASE_IDLE) begin
       if (pwr_step == 0 && probe_state == 0 && pwr_idle && queue.empty() && !bank.power &&
-          $urandom_range(99) < 20) begin
+          $urandom_range(
+              99
+          ) < 20) begin
         pwr_cmd     = chan_cmd(LMC_ROW_PDE, 0, 0);
         pwr_step    = 1;
         maint_since = now;
@@ -616,9 +634,9 @@ module tb_scheduler #(
       end
       4: begin
         if (!seq_cmd.valid) begin
-          seq_quiesce  = 1'b0;
-          maint_step   = 0;
-          maint_since  = now;
+          seq_quiesce = 1'b0;
+          maint_step  = 0;
+          maint_since = now;
           maint_rounds++;
         end
       end
@@ -637,14 +655,18 @@ module tb_scheduler #(
       e = ref_model.ent[i];
       l = e.bank / 16;
       if (e.valid && now - (e.wq ? queue.wr[e.index].enq : queue.rd[e.index].enq) > ph.starve_limit) begin
-        $display("  oldest: %s entry %0d fill %0d bank %0d row %0d state %0d cap %0d due %0d qos %0d",
-                 e.wq ? "write" : "read", e.index, e.fill, e.bank, e.row, e.state, e.past_cap, e.due, e.qos);
+        $display(
+            "  oldest: %s entry %0d fill %0d bank %0d row %0d state %0d cap %0d due %0d qos %0d",
+            e.wq ? "write" : "read", e.index, e.fill, e.bank, e.row, e.state, e.past_cap, e.due,
+            e.qos);
         $display("  mode_write %0d count %0d pre_hold %0d col_hold %0d open %0d open_row %0d",
                  ref_model.mode_write, ref_model.count, ref_model.pre_hold[e.bank],
                  ref_model.col_hold[e.bank], bank.open[e.bank], bank.open_row[e.bank]);
-        $display("  ready act %0d pre %0d rd %0d wr %0d slot rd %0d wr %0d; refresh layer %0d valid %0d forced %0d bank %0d serve %0d close %0d",
-                 act_ok[e.bank], pre_ok[e.bank], rd_ok[e.bank], wr_ok[e.bank], slot_rd_ok[l], slot_wr_ok[l], l,
-                 ref_req[l].valid, ref_req[l].forced, ref_req[l].bank, ref_model.serve[l], ref_model.close_phase[l]);
+        $display(
+            "  ready act %0d pre %0d rd %0d wr %0d slot rd %0d wr %0d; refresh layer %0d valid %0d forced %0d bank %0d serve %0d close %0d",
+            act_ok[e.bank], pre_ok[e.bank], rd_ok[e.bank], wr_ok[e.bank], slot_rd_ok[l],
+            slot_wr_ok[l], l, ref_req[l].valid, ref_req[l].forced, ref_req[l].bank,
+            ref_model.serve[l], ref_model.close_phase[l]);
         break;
       end
     end
@@ -667,7 +689,9 @@ module tb_scheduler #(
     if (expect_valid && use_reference) begin
       for (int p = 0; p < 2; p++) begin
         if (!same_row(c.row[p], expected.row[p])) begin
-          fail($sformatf("row port %0d: got %s, expected %s", p, row_text(c.row[p]), row_text(expected.row[p])));
+          fail($sformatf(
+               "row port %0d: got %s, expected %s", p, row_text(c.row[p]), row_text(expected.row[p])
+               ));
         end
       end
       if (!same_col(c, expected)) begin
@@ -696,14 +720,22 @@ module tb_scheduler #(
     if (use_reference) begin
       if (pwr_idle !== ref_model.pwr_idle) fail("sched_pwr_idle differs from the reference");
       if (pick !== ref_model.exp_pick && (pick.valid || ref_model.exp_pick.valid)) begin
-        fail($sformatf("pick: got v%0d src%0d e%0d, expected v%0d src%0d e%0d", pick.valid, pick.src, pick.entry,
-                       ref_model.exp_pick.valid, ref_model.exp_pick.src, ref_model.exp_pick.entry));
+        fail($sformatf(
+             "pick: got v%0d src%0d e%0d, expected v%0d src%0d e%0d",
+             pick.valid,
+             pick.src,
+             pick.entry,
+             ref_model.exp_pick.valid,
+             ref_model.exp_pick.src,
+             ref_model.exp_pick.entry
+             ));
       end
       if (init_ready !== ref_model.exp_init_ready || seq_ready !== ref_model.exp_seq_ready ||
           pwr_ready !== ref_model.exp_pwr_ready) begin
         fail("maintenance ready differs from the reference");
       end
-      if (quiesced !== ref_model.exp_quiesced) fail("sched_all_quiesced differs from the reference");
+      if (quiesced !== ref_model.exp_quiesced)
+        fail("sched_all_quiesced differs from the reference");
     end
     probe_check();
     init_taken   = init_ready;
@@ -754,38 +786,38 @@ module tb_scheduler #(
     ph  = p;
     cfg = make_cfg(p);
     reset_dut();
-    bank      = new(cfg.timing[cfg.timing_sel], p.merged, p.layers_log2);
-    slots     = new(cfg.timing[cfg.timing_sel], p.merged, p.layers_log2);
-    queue     = new(RD_ENTRIES, WR_ENTRIES);
-    ref_model = new();
-    queue.layers             = 1 << p.layers_log2;
-    queue.merged             = p.merged;
-    queue.knobs.rd_pct       = p.rd_pct;
-    queue.knobs.wr_pct       = p.wr_pct;
-    queue.knobs.fill_pct     = p.fill_pct;
-    queue.knobs.wait_pct     = p.wait_pct;
-    queue.knobs.qos_pct      = p.qos_pct;
-    queue.knobs.banks_used   = p.banks_used;
-    queue.knobs.rows_used    = p.rows_used;
-    queue.knobs.layers_used  = p.layers_used;
-    now               = -1;
-    expect_valid      = 0;
-    last_pick         = '0;
-    stat_cols         = 0;
-    stat_rows         = 0;
-    stat_refresh      = 0;
-    stat_back_to_back = 0;
-    prev_col          = 0;
-    probe_state       = 0;
-    probe_done        = 0;
-    maint_step        = 0;
-    maint_since       = 0;
-    maint_rounds      = 0;
-    pwr_step          = 0;
-    pwr_rounds        = 0;
-    init_taken        = 0;
-    seq_taken         = 0;
-    pwr_taken         = 0;
+    bank                    = new(cfg.timing[cfg.timing_sel], p.merged, p.layers_log2);
+    slots                   = new(cfg.timing[cfg.timing_sel], p.merged, p.layers_log2);
+    queue                   = new(RD_ENTRIES, WR_ENTRIES);
+    ref_model               = new();
+    queue.layers            = 1 << p.layers_log2;
+    queue.merged            = p.merged;
+    queue.knobs.rd_pct      = p.rd_pct;
+    queue.knobs.wr_pct      = p.wr_pct;
+    queue.knobs.fill_pct    = p.fill_pct;
+    queue.knobs.wait_pct    = p.wait_pct;
+    queue.knobs.qos_pct     = p.qos_pct;
+    queue.knobs.banks_used  = p.banks_used;
+    queue.knobs.rows_used   = p.rows_used;
+    queue.knobs.layers_used = p.layers_used;
+    now                     = -1;
+    expect_valid            = 0;
+    last_pick               = '0;
+    stat_cols               = 0;
+    stat_rows               = 0;
+    stat_refresh            = 0;
+    stat_back_to_back       = 0;
+    prev_col                = 0;
+    probe_state             = 0;
+    probe_done              = 0;
+    maint_step              = 0;
+    maint_since             = 0;
+    maint_rounds            = 0;
+    pwr_step                = 0;
+    pwr_rounds              = 0;
+    init_taken              = 0;
+    seq_taken               = 0;
+    pwr_taken               = 0;
     foreach (rq_valid[l]) begin
       rq_valid[l]  = 0;
       rq_forced[l] = 0;
@@ -811,11 +843,13 @@ module tb_scheduler #(
       int drain;
       drain = 0;
       while (running || !queue.empty() || seq_quiesce || seq_cmd.valid || init_cmd.valid || pwr_step != 0) begin
-        if (!running && seq_quiesce && p.kind == PHASE_QUIESCE && maint_step == 0) seq_quiesce = 1'b0;
+        if (!running && seq_quiesce && p.kind == PHASE_QUIESCE && maint_step == 0)
+          seq_quiesce = 1'b0;
         step();
         if (running && (now + 1) % 5000 == 0) begin
-          $display("  cycle %0d: %0d columns, %0d row commands, %0d refreshes, %0d reference checks", now + 1,
-                   stat_cols, stat_rows, stat_refresh, checks_passed);
+          $display(
+              "  cycle %0d: %0d columns, %0d row commands, %0d refreshes, %0d reference checks",
+              now + 1, stat_cols, stat_rows, stat_refresh, checks_passed);
         end
         if (now + 1 >= p.cycles) begin
           running    = 0;
@@ -827,18 +861,21 @@ module tb_scheduler #(
         end
       end
     end
-    $display("  done: %0d columns (%0d back to back), %0d row commands, %0d refreshes, worst read wait %0d, worst write wait %0d",
-             stat_cols, stat_back_to_back, stat_rows, stat_refresh, queue.worst_rd_wait, queue.worst_wr_wait);
+    $display(
+        "  done: %0d columns (%0d back to back), %0d row commands, %0d refreshes, worst read wait %0d, worst write wait %0d",
+        stat_cols, stat_back_to_back, stat_rows, stat_refresh, queue.worst_rd_wait,
+        queue.worst_wr_wait);
 
     // Phase-specific figures
     if (queue.issued_rd + queue.issued_wr == 0 && p.kind != PHASE_IDLE) fail("no traffic issued");
     if (p.kind == PHASE_R9) begin
-      $display("  R9: worst read wait %0d against age cap %0d + 64", queue.worst_rd_wait, p.age_cap);
+      $display("  R9: worst read wait %0d against age cap %0d + 64", queue.worst_rd_wait,
+               p.age_cap);
       if (queue.worst_rd_wait > p.age_cap + 64) fail("read waited longer than the age cap plus 64");
     end
     if (p.kind == PHASE_IDLE) begin
-      $display("  idle fast path: %0d probes issued one cycle after enqueue, %0d power-down rounds", probe_done,
-               pwr_rounds);
+      $display("  idle fast path: %0d probes issued one cycle after enqueue, %0d power-down rounds",
+               probe_done, pwr_rounds);
       if (pwr_rounds < 3) fail("too few power-down rounds");
       if (probe_done < 10) fail("too few idle fast-path probes");
     end
@@ -846,7 +883,10 @@ module tb_scheduler #(
       $display("  quiesce rounds with SRE, SRX and MRW: %0d", maint_rounds);
       if (maint_rounds < 3) fail("too few quiesce rounds");
     end
-    if (stat_back_to_back < p.min_back_to_back) fail("merged organization issued no back-to-back column commands");
+    $display("  entries ready in their first cycle: %0d, lone entries picked at once: %0d", ref_model.late_entries,
+             ref_model.fast_picks);
+    if (stat_back_to_back < p.min_back_to_back)
+      fail("merged organization issued no back-to-back column commands");
     if (p.refresh_permille > 0 && stat_refresh == 0) fail("no refresh issued");
   endtask
 
@@ -895,7 +935,8 @@ module tb_scheduler #(
       $display("reference comparison off: checking command legality and directed figures only");
     end
     void'($urandom(seed));
-    $display("tb_scheduler: %0d read and %0d write entries, seed %0d", RD_ENTRIES, WR_ENTRIES, seed);
+    $display("tb_scheduler: %0d read and %0d write entries, seed %0d", RD_ENTRIES, WR_ENTRIES,
+             seed);
     total_cycles  = 0;
     checks_passed = 0;
 
@@ -916,40 +957,40 @@ module tb_scheduler #(
     phases.push_back(p);
 
     // Policies
-    p = base_phase("in-order", 2, 0);
-    p.in_order     = 1;
-    p.rd_pct       = 10;
-    p.wr_pct       = 6;
+    p          = base_phase("in-order", 2, 0);
+    p.in_order = 1;
+    p.rd_pct   = 10;
+    p.wr_pct   = 6;
     phases.push_back(p);
     p = base_phase("closed-page", 2, 0);
     p.page_idle = 0;
     phases.push_back(p);
-    p = base_phase("all-bank-refresh", 2, 0);
+    p                  = base_phase("all-bank-refresh", 2, 0);
     p.all_bank         = 1;
     p.refresh_permille = 3;
     p.forced_after     = 60;
     p.age_cap          = 200;
     phases.push_back(p);
-    p = base_phase("all-bank-merged", 2, 1);
+    p                  = base_phase("all-bank-merged", 2, 1);
     p.all_bank         = 1;
     p.refresh_permille = 3;
     p.forced_after     = 60;
     p.age_cap          = 200;
     phases.push_back(p);
-    p = base_phase("overload", 2, 0);
+    p              = base_phase("overload", 2, 0);
     p.rd_pct       = 60;
     p.wr_pct       = 45;
     p.age_cap      = 150;
     p.starve_limit = 10000;
     phases.push_back(p);
     p = base_phase("qos-and-cap", 3, 0);
-    p.qos_pct  = 50;
-    p.age_cap  = 120;
+    p.qos_pct = 50;
+    p.age_cap = 120;
     p.rows_used = 6;
     phases.push_back(p);
 
     // R4: exact readiness, back-to-back candidates to one layer and one bank
-    p = base_phase("r4-one-layer", 2, 0);
+    p              = base_phase("r4-one-layer", 2, 0);
     p.throttle_pct = 0;
     p.layers_used  = 1;
     p.banks_used   = 16;
@@ -957,7 +998,7 @@ module tb_scheduler #(
     p.rd_pct       = 70;
     p.wr_pct       = 40;
     phases.push_back(p);
-    p = base_phase("r4-one-bank", 2, 0);
+    p              = base_phase("r4-one-bank", 2, 0);
     p.throttle_pct = 0;
     p.layers_used  = 1;
     p.banks_used   = 1;
@@ -965,7 +1006,7 @@ module tb_scheduler #(
     p.rd_pct       = 60;
     p.wr_pct       = 30;
     phases.push_back(p);
-    p = base_phase("r4-merged-b2b", 2, 1);
+    p                  = base_phase("r4-merged-b2b", 2, 1);
     p.throttle_pct     = 0;
     p.banks_used       = 16;
     p.rows_used        = 1;
@@ -973,7 +1014,15 @@ module tb_scheduler #(
     p.wr_pct           = 20;
     p.min_back_to_back = 100;
     phases.push_back(p);
-    p = base_phase("r4-merged-ccd2", 2, 1);
+    p                  = base_phase("r4-throttled", 2, 0);
+    p.throttle_pct     = 40;
+    p.layers_used      = 2;
+    p.banks_used       = 2;
+    p.rows_used        = 2;
+    p.rd_pct           = 70;
+    p.wr_pct           = 40;
+    phases.push_back(p);
+    p              = base_phase("r4-merged-ccd2", 2, 1);
     p.throttle_pct = 0;
     p.banks_used   = 16;
     p.rows_used    = 1;
@@ -982,7 +1031,7 @@ module tb_scheduler #(
     phases.push_back(p);
 
     // R9: saturating writes, sparse reads
-    p = base_phase("r9-write-stream", 2, 0);
+    p                  = base_phase("r9-write-stream", 2, 0);
     p.kind             = PHASE_R9;
     p.throttle_pct     = 0;
     p.rd_pct           = 1;
@@ -998,12 +1047,12 @@ module tb_scheduler #(
     p.refresh_permille = 0;
     p.cycles           = 20000;
     phases.push_back(p);
-    p.name    = "r9-merged";
-    p.merged  = 1;
+    p.name   = "r9-merged";
+    p.merged = 1;
     phases.push_back(p);
 
     // Idle fast path
-    p = base_phase("idle-indep4", 2, 0);
+    p                  = base_phase("idle-indep4", 2, 0);
     p.kind             = PHASE_IDLE;
     p.page_idle        = 255;
     p.refresh_permille = 0;
@@ -1013,7 +1062,7 @@ module tb_scheduler #(
     p.name        = "idle-indep8";
     p.layers_log2 = 3;
     phases.push_back(p);
-    p.name   = "idle-merged4";
+    p.name = "idle-merged4";
     p.layers_log2 = 2;
     p.merged = 1;
     phases.push_back(p);
@@ -1023,7 +1072,7 @@ module tb_scheduler #(
 
     // Quiesce and maintenance ports under traffic
     p = base_phase("quiesce", 2, 0);
-    p.kind   = PHASE_QUIESCE;
+    p.kind = PHASE_QUIESCE;
     p.cycles = 6000;
     phases.push_back(p);
 
