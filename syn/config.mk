@@ -3,8 +3,9 @@
 export PLATFORM            = asap7
 export DESIGN_NAME        ?= lmc_top
 export DESIGN_NICKNAME    ?= $(DESIGN_NAME)
-export LMC_ROOT           ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+export LMC_ROOT           := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
+# Sources, top parameters and the macro mapping of the RAM wrapper
 export VERILOG_FILES       = $(addprefix $(LMC_ROOT)/,$(shell grep -v '^\s*\#' $(LMC_ROOT)/rtl/lmc.f))
 export VERILOG_INCLUDE_DIRS = $(LMC_ROOT)/rtl
 export VERILOG_DEFINES     = -DLMC_ASAP7_MACROS
@@ -15,7 +16,10 @@ export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc
 export ABC_CLOCK_PERIOD_IN_PS = 3000
 
-# Two-port register-file macros of the data buffers
+# Keep to a share of the machine
+export NUM_CORES          ?= 2
+
+# Register-file macros of the data buffers
 export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
 export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
 export GDS_ALLOW_EMPTY     = fake.*
@@ -28,5 +32,18 @@ export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDER_MAP_FILE     :=
 
+# Floorplan
 export CORE_UTILIZATION   ?= 40
 export PLACE_DENSITY      ?= 0.60
+
+# Give pin-bound units a die large enough for their ports
+ifneq ($(filter lmc_scrub lmc_refresh_power,$(DESIGN_NAME)),)
+export CORE_UTILIZATION    = 10
+export PLACE_DENSITY       = 0.40
+endif
+
+# Accept the beat ring of the slot engine (32 x 151 bits) as flops, because all four
+# lanes write and read it in one cycle and no register-file macro has that many ports
+ifneq ($(filter lmc_slot_engine lmc_top,$(DESIGN_NAME)),)
+export SYNTH_MEMORY_MAX_BITS = 8192
+endif

@@ -14,18 +14,27 @@ set in_ports  [delete_from_list [all_inputs] [get_ports -quiet {clk pclk rst_n p
 set out_ports [all_outputs]
 set core_in   [delete_from_list $in_ports $apb_ports]
 set core_out  [delete_from_list $out_ports $apb_ports]
-set_input_delay  -max [expr {0.4 * $core_period}] -clock clk $core_in
-set_input_delay  -min 20 -clock clk $core_in
-set_output_delay -max [expr {0.4 * $core_period}] -clock clk $core_out
-set_output_delay -min 20 -clock clk $core_out
-if {[llength $apb_ports] > 0} {
-  set apb_in  [delete_from_list $apb_ports $out_ports]
-  set apb_out [delete_from_list $apb_ports $in_ports]
-  set_input_delay  -max [expr {0.4 * $apb_period}] -clock pclk $apb_in
-  set_input_delay  -min 20 -clock pclk $apb_in
-  set_output_delay -max [expr {0.4 * $apb_period}] -clock pclk $apb_out
-  set_output_delay -min 20 -clock pclk $apb_out
+
+# Time ports against the clock at one register of the block, so that after clock tree
+# synthesis they see the same insertion delay at every corner as a neighbouring block would
+proc port_budget { clock period inputs outputs } {
+  set reference [lindex [all_registers -clock $clock -clock_pins] 0]
+  set_input_delay  -max [expr {0.4 * $period}] -clock $clock -reference_pin $reference $inputs
+  set_input_delay  -min 20 -clock $clock -reference_pin $reference $inputs
+  set_output_delay -max [expr {0.4 * $period}] -clock $clock -reference_pin $reference $outputs
+  set_output_delay -min 20 -clock $clock -reference_pin $reference $outputs
 }
+
+port_budget clk $core_period $core_in $core_out
+if {[llength $apb_ports] > 0} {
+  port_budget pclk $apb_period [delete_from_list $apb_ports $out_ports] \
+    [delete_from_list $apb_ports $in_ports]
+}
+
+# Drive inputs from a small buffer and load outputs with about four BUFx4f inputs
+# (3.9 fF), so that high-fanout ports are not timed as ideal
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $in_ports
+set_load 3.9 $out_ports
 
 # Reset release is synchronized inside the block
 set_false_path -from [get_ports -quiet {rst_n preset_n}]
