@@ -71,10 +71,11 @@ tests are named as in the test list, unit tests by their unit.
        a layer postpone refresh without end.
      - Data loss
      - The timers stop and the debt is held through self-refresh. A refresh
-       forced at entry is issued first after exit.
-     - refresh and power unit test (debt held through self-refresh,
-       forced refresh first after exit). The top-level commit test is not
-       written yet
+       forced at entry is issued first after exit. Software and idle entries
+       wait until no refresh is forced, so only a switch enters with one.
+     - refresh and power unit test (debt held through self-refresh, no SRE
+       while a refresh is forced), ``power_down_self_refresh``. The top-level
+       test of a switch with refresh owed is not written yet
    * - R8
      - A turnaround check on absolute slot numbers locks out reads after a
        write in a layer's last slot, or breaks the gap at counter wrap.
@@ -151,8 +152,11 @@ tests are named as in the test list, unit tests by their unit.
      - Target missed
      - Before a refresh starts, requests to its banks that would pass the cap
        before it ends are served first. Refresh is forced at a debt of 5 so
-       this stays within the limit of 8.
-     - ``sched_refresh_age_cap``
+       this stays within the limit of 8. Still open: polite refreshes that
+       follow a forced one two to three cycles apart strand the requests
+       that are still in the request pipeline (136 cycles against 128).
+     - ``sched_refresh_age_cap``, ``refresh_all_bank_mode`` (both listed as
+       known failures)
    * - S4
      - An APB reset during a write changes the address and data while the core
        samples them, and corrupts a register.

@@ -85,9 +85,19 @@ the request. Copy requests have a path around a stalled sparing stage.
 The queue presents one ``lmc_sched_ent_t`` per entry. ``valid`` means the
 entry may be scheduled now, ``fill`` marks a write entry whose next column
 command is a fill read, and ``row_state`` compares the entry's row with its
-bank's open row. An entry enqueued in cycle ``k`` is already in the view in
-cycle ``k``, which is the idle fast path. The scheduler's column pick is also
-given to the queue in the cycle it is made, and closes the entry to merging.
+bank's open row. An entry enqueued in cycle ``k`` is shown in the view in
+cycle ``k`` only when the other queue held no entry in cycle ``k-1`` and no
+mirror half is pending. A write must also have an empty read queue and strobe
+whole words. This is the idle fast path. Otherwise the entry appears in cycle
+``k+1``. A mirror half hides every write entry in its enqueue cycle.
+
+The scheduler keeps a registered copy of each entry's bank index and valid
+bit and looks readiness up through it, so an entry becomes a candidate in its
+second cycle in the view. A lone valid entry is a column candidate in its
+first cycle, on the readiness of that cycle, which keeps the fast path. The
+scheduler's column pick is given to the queue in the cycle it is made, and
+closes the entry to merging. New entries take a committed ``AGE_CAP`` one cycle
+after the commit.
 
 Data path
 =========

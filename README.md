@@ -59,7 +59,10 @@ closing `N passed, N failed` line:
 bash .ci/run
 ```
 
-It calls these targets, which you can also run alone:
+It calls these targets, which you can also run alone. Lint and elaboration run
+beside the testbench builds, each unit testbench is built in the slot that then
+runs it, and the top-level tests start once their shared binary exists. Compiled
+objects are shared through ccache when it is installed.
 
 | Target | What it runs |
 |---|---|
@@ -69,9 +72,9 @@ It calls these targets, which you can also run alone:
 | `make mutants` | the deliberate faults of `dv/mutants/table.tsv` against their tests |
 
 Outside CI, `make model` runs the Murphi ordering models (Debian package
-`rumur`) and `make formal` the SymbiYosys proof of the commit point. The
-`make synth` and `make pnr` targets of the OpenROAD flow have no script yet
-(see the known issues).
+`rumur`), `make formal` the SymbiYosys checks, `make synth` the per-unit
+synthesis and timing at the ASAP7 slow corner, and `make pnr` the layout of a
+unit to global route (`LMC_UNITS` and `LMC_PNR_STOP` choose what runs).
 
 ## Measured results
 
@@ -80,55 +83,106 @@ Figures come from `make test` (the top-level tests named below, printed as
 
 | Target | Test | Measured | Requirement |
 |---|---|---|---|
-| Slot use, four independent layers, random 64-byte reads, 64 outstanding, refresh on | `perf_slot_use` | 90.1 % | at least 85 %, met |
+| Slot use, four independent layers, random 64-byte reads, 64 outstanding, refresh on | `perf_slot_use` | 89.8 % | at least 85 %, met |
 | Idle row-hit read latency beyond RL, four independent layers, full rate, from power-down | `perf_read_latency` | 9 cycles | at most 12, met |
 | Same, eight independent layers, full rate | `perf_read_latency` | 13 cycles | at most 12, missed |
 | Same, merged four and eight layers, full rate | `perf_read_latency` | 6 and 7 cycles | at most 12, met |
 | Same at half rate: independent 4 and 8, merged 4 and 8 (reported only) | `perf_read_latency` | 13, 21, 8, 10 cycles | reported |
-| Worst read wait under a saturating write stream, age cap 128 | `sched_write_stream_age_cap` | 179 cycles | age cap + 64 = 192, met |
+| Worst read wait under a saturating write stream, age cap 128 | `sched_write_stream_age_cap` | 168 cycles | age cap + 64 = 192, met |
 
 The timing-set switch and row-sparing targets are not measured yet at the top
 level. The sequencer's unit test measures its own switch overhead at 6 to 67
 cycles beyond tCKESR and tXS against its own models of the neighbouring
 units.
 
+`make formal` runs bounded checks from reset: slot exclusivity of the slot
+engine at two layers in both organizations and both rates (72 cycles deep) and
+queue conservation at two read and two write entries (24 cycles deep), each
+with a cover run that reaches every cover point. No check is an unbounded
+proof yet. The commit point has its own proof and cover run.
+
+`make synth` gives these figures at the slow corner (WC) with a 3.0 ns clock
+and 40 % of the period as input and output delay. The queue and scheduler rows
+were measured before the queue's enqueue-view change and the scheduler's
+registered bank copy, and have not been re-timed since. Slack is in ps.
+
+| Unit | Entries | Cells | Worst slack | Register to register | Worst path |
+|---|---|---|---|---|---|
+| `lmc_slot_engine` | | 127,776 | -261 | +1,482 | read beat input to `slot_all_cpl` |
+| `lmc_cmd_queue` | 64+64 | 176,772 | -888 | +609 | `map_queue_req` to `queue_sched_wr_ent` |
+| `lmc_scheduler` | 16+16 | 44,672 | -1,844 | +308 | entry inputs to `sched_queue_pick`, 49 levels |
+| `lmc_addr_map` | | 29,303 | -847 | +1,516 | `cfg` to `map_host_rd_ready`, 27 levels |
+| `lmc_bank_timing` | | 80,852 | +898 | +2,105 | |
+| `lmc_axi_host` | | 59,380 | +473 | +1,764 | |
+| `lmc_reconfig_seq` | | 17,125 | +104 | +2,400 | |
+| `lmc_regs` | | 16,349 | +999 | +1,991 | |
+| `lmc_scrub` | | 5,201 | +1,145 | +2,167 | |
+| `lmc_phy_if` | | 3,421 | +215 | +2,548 | |
+| `lmc_refresh_power` | | 2,175 | +419 | +1,659 | |
+
+`make pnr` took `lmc_refresh_power` to global route with +144 ps of setup
+slack at WC and +15 ps of hold slack at BC.
+
 ## Known issues
 
-- `ecc_dbe_in_rmw` fails: a fill read that finds a word already poisoned logs
-  a POISON event, which the specification forbids. The completion bus marks a
-  word uncorrectable but does not say whether it holds the poison pattern.
-  Data and responses are correct.
-- `sched_refresh_age_cap` fails: a request to a bank whose refresh starts can
-  wait past the age cap plus 64 cycles (167 cycles against a bound of 128
-  seen), although the queues flag requests near their cap to the scheduler.
-- `decerr_capacity` fails: the end-of-test `ERR_DECERR` total (167) is below
-  the testbench's expected range (178 to 262). The per-burst checks pass, and
-  the range was computed before a FIXED burst was specified as one access.
+Tests that fail today are listed in `dv/tests/known_failures.txt`. They run in
+every suite and are reported as `KNOWN`, not counted as failures.
+
+- `sched_refresh_age_cap` fails: a request to a bank near a refresh waits 136
+  cycles against the bound of `AGE_CAP` + 64 = 128. After a forced refresh the
+  polite REFPBs of a layer go out every two to three cycles, and each new
+  pointer bank's reads are still in the request pipeline, so they pile up on
+  one layer. A minimum gap between polite refreshes, or counting requests in
+  the address-map stage as queued, would fix it. Neither is specified yet.
+- `refresh_all_bank_mode` fails for the same reason around all-bank
+  refreshes (312 cycles against 192 seen with four merged layers).
+- `scrub_poison_pattern` fails: a scrub read that finds the poison pattern logs
+  SCRUB_UE, where the specification logs nothing for that word. The scrubber
+  also logs the address produced by the active map, not the spare row.
+- `phy_retrain_mid_traffic` was failing at the time of writing; see its entry in
+  `dv/tests/known_failures.txt` for the state it is in.
+- An intermediate build showed `scrub_under_traffic` logging an unexpected CE
+  event for a line the scrubber read while it was being written. The test
+  passes on the current design. The case was not analysed.
 - Read latency with eight independent layers at full rate is 13 cycles, one
-  above the requirement. At half rate the independent organizations miss as
-  the architecture predicts for eight layers (burst spread alone 12 to 15).
+  above the requirement (four independent layers give 9 against a budget of
+  8). The architecture's budget assumes tXP is hidden, but PDX reaches the PHY
+  one cycle after ARVALID at the earliest and tXP is 3 cycles, so the RD can
+  leave no earlier than four cycles after the AR handshake. At half rate the
+  independent organizations miss as the architecture predicts for eight
+  layers.
+- Timing at 3.0 ns is not met (see the `make synth` table). The scheduler's
+  pick is combinational from the queue's entries to `sched_queue_pick` and
+  the command. A registered candidate snapshot checked against the commands
+  issued since was tried and backed out, because every readiness change then
+  reaches the pick a cycle late and the write-stream wait rose to 205 against
+  192. The queue at 16+16 still misses by 580 ps on the row state of the
+  entry being enqueued, and at 64+64 by about 1 ns (popcounts over 64 entries,
+  age-matrix update, first-free search). The slot engine misses by 261 ps from
+  the read beat through decode to the completion, and the address map by
+  847 ps from `cfg` to its ready outputs. The yosys-abc mapping step crashed on
+  the scheduler in some direct runs, and the flow run of the scheduler takes
+  over 30 minutes. `lmc_top` has not been synthesized, and only
+  `lmc_refresh_power` has been laid out.
+- The queue accepts a request only while both queues keep a free entry, so the
+  read and write queues are never full at the same time. This was seen in the
+  queue's formal harness and not analysed further.
+- Slot exclusivity relies on a scheduler rule (consecutive column commands
+  keep their direction and change layer) that no checker asserts yet. The
+  formal checks are bounded (72 and 24 cycles), not proofs.
 - Not yet covered by top-level tests, though built and covered by unit tests:
-  timing-set and rate switch, commit at safe points, live row sparing,
-  patrol scrub, PHY-requested retraining, temperature rate, and two
-  controllers on one APB bus.
-- A forward has no per-word poison, so a copy read answered from a write entry
-  that holds one poisoned word poisons every word of the copied line.
-- The scrubber logs the address produced by the active map, not the spare row,
-  and cannot tell the poison pattern from a real uncorrectable word.
+  the timing-set and rate switch, live row sparing, and two controllers on
+  one APB bus. No coverage is collected yet.
 - The address-map commit waits for four consecutive idle cycles of the host
   port, pipeline and queues rather than one exact empty signal.
 - The APB crossing resets its handshake flops with the AND of both resets, so
   their reset release is not synchronized to `pclk`.
 - The bank engine is one cycle more conservative than the specification for
   write recovery and write-to-read, and applies tCCD across directions.
-- The queue is about 174,000 cells at full size in Yosys, three times the plan's
-  estimate. The script behind `make synth` and `make pnr` is not written yet,
-  so neither target runs. Coverage and the formal proofs of slot exclusivity
-  and queue conservation are not run yet.
-- The scheduler's single-cycle column pick is estimated at about 10 ns at the
-  slow corner (a rough placed run of the 16+16 build), far over the 3.0 ns
-  clock. It needs splitting over two cycles.
-- The mutants run against unit tests only; their CI run takes longer than the
-  ten-minute aim. Two survivors (M05, M27) change the reset value of a flag
+- The queue is about 177,000 cells at full size, three times the plan's
+  estimate, and the slot engine about 128,000.
+- The mutants run against unit tests only. CI takes longer than the
+  ten-minute aim, mostly in the scheduler and slot-engine unit tests and the
+  testbench builds. Two survivors (M05, M27) change the reset value of a flag
   that is never read before it is loaded; they are waived as equivalent by
   reading the code, not proved with eqy or mcy.
