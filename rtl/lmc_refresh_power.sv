@@ -46,6 +46,7 @@ module lmc_refresh_power
   localparam logic signed [SUM_W-1:0] DEBT_OWED  = 1;
   localparam logic signed [SUM_W-1:0] DEBT_FORCE = 5;
   localparam logic signed [SUM_W-1:0] DEBT_FLOOR = -8;
+  localparam logic signed [SUM_W-1:0] TRAIN_AHEAD = -2;
   localparam logic signed [SUM_W-1:0] DEBT_TOP   = 15;
 
   // Register the temperature rate
@@ -153,6 +154,9 @@ module lmc_refresh_power
     logic [LMC_BANK_W-1:0]   pointer_q;
     logic [LMC_BANK_W-1:0]   pointer_next;
     logic                    pull_in;
+    logic                    train_fill;
+    logic                    train_ahead_d;
+    logic                    train_ahead_q;
 
     // Add the tick, subtract refreshes, clamp to the register range
     assign debt_wide = {{(SUM_W - DEBT_W){debt_q[l][DEBT_W-1]}}, debt_q[l]};
@@ -200,15 +204,32 @@ module lmc_refresh_power
     assign pull_in        = refresh_on && layer_used[l] && idle_now && !init_sched_quiesce
                             && (debt_now > DEBT_FLOOR);
 
-    // Force owed refreshes while the channel quiesces for training, because the scheduler
-    // issues only forced ones under a quiesce and training waits for the debt to clear.
-    // Hold every request while the PHY trains, because no command may reach the stack then.
+    // Pull each layer in to TRAIN_AHEAD once while the channel quiesces for training.
+    // Paying only the owed refresh lets every later tick start another REFPB, and with
+    // the layers' intervals out of phase some bank is then always refreshing, so the
+    // stack is never idle with the debt clear.
+    assign train_fill = refresh_on && layer_used[l] && init_sched_quiesce && !train_ahead_q
+                        && (debt_now > TRAIN_AHEAD);
+
+    assign train_ahead_d = init_sched_quiesce && (train_ahead_q || (debt_now <= TRAIN_AHEAD));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        train_ahead_q <= 1'b0;
+      end else if (train_ahead_d != train_ahead_q) begin
+        train_ahead_q <= train_ahead_d;
+      end
+    end
+
+    // Force refreshes under the training quiesce, because the scheduler issues only forced
+    // ones then. Hold every request while the PHY trains, because no command may reach the
+    // stack then.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         ref_sched_req[l] <= '0;
       end else begin
-        ref_sched_req[l].valid  <= (owed_next[l] || pull_in) && !init_pwr_training;
-        ref_sched_req[l].forced <= (forced_next[l] || (owed_next[l] && init_sched_quiesce))
+        ref_sched_req[l].valid  <= (owed_next[l] || pull_in || train_fill) && !init_pwr_training;
+        ref_sched_req[l].forced <= (forced_next[l] || (init_sched_quiesce && (owed_next[l] || train_fill)))
                                    && !init_pwr_training;
         ref_sched_req[l].bank   <= pointer_next;
       end

@@ -121,6 +121,7 @@ module tb_refresh_power;
   int           model_idle_count;
   model_state_e model_state;
   bit           model_valid[LAYERS_MAX];
+  bit           model_ahead[LAYERS_MAX];
   bit           model_forced[LAYERS_MAX];
   int           model_bank[LAYERS_MAX];
   int           model_ticks;
@@ -307,6 +308,7 @@ module tb_refresh_power;
     forced_any = 1'b0;
     for (int l = 0; l < layer_count(); l++) begin
       int paid;
+      bit train_fill;
       paid = 0;
       for (int p = 0; p < 2; p++) begin
         lmc_row_cmd_t cmd;
@@ -326,11 +328,14 @@ module tb_refresh_power;
       model_debt[l] = model_debt[l] + (tick ? 1 : 0) - paid;
       if (model_debt[l] < DEBT_FLOOR) model_debt[l] = DEBT_FLOOR;
       if (model_debt[l] > 15) model_debt[l] = 15;
+      train_fill      = refresh_on && init_sched_quiesce && !model_ahead[l] && (model_debt[l] > -2);
+      model_ahead[l]  = init_sched_quiesce && (model_ahead[l] || (model_debt[l] <= -2));
       model_valid[l]  = refresh_on && !init_pwr_training
-                        && ((model_debt[l] >= 1)
+                        && ((model_debt[l] >= 1) || train_fill
                             || (idle_now && !init_sched_quiesce && (model_debt[l] > DEBT_FLOOR)));
       model_forced[l] = refresh_on && !init_pwr_training
-                        && ((model_debt[l] >= DEBT_FORCE) || (init_sched_quiesce && (model_debt[l] >= 1)));
+                        && ((model_debt[l] >= DEBT_FORCE)
+                            || (init_sched_quiesce && ((model_debt[l] >= 1) || train_fill)));
       model_bank[l]   = model_pointer[l];
       if (refresh_on && (model_debt[l] >= DEBT_FORCE)) forced_any = 1'b1;
     end
@@ -531,6 +536,7 @@ module tb_refresh_power;
       model_debt[l]    = 0;
       model_pointer[l] = 0;
       model_valid[l]   = 1'b0;
+      model_ahead[l]   = 1'b0;
       model_forced[l]  = 1'b0;
       model_bank[l]    = 0;
       forced_seen[l]   = -1;

@@ -139,8 +139,6 @@ every suite and are reported as `KNOWN`, not counted as failures.
 - `scrub_poison_pattern` fails: a scrub read that finds the poison pattern logs
   SCRUB_UE, where the specification logs nothing for that word. The scrubber
   also logs the address produced by the active map, not the spare row.
-- `phy_retrain_mid_traffic` was failing at the time of writing; see its entry in
-  `dv/tests/known_failures.txt` for the state it is in.
 - An intermediate build showed `scrub_under_traffic` logging an unexpected CE
   event for a line the scrubber read while it was being written. The test
   passes on the current design. The case was not analysed.
