@@ -236,6 +236,7 @@ package lmc_pkg;
     lmc_ret_tag_t             tag;
     logic [LMC_WORDS-1:0]     corrected;
     logic [LMC_WORDS-1:0]     uncorrectable;
+    logic [LMC_WORDS-1:0]     poisoned;
     logic                     phy_error;
     logic [LMC_LINE_BITS-1:0] data;
   } lmc_rd_cpl_t;

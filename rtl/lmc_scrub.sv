@@ -186,15 +186,20 @@ module lmc_scrub
   assign scrub_map_valid = (state_q == SCRUB_READ) || (state_q == SCRUB_WB);
 
   // Report one event per line, uncorrectable ahead of corrected
-  // A burst with a PHY error is logged by the slot engine and not here.
+  // A burst with a PHY error is logged by the slot engine and not here, and a
+  // word holding the poison pattern is already known, so it is not logged.
+  logic [LMC_WORDS-1:0] ue_words;
+
+  assign ue_words = slot_all_cpl.uncorrectable & ~slot_all_cpl.poisoned;
+
   always_comb begin
     err_d = '0;
     if (cpl_take && !slot_all_cpl.phy_error) begin
       err_d.addr = line_addr;
-      if (slot_all_cpl.uncorrectable != '0) begin
+      if (ue_words != '0) begin
         err_d.valid = 1'b1;
         err_d.kind  = LMC_ERR_SCRUB_UE;
-        err_d.words = slot_all_cpl.uncorrectable;
+        err_d.words = ue_words;
       end else if (slot_all_cpl.corrected != '0) begin
         err_d.valid = 1'b1;
         err_d.kind  = LMC_ERR_SCRUB_CE;

@@ -146,9 +146,10 @@ module lmc_seq_copy
   assign cpl_poison     = slot_all_cpl.uncorrectable | {LMC_WORDS{slot_all_cpl.phy_error}};
   assign fwd_poison     = (queue_all_fwd.resp == LMC_RESP_SLVERR) ? queue_all_fwd.poison : '0;
 
-  // Corrected words need nothing, the data is already corrected
+  // Corrected words need nothing, the data is already corrected, and poisoned
+  // words are already in the uncorrectable mask
   logic unused_corrected;
-  assign unused_corrected = ^slot_all_cpl.corrected;
+  assign unused_corrected = ^{slot_all_cpl.corrected, slot_all_cpl.poisoned};
 
   // Per-slot events
   always_comb begin

@@ -332,6 +332,7 @@ module lmc_slot_read
     end
     slot_all_cpl.corrected     = line_corrected;
     slot_all_cpl.uncorrectable = line_uncorrectable;
+    slot_all_cpl.poisoned      = line_poisoned;
     slot_all_cpl.phy_error     = |line_missing;
   end
 

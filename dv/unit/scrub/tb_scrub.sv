@@ -194,6 +194,7 @@ module tb_scrub;
         if (chance(error_percent)) begin
           cpl.corrected     = LMC_WORDS'($urandom());
           cpl.uncorrectable = chance(30) ? LMC_WORDS'($urandom()) & ~cpl.corrected : '0;
+          cpl.poisoned      = chance(50) ? LMC_WORDS'($urandom()) & cpl.uncorrectable : '0;
           cpl.phy_error     = chance(10);
         end
         wb_words = cpl.phy_error ? '0 : cpl.corrected;
@@ -204,13 +205,15 @@ module tb_scrub;
           expect_block = next_block(expect_block);
           lines++;
         end
-        err_expected = !cpl.phy_error && (cpl.corrected != '0 || cpl.uncorrectable != '0);
+        // Poisoned words are known already and give no event
+        err_expected = !cpl.phy_error
+                       && (cpl.corrected != '0 || (cpl.uncorrectable & ~cpl.poisoned) != '0);
         err_expect   = '0;
         err_expect.valid = err_expected;
         err_expect.addr  = reference_map(outstanding[0].block);
-        if (cpl.uncorrectable != '0) begin
+        if ((cpl.uncorrectable & ~cpl.poisoned) != '0) begin
           err_expect.kind  = LMC_ERR_SCRUB_UE;
-          err_expect.words = cpl.uncorrectable;
+          err_expect.words = cpl.uncorrectable & ~cpl.poisoned;
         end else begin
           err_expect.kind  = LMC_ERR_SCRUB_CE;
           err_expect.words = cpl.corrected;

@@ -218,6 +218,7 @@ module tb_slot_engine;
     logic [7:0]            data_known;
     logic [7:0]            corrected;
     logic [7:0]            uncorrectable;
+    logic [7:0]            poisoned;
     bit                    phy_error;
     int                    issue;
   } expected_cpl_t;
@@ -571,6 +572,7 @@ module tb_slot_engine;
     if (expected_done.exists(done_cycle)) begin
       fail("model expects two completions in one cycle");
     end
+    done.poisoned = poison_words;
     expected_done[done_cycle] = done;
     reads_in_flight.push_back('{issue: cycle, done: done_cycle});
 
@@ -712,6 +714,7 @@ module tb_slot_engine;
         end
         if (slot_all_cpl.corrected !== expected.corrected
             || slot_all_cpl.uncorrectable !== expected.uncorrectable
+            || slot_all_cpl.poisoned !== expected.poisoned
             || slot_all_cpl.phy_error !== expected.phy_error) begin
           fail($sformatf("read %0d flags corrected %b/%b uncorrectable %b/%b phy %b/%b",
                          expected.issue, slot_all_cpl.corrected, expected.corrected,
