@@ -58,7 +58,6 @@ module lmc_queue_forward
   logic                          stage_valid_m1;
   logic                          stage_drop_m1;
   lmc_ret_tag_t                  stage_tag_m1;
-  lmc_resp_e                     stage_resp_m1;
   logic         [ LMC_WORDS-1:0] stage_poison_m1;
 
   logic         [     DEPTH-1:0] fifo_valid;
@@ -109,7 +108,7 @@ module lmc_queue_forward
   //
   // Copy reads carry the poison along and scrub drops read no data, so
   // neither logs anything here.
-  assign poison_line   = rd_link[grant_index];
+  assign poison_line   = unpin_index;
   assign poison_words  = wr_poison[poison_line];
   assign poison_host   = (rd_tag[grant_index].kind == LMC_RET_HOST) && (poison_words != '0);
   assign poison_valid  = start && !grant_drop && poison_host;
@@ -128,7 +127,6 @@ module lmc_queue_forward
       stage_drop_m1 <= grant_drop;
       stage_tag_m1 <= rd_tag[grant_index];
       stage_poison_m1 <= grant_drop ? '0 : poison_words;
-      stage_resp_m1 <= (!grant_drop && (poison_words != '0)) ? LMC_RESP_SLVERR : LMC_RESP_OKAY;
     end
   end
 
@@ -162,7 +160,7 @@ module lmc_queue_forward
     lmc_rd_fwd_t incoming;
     incoming.valid = 1'b1;
     incoming.tag    = stage_tag_m1;
-    incoming.resp   = stage_resp_m1;
+    incoming.resp   = (stage_poison_m1 != '0) ? LMC_RESP_SLVERR : LMC_RESP_OKAY;
     incoming.poison = stage_poison_m1;
     incoming.data   = stage_drop_m1 ? '0 : portb_data_m1;
     if (fifo_pop) begin
