@@ -55,19 +55,53 @@ Cycle conventions
 =================
 
 A command is issued in cycle ``k`` when it is on ``sched_all_cmd`` during that
-cycle. ``sched_all_cmd`` is the scheduler's output register and the PHY
-command pins are driven straight from it, so it doubles as the boundary
-register. Row port 0 serves even layers, the merged rank and every
-channel-wide command, and row port 1 odd layers. ``col_src`` and
-``col_entry`` name the queue entry behind a column command and never reach the
-PHY.
+cycle. ``sched_all_cmd`` is the scheduler's issue register and the PHY command
+pins are driven straight from it, so it doubles as the boundary register. Row
+port 0 serves even layers, the merged rank and every channel-wide command, and
+row port 1 odd layers. ``col_src`` and ``col_entry`` name the queue entry
+behind a column command and never reach the PHY.
 
-The readiness vectors of the bank engine and the slot engine are registered.
-The value seen in cycle ``k`` tells whether a command issued in cycle ``k+1``
-would be legal, counting every command issued up to cycle ``k-1``. The
-scheduler picks in cycle ``k`` and issues in ``k+1``, so it masks its
-candidates against the command in its own output register. Bank vectors are
-indexed by ``{layer, bank}``, and the merged organization uses layer index 0.
+The scheduler has two registered stages. Stage 1 decides in cycle ``k-2``
+which entries are row and column candidates and registers that decision with
+each entry's priority class. Stage 2 picks in cycle ``k-1`` from the stage-1
+register and loads the issue register, so the command is issued in cycle
+``k``. Stage 2 drops every candidate that the command in the issue register
+rules out, over every scope in which that command starts a rule: its bank, its
+layer for ACT and REFPB and for an independent column command, its bank group
+and any read after a write in the merged rank, and the whole channel for PDE,
+SRE and MRW.
+
+The readiness vectors of the bank engine (``bank_sched_*_ok``) and the slot
+engine (``slot_sched_rd_ok``, ``slot_sched_wr_ok``) look one cycle ahead. The
+value seen in cycle ``j`` tells whether a command issued in cycle ``j+2``
+would be legal, counting every command issued up to and including cycle ``j``.
+The command issued in cycle ``j+1`` is not counted, because stage 2 masks it.
+Bank vectors are indexed by ``{layer, bank}``, and the merged organization uses
+layer index 0.
+
+Queue view
+==========
+
+Every field of ``queue_sched_rd_ent`` and ``queue_sched_wr_ent`` comes from a
+register. An entry enqueued at the end of cycle ``k`` is in the view from cycle
+``k+1``, and an entry stops being ``valid`` in the cycle after the event that
+makes it unschedulable (a merge or fill still pending, a pin, its issue). Stage
+2 ands its stage-1 candidates with the ``valid`` bits of the current cycle.
+
+The occupancy counts ``queue_sched_rd_count`` and ``queue_sched_wr_count`` are
+registers that equal the number of valid entries of each queue. The queue also
+registers ``queue_sched_rd_free``, the read entry that the next accepted read
+will take.
+
+``sched_queue_wr_closed`` is the scheduler's registered set of write entries
+that stage 2 may select for a column command in the current cycle. The queue
+merges no request into such an entry in that cycle or later, so a write never
+merges into an entry in the cycle the entry is selected.
+
+``sched_queue_pick`` is combinational from stage 2 and names the entry behind
+the command loaded into the issue register at the end of the same cycle. Its
+``fast`` bit marks a pick of the read entry that is being enqueued in that same
+cycle.
 
 Request path
 ============
@@ -78,26 +112,36 @@ forward buses. Accesses beyond the configured capacity never enter the
 pipeline.
 
 The address map stage arbitrates host reads, host writes, scrub and copy
-requests into one output register. The order of its handshakes with the queue
-is the memory order. ``queue_map_ready`` is registered and does not depend on
-the request. Copy requests have a path around a stalled sparing stage.
+requests and presents one request a cycle on ``map_queue_req``. The queue has
+a registered ready per direction, ``queue_map_rd_ready`` and
+``queue_map_wr_ready``, and a request moves when ``map_queue_valid`` and the
+ready of its direction are high. The order of these handshakes is the memory
+order. A request whose direction is full is held in the address map, and a
+request of the other direction may pass it only when their lines differ.
+Copy requests have a path around a stalled sparing stage.
 
-The queue presents one ``lmc_sched_ent_t`` per entry. ``valid`` means the
-entry may be scheduled now, ``fill`` marks a write entry whose next column
-command is a fill read, and ``row_state`` compares the entry's row with its
-bank's open row. An entry enqueued in cycle ``k`` is shown in the view in
-cycle ``k`` only when the other queue held no entry in cycle ``k-1`` and no
-mirror half is pending. A write must also have an empty read queue and strobe
-whole words. This is the idle fast path. Otherwise the entry appears in cycle
-``k+1``. A mirror half hides every write entry in its enqueue cycle.
+Idle fast path
+==============
 
-The scheduler keeps a registered copy of each entry's bank index and valid
-bit and looks readiness up through it, so an entry becomes a candidate in its
-second cycle in the view. A lone valid entry is a column candidate in its
-first cycle, on the readiness of that cycle, which keeps the fast path. The
-scheduler's column pick is given to the queue in the cycle it is made, and
-closes the entry to merging. New entries take a committed ``AGE_CAP`` one cycle
-after the commit.
+When both occupancy counts are zero and stage 1 holds no candidate, the
+scheduler offers a read in the address-map output register to stage 2
+directly, in the cycle the read is enqueued, on readiness registered from the
+previous cycle and masked like any other stage-2 candidate. A pick made this
+way sets ``fast`` and names ``queue_sched_rd_free``. If the read does not
+issue, the fast path offers the same entry again each cycle until it issues or
+stage 1 holds it. An idle read therefore issues in the cycle after the map
+stage, or in the first cycle that tXP and its layer's slot allow.
+
+Safe point of a commit
+======================
+
+``host_seq_idle``, ``map_seq_idle``, ``queue_seq_empty`` and
+``scrub_seq_idle`` are registers that describe their unit in the same cycle.
+Each is high only when its unit holds no request, line or pending write-back
+that is on its way to DRAM or to the next unit. A request moves from one
+unit's registers to the next at a clock edge, so the four flags are high
+together only when the request path is empty. The sequencer commits the
+address map in such a cycle while it holds the host port.
 
 Data path
 =========

@@ -25,7 +25,10 @@ module lmc_cmd_queue
     output logic           [   RD_ENTRIES-1:0][RD_ENTRIES-1:0] queue_sched_rd_older,
     output logic           [   WR_ENTRIES-1:0][WR_ENTRIES-1:0] queue_sched_wr_older,
     output logic           [              6:0]                 queue_sched_wr_count,
+    // verilator lint_off UNUSEDSIGNAL
+    // The scheduler makes no fast pick yet
     input  lmc_pick_t                                          sched_queue_pick,
+    // verilator lint_on UNUSEDSIGNAL
     input  lmc_cmd_issue_t                                     sched_all_cmd,
     input  logic           [LMC_BANKS_MAX-1:0]                 bank_all_open,
     input  logic           [LMC_BANKS_MAX-1:0][ LMC_ROW_W-1:0] bank_all_open_row,

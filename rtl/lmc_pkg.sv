@@ -218,6 +218,7 @@ package lmc_pkg;
   // Scheduler pick, given to the queues in the cycle it is made
   typedef struct packed {
     logic                    valid;
+    logic                    fast;
     lmc_col_src_e            src;
     logic [LMC_WR_IDX_W-1:0] entry;
   } lmc_pick_t;

@@ -801,6 +801,7 @@ module lmc_scheduler
                            |((col_rd_dir_conflict | col_wr_dir_conflict) & col_outrank_mask);
 
   assign sched_queue_pick.valid = col_issue_s0;
+  assign sched_queue_pick.fast  = 1'b0;
   assign sched_queue_pick.src   = (col_take_wr && !head_fill) ? LMC_SRC_WRITE :
                                   col_take_wr ? LMC_SRC_FILL : LMC_SRC_READ;
   assign sched_queue_pick.entry = head_index;

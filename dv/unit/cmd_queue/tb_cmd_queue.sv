@@ -753,6 +753,7 @@ module tb_cmd_queue;
           view_addr(queue_sched_wr_ent[entry]);
     end
     sched_queue_pick.valid = pick_q.valid;
+    sched_queue_pick.fast  = 1'b0;
     sched_queue_pick.src   = (pick_q.kind == PICK_READ) ? LMC_SRC_READ :
                              (pick_q.kind == PICK_WRITE) ? LMC_SRC_WRITE : LMC_SRC_FILL;
     sched_queue_pick.entry = LMC_WR_IDX_W'(pick_q.entry);
