@@ -89,19 +89,25 @@ makes it unschedulable (a merge or fill still pending, a pin, its issue). Stage
 2 ands its stage-1 candidates with the ``valid`` bits of the current cycle.
 
 The occupancy counts ``queue_sched_rd_count`` and ``queue_sched_wr_count`` are
-registers that equal the number of valid entries of each queue. The queue also
-registers ``queue_sched_rd_free``, the read entry that the next accepted read
-will take.
+registers that equal the number of allocated entries of each queue. A write
+entry that has issued but is still pinned by a forward stays in the count until
+it frees. The queue also registers ``queue_sched_rd_free``, the read entry that
+the next accepted read will take. It is meaningful while ``queue_map_rd_ready``
+is high.
 
 ``sched_queue_wr_closed`` is the scheduler's registered set of write entries
-that stage 2 may select for a column command in the current cycle. The queue
-merges no request into such an entry in that cycle or later, so a write never
-merges into an entry in the cycle the entry is selected.
+that stage 2 may select for a column command in the current cycle, fill reads
+included. The queue merges no request into such an entry in that cycle or
+later, so a write never merges into an entry in the cycle the entry is
+selected. Every write or fill pick must name an entry of the set.
 
 ``sched_queue_pick`` is combinational from stage 2 and names the entry behind
 the command loaded into the issue register at the end of the same cycle. Its
 ``fast`` bit marks a pick of the read entry that is being enqueued in that same
-cycle.
+cycle. A fast pick is legal only in a cycle in which a read moves into the
+queue (``map_queue_valid`` and ``queue_map_rd_ready`` high with a read kind)
+and both counts are zero. The queue then allocates ``queue_sched_rd_free``
+already selected, and the entry never appears in the view.
 
 Request path
 ============

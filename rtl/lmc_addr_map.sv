@@ -32,7 +32,8 @@ module lmc_addr_map
   output logic [LMC_COL_W-1:0]      map_seq_restart_col,
   output lmc_req_t                  map_queue_req,
   output logic                      map_queue_valid,
-  input logic                       queue_map_ready,
+  input logic                       queue_map_rd_ready,
+  input logic                       queue_map_wr_ready,
   output logic                      map_seq_idle
 );
 
@@ -128,6 +129,16 @@ module lmc_addr_map
     .map_seq_restart_col  (map_seq_restart_col)
   );
 
+  // Hand the output to the queue with the ready of its direction
+  logic map_queue_is_read;
+  logic map_queue_taken;
+
+  assign map_queue_is_read = (map_queue_req.kind == LMC_REQ_HOST_RD) ||
+                             (map_queue_req.kind == LMC_REQ_SCRUB_RD) ||
+                             (map_queue_req.kind == LMC_REQ_COPY_RD);
+  assign map_queue_taken   = map_queue_valid &&
+                             (map_queue_is_read ? queue_map_rd_ready : queue_map_wr_ready);
+
   // Arbitrate one request per cycle
   logic                    write_turn_q;
   logic [SCRUB_WAIT_W-1:0] scrub_wait_q;
@@ -136,7 +147,7 @@ module lmc_addr_map
   logic                    scrub_urgent_s0;
   logic                    host_request_s0;
 
-  assign load_s0          = !map_queue_valid || queue_map_ready;
+  assign load_s0          = !map_queue_valid || map_queue_taken;
   assign read_request_s0  = host_map_rd_valid;
   assign write_request_s0 = host_map_wr_valid && !write_hold_s0;
   assign host_request_s0  = read_request_s0 || write_request_s0;

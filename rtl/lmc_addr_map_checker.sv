@@ -17,7 +17,7 @@ module lmc_addr_map_checker
   input logic             map_seq_copy_restart,
   input lmc_req_t         map_queue_req,
   input logic             map_queue_valid,
-  input logic             queue_map_ready,
+  input logic             map_queue_taken,
   input logic             map_seq_idle,
   input logic             write_hold_s0,
   input logic             load_s0
@@ -27,7 +27,7 @@ module lmc_addr_map_checker
 
   // Output register holds until the queue takes it
   a_output_stable : assert property (@(posedge clk) disable iff (!rst_n)
-    map_queue_valid && !queue_map_ready |=> map_queue_valid && $stable(map_queue_req));
+    map_queue_valid && !map_queue_taken |=> map_queue_valid && $stable(map_queue_req));
 
   // One request enters the stage per cycle
   a_one_grant : assert property (@(posedge clk) disable iff (!rst_n)
@@ -92,7 +92,7 @@ bind lmc_addr_map lmc_addr_map_checker u_checker (
   .map_seq_copy_restart (map_seq_copy_restart),
   .map_queue_req       (map_queue_req),
   .map_queue_valid     (map_queue_valid),
-  .queue_map_ready     (queue_map_ready),
+  .map_queue_taken     (map_queue_taken),
   .map_seq_idle        (map_seq_idle),
   .write_hold_s0       (write_hold_s0),
   .load_s0             (load_s0)

@@ -4,7 +4,9 @@ module lmc_cmd_queue
   import lmc_pkg::*;
 #(
     parameter int unsigned RD_ENTRIES = LMC_RD_ENTRIES,
-    parameter int unsigned WR_ENTRIES = LMC_WR_ENTRIES
+    parameter int unsigned WR_ENTRIES = LMC_WR_ENTRIES,
+    localparam int unsigned RD_IDX_W = (RD_ENTRIES > 1) ? $clog2(RD_ENTRIES) : 1,
+    localparam int unsigned WR_IDX_W = (WR_ENTRIES > 1) ? $clog2(WR_ENTRIES) : 1
 ) (
     input  logic                                               clk,
     input  logic                                               rst_n,
@@ -14,7 +16,8 @@ module lmc_cmd_queue
     // verilator lint_on UNUSEDSIGNAL
     input  lmc_req_t                                           map_queue_req,
     input  logic                                               map_queue_valid,
-    output logic                                               queue_map_ready,
+    output logic                                               queue_map_rd_ready,
+    output logic                                               queue_map_wr_ready,
     output logic                                               queue_host_wr_ack,
     output lmc_rd_fwd_t                                        queue_all_fwd,
     input  logic                                               host_queue_fwd_ready,
@@ -24,11 +27,11 @@ module lmc_cmd_queue
     output logic           [   WR_ENTRIES-1:0]                 queue_sched_wr_due,
     output logic           [   RD_ENTRIES-1:0][RD_ENTRIES-1:0] queue_sched_rd_older,
     output logic           [   WR_ENTRIES-1:0][WR_ENTRIES-1:0] queue_sched_wr_older,
+    output logic           [              6:0]                 queue_sched_rd_count,
     output logic           [              6:0]                 queue_sched_wr_count,
-    // verilator lint_off UNUSEDSIGNAL
-    // The scheduler makes no fast pick yet
+    output logic           [     RD_IDX_W-1:0]                 queue_sched_rd_free,
+    input  logic           [   WR_ENTRIES-1:0]                 sched_queue_wr_closed,
     input  lmc_pick_t                                          sched_queue_pick,
-    // verilator lint_on UNUSEDSIGNAL
     input  lmc_cmd_issue_t                                     sched_all_cmd,
     input  logic           [LMC_BANKS_MAX-1:0]                 bank_all_open,
     input  logic           [LMC_BANKS_MAX-1:0][ LMC_ROW_W-1:0] bank_all_open_row,
@@ -42,15 +45,17 @@ module lmc_cmd_queue
     output logic           [              6:0]                 queue_regs_wr_count
 );
 
-  localparam int unsigned RD_IDX_W = (RD_ENTRIES > 1) ? $clog2(RD_ENTRIES) : 1;
-  localparam int unsigned WR_IDX_W = (WR_ENTRIES > 1) ? $clog2(WR_ENTRIES) : 1;
   localparam int unsigned COUNT_W = $clog2(RD_ENTRIES + 1);
   localparam int unsigned FILL_LINES = 4;
   localparam int unsigned HOLD_W = $clog2(FILL_LINES);
   localparam int unsigned BYTES_PER_WORD = LMC_AXI_STRB_WIDTH / LMC_WORDS;
 
   // Enqueue stage
-  logic                                                            ready_q;
+  logic                                                            rd_ready_q;
+  logic                                                            wr_ready_q;
+  logic                                                            rd_ready_next;
+  logic                                                            wr_ready_next;
+  logic                                                            req_is_read;
   logic                                                            accept;
   logic                                                            mirror_valid_q;
   logic                                                            mirror_go;
@@ -78,9 +83,8 @@ module lmc_cmd_queue
 
   // Read entries
   logic           [        RD_ENTRIES-1:0]                         rd_line_eq;
-  logic           [        RD_ENTRIES-1:0]                         rd_first_free;
+  logic                                                            rd_free_valid_next;
   logic           [        RD_ENTRIES-1:0]                         rd_alloc;
-  logic           [        RD_ENTRIES-1:0]                         rd_alloc_next;
   logic           [        RD_ENTRIES-1:0]                         rd_fwd;
   logic           [        RD_ENTRIES-1:0]                         rd_drop;
   logic           [        RD_ENTRIES-1:0]                         rd_picked;
@@ -98,10 +102,10 @@ module lmc_cmd_queue
 
   // Write entries
   logic           [        WR_ENTRIES-1:0]                         wr_line_eq;
-  logic           [        WR_ENTRIES-1:0]                         wr_first_free;
   logic           [          WR_IDX_W-1:0]                         wr_first_free_index;
+  logic                                                            wr_free_valid;
+  logic                                                            wr_free_valid_next;
   logic           [        WR_ENTRIES-1:0]                         wr_alloc;
-  logic           [        WR_ENTRIES-1:0]                         wr_alloc_next;
   logic           [        WR_ENTRIES-1:0]                         wr_picked;
   logic           [        WR_ENTRIES-1:0]                         wr_issued;
   logic           [        WR_ENTRIES-1:0]                         wr_newest;
@@ -118,7 +122,13 @@ module lmc_cmd_queue
   logic           [        WR_ENTRIES-1:0][         LMC_WORDS-1:0] wr_poison;
   lmc_dram_addr_t [        WR_ENTRIES-1:0]                         wr_addr;
   // verilator lint_off UNUSEDSIGNAL
-  // Pins, counters and buffer write stages are read by the bound checker
+  // Free entries, pins, counters, busy flags and buffer write stages are read
+  // by the bound checker
+  logic           [        RD_ENTRIES-1:0]                         rd_first_free;
+  logic                                                            rd_free_valid;
+  logic           [        WR_ENTRIES-1:0]                         wr_first_free;
+  logic                                                            hold_busy;
+  logic                                                            fwd_busy;
   logic           [        WR_ENTRIES-1:0]                         wr_pinned;
   logic           [        WR_ENTRIES-1:0][           COUNT_W-1:0] wr_pin_count;
   logic           [        WR_ENTRIES-1:0][           COUNT_W-1:0] wr_war_count;
@@ -134,11 +144,9 @@ module lmc_cmd_queue
   logic                                                            enq_wr_drop;
   logic                                                            enq_wr_merge;
   logic                                                            wr_alloc_valid;
-  logic                                                            wr_alloc_view_valid;
   logic                                                            wr_alloc_waw;
   logic           [           COUNT_W-1:0]                         wr_alloc_war_count;
   logic           [        WR_ENTRIES-1:0]                         wr_supersede;
-  logic           [        WR_ENTRIES-1:0]                         enq_hit;
   logic           [LMC_AXI_STRB_WIDTH-1:0]                         merge_keep;
   logic           [         LMC_WORDS-1:0]                         merge_rmw;
 
@@ -148,6 +156,7 @@ module lmc_cmd_queue
   logic           [        WR_ENTRIES-1:0][            HOLD_W-1:0] entry_line;
   logic                                                            copy_request;
   logic           [          WR_IDX_W-1:0]                         copy_source;
+  logic           [          WR_IDX_W-1:0]                         copy_owner;
   logic                                                            copy_grant;
   logic                                                            merge_request;
   logic                                                            merge_grant;
@@ -162,7 +171,7 @@ module lmc_cmd_queue
   logic                                                            fwd_poison_valid;
   logic           [          WR_IDX_W-1:0]                         fwd_poison_line;
   logic           [         LMC_WORDS-1:0]                         fwd_poison_words;
-  logic                                                            hold_busy;
+  logic                                                            hold_busy_next;
   logic                                                            merge_pending_next;
 
   // Forwarding
@@ -173,7 +182,7 @@ module lmc_cmd_queue
   logic           [          RD_IDX_W-1:0]                         fwd_retire_index;
   logic                                                            unpin_valid;
   logic           [          WR_IDX_W-1:0]                         unpin_index;
-  logic                                                            fwd_busy;
+  logic                                                            fwd_busy_next;
   logic                                                            fwd_denied;
 
   // Data buffer ports
@@ -196,28 +205,28 @@ module lmc_cmd_queue
   logic                                                            wline_valid_q;
   logic           [         LMC_WORDS-1:0]                         wline_mask_q;
   logic           [         LMC_WORDS-1:0]                         wline_poison_q;
-  logic                                                            ready_next;
+  logic                                                            port_stall;
   logic                                                            merged_q;
-  logic                                                            rd_quiet_q;
-  logic                                                            wr_quiet_q;
-  logic                                                            rd_alloc_view_valid;
-  logic                                                            view_is_read;
-  logic                                                            view_is_write;
-  logic           [        WR_ENTRIES-1:0]                         view_line_eq;
-  logic           [         LMC_WORDS-1:0]                         view_word_any;
-  logic           [         LMC_WORDS-1:0]                         view_word_full;
+  logic                                                            pick_wr_newest;
   logic           [                  11:0]                         age_cap_q;
   logic                                                            age_cap_zero_q;
   logic                                                            age_cap_due_q;
-  logic           [                   6:0]                         rd_count;
-  logic           [                   6:0]                         wr_count;
-  logic           [                   6:0]                         wr_pending;
+  logic           [                   6:0]                         rd_count_q;
+  logic           [                   6:0]                         wr_count_q;
+  logic           [                   6:0]                         rd_count_next;
+  logic           [                   6:0]                         wr_count_next;
+  logic                                                            wr_issue_free;
+  logic                                                            wr_late_free;
+  logic                                                            empty_next;
 
   // Take the mirror half ahead of new requests, once a write entry is free
-  assign accept = map_queue_valid && ready_q;
-  assign mirror_go = mirror_valid_q && (wr_alloc != '1);
+  assign req_is_read = (map_queue_req.kind == LMC_REQ_HOST_RD) ||
+                       (map_queue_req.kind == LMC_REQ_SCRUB_RD) ||
+                       (map_queue_req.kind == LMC_REQ_COPY_RD);
+  assign accept = map_queue_valid && (req_is_read ? rd_ready_q : wr_ready_q);
+  assign mirror_go = mirror_valid_q && wr_free_valid;
   assign enq_valid = accept || mirror_go;
-  assign enq_req = mirror_valid_q ? mirror_req_q : map_queue_req;
+  assign enq_req = mirror_go ? mirror_req_q : map_queue_req;
 
   assign enq_is_read     = (enq_req.kind == LMC_REQ_HOST_RD) || (enq_req.kind == LMC_REQ_SCRUB_RD) ||
                            (enq_req.kind == LMC_REQ_COPY_RD);
@@ -254,20 +263,9 @@ module lmc_cmd_queue
   assign wr_live         = wr_alloc & ~wr_issued;
   assign wr_match        = wr_line_eq & wr_live;
   assign wr_match_newest = wr_match & wr_newest;
-  assign wr_open         = wr_match_newest & ~wr_picked & ~wr_closed;
+  assign wr_open         = wr_match_newest & ~wr_picked & ~wr_closed & ~sched_queue_wr_closed;
   assign rd_dram         = rd_alloc & ~rd_fwd & ~rd_drop & ~rd_picked;
   assign rd_match        = rd_line_eq & rd_dram;
-
-  // Hide the newest entry of the request's line from the scheduler. This
-  // compare takes the request port straight, and a mirror half hides every
-  // write entry, to keep the enqueue mux off the path into the scheduler.
-  always_comb begin
-    for (int entry = 0; entry < WR_ENTRIES; entry++) begin
-      view_line_eq[entry] = (wr_addr[entry] == map_queue_req.addr);
-    end
-  end
-
-  assign enq_hit = mirror_go ? '1 : (accept ? (view_line_eq & wr_live & wr_newest) : '0);
 
   // Encode the newest match, which is one-hot or empty
   always_comb begin
@@ -281,11 +279,14 @@ module lmc_cmd_queue
                               (fill_done_valid && (fill_done_index == wr_newest_index));
 
   // A read forwards from the newest entry of its line. When that entry is
-  // already selected, its write issues next cycle and the read goes to DRAM
-  // behind it instead. A scrub read that meets a write entry is dropped.
+  // selected in this cycle or the last, its write issues before the read can
+  // and the read goes to DRAM behind it instead. A scrub read that meets a
+  // write entry is dropped.
+  assign pick_wr_newest = pick_wr && (sched_queue_pick.entry[WR_IDX_W-1:0] == wr_newest_index);
   assign rd_alloc_valid = enq_valid && enq_is_read;
   assign rd_alloc_drop = enq_is_scrub_rd && (wr_match != '0);
-  assign rd_alloc_fwd = !enq_is_scrub_rd && ((wr_match_newest & ~wr_picked) != '0);
+  assign rd_alloc_fwd = !enq_is_scrub_rd && ((wr_match_newest & ~wr_picked) != '0) &&
+                        !pick_wr_newest;
   assign rd_alloc_src_ready = wr_newest_complete;
 
   // Writes merge into the open entry of their line or take a new entry
@@ -305,27 +306,6 @@ module lmc_cmd_queue
       wr_alloc_war_count = wr_alloc_war_count + COUNT_W'(war_set[entry]);
     end
   end
-
-  // Show a new entry to the scheduler in its enqueue cycle only when the
-  // other queue was empty, so that the address compares stay off the path
-  // into the scheduler. A mirror half is never shown early, which lets the
-  // view decode the request port instead of the enqueue mux.
-  assign view_is_read  = (map_queue_req.kind == LMC_REQ_HOST_RD) ||
-                         (map_queue_req.kind == LMC_REQ_SCRUB_RD) ||
-                         (map_queue_req.kind == LMC_REQ_COPY_RD);
-  assign view_is_write = (map_queue_req.kind == LMC_REQ_HOST_WR) ||
-                         (map_queue_req.kind == LMC_REQ_COPY_WR);
-
-  always_comb begin
-    for (int word = 0; word < LMC_WORDS; word++) begin
-      view_word_any[word]  = |map_queue_req.strb[word*BYTES_PER_WORD+:BYTES_PER_WORD];
-      view_word_full[word] = &map_queue_req.strb[word*BYTES_PER_WORD+:BYTES_PER_WORD];
-    end
-  end
-
-  assign rd_alloc_view_valid = wr_quiet_q && !mirror_valid_q && view_is_read;
-  assign wr_alloc_view_valid = wr_quiet_q && rd_quiet_q && !mirror_valid_q && view_is_write &&
-                               (view_word_any != '0) && ((view_word_any & ~view_word_full) == '0);
 
   // Words of a merge that keep stored bytes need the stored word first
   always_comb begin
@@ -403,26 +383,27 @@ module lmc_cmd_queue
   assign mirror_valid_next = (accept && enq_is_write && map_queue_req.mirror) ||
                              (mirror_valid_q && !mirror_go);
 
-  // Ready stays low for a mirror half, a pending fill merge or a starved
-  // port B user, and needs one free entry in each queue beyond this cycle
-  always_comb begin
-    logic rd_room;
-    logic wr_room;
-    rd_room = ((~rd_alloc & ~((enq_valid && enq_is_read) ? rd_first_free : '0)) != '0);
-    wr_room = ((~wr_alloc & ~((enq_valid && enq_is_write) ? wr_first_free : '0)) != '0);
-    ready_next = rd_room && wr_room && !mirror_valid_next &&
-                 !merge_pending_next && !fwd_denied && !(copy_request && !copy_grant);
-  end
+  // Register the ready of each direction for the next cycle. A read needs a
+  // free read entry and a write a free write entry. Both wait for a pending
+  // fill merge or a starved port B user, and a read also skips the cycle in
+  // which a mirror half takes the enqueue stage.
+  assign port_stall = merge_pending_next || fwd_denied || (copy_request && !copy_grant);
+  assign rd_ready_next = rd_free_valid_next && !port_stall &&
+                         !(mirror_valid_next && wr_free_valid_next);
+  assign wr_ready_next = wr_free_valid_next && !port_stall && !mirror_valid_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ready_q <= 1'b0;
+      rd_ready_q <= 1'b0;
+      wr_ready_q <= 1'b0;
     end else begin
-      ready_q <= ready_next;
+      rd_ready_q <= rd_ready_next;
+      wr_ready_q <= wr_ready_next;
     end
   end
 
-  assign queue_map_ready = ready_q;
+  assign queue_map_rd_ready = rd_ready_q;
+  assign queue_map_wr_ready = wr_ready_q;
 
   // Decode the pick of this cycle and the command issued in it
   assign pick_rd = sched_queue_pick.valid && (sched_queue_pick.src == LMC_SRC_READ);
@@ -464,17 +445,6 @@ module lmc_cmd_queue
     end
   end
 
-  // Track empty queues for same-cycle candidacy
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_quiet_q <= 1'b1;
-      wr_quiet_q <= 1'b1;
-    end else begin
-      rd_quiet_q <= (rd_alloc_next == '0);
-      wr_quiet_q <= (wr_alloc_next == '0);
-    end
-  end
-
   // Register the organization, which is locked before any traffic
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -495,11 +465,8 @@ module lmc_cmd_queue
       .cfg_cap_zero        (age_cap_zero_q),
       .cfg_cap_due         (age_cap_due_q),
       .enq_addr            (enq_req.addr),
-      .view_addr           (map_queue_req.addr),
       .rd_line_eq          (rd_line_eq),
       .alloc_valid         (rd_alloc_valid),
-      .alloc_view_load     (accept),
-      .alloc_view_valid    (rd_alloc_view_valid),
       .alloc_fwd           (rd_alloc_fwd),
       .alloc_drop          (rd_alloc_drop),
       .alloc_link          (wr_newest_index),
@@ -508,11 +475,15 @@ module lmc_cmd_queue
       .alloc_qos_high      (enq_req.qos_high),
       .alloc_row_state     (enq_row_state),
       .rd_first_free       (rd_first_free),
+      .rd_free_index       (queue_sched_rd_free),
+      .rd_free_valid       (rd_free_valid),
+      .rd_free_valid_next  (rd_free_valid_next),
       .war_set             (war_set),
       .war_link            (wr_first_free_index),
       .src_done_valid      (fill_done_valid),
       .src_done_index      (fill_done_index),
       .pick_valid          (pick_rd),
+      .pick_fast           (sched_queue_pick.fast),
       .pick_index          (sched_queue_pick.entry[RD_IDX_W-1:0]),
       .issue_valid         (issue_rd),
       .issue_index         (sched_all_cmd.col_entry[RD_IDX_W-1:0]),
@@ -520,7 +491,6 @@ module lmc_cmd_queue
       .fwd_retire_index    (fwd_retire_index),
       .sched_all_cmd       (sched_all_cmd),
       .rd_alloc            (rd_alloc),
-      .rd_alloc_next       (rd_alloc_next),
       .rd_fwd              (rd_fwd),
       .rd_drop             (rd_drop),
       .rd_picked           (rd_picked),
@@ -546,12 +516,8 @@ module lmc_cmd_queue
       .cfg_cap_zero        (age_cap_zero_q),
       .cfg_cap_due         (age_cap_due_q),
       .enq_addr            (enq_req.addr),
-      .view_addr           (map_queue_req.addr),
       .wr_line_eq          (wr_line_eq),
-      .enq_hit             (enq_hit),
       .alloc_valid         (wr_alloc_valid),
-      .alloc_view_load     (accept),
-      .alloc_view_valid    (wr_alloc_view_valid),
       .alloc_strb          (enq_req.strb),
       .alloc_poison        (enq_req.poison),
       .alloc_qos_high      (enq_req.qos_high),
@@ -563,6 +529,9 @@ module lmc_cmd_queue
       .alloc_supersede     (wr_supersede),
       .wr_first_free       (wr_first_free),
       .wr_first_free_index (wr_first_free_index),
+      .wr_free_valid       (wr_free_valid),
+      .wr_free_valid_next  (wr_free_valid_next),
+      .sched_closed        (sched_queue_wr_closed),
       .merge_valid         (enq_wr_merge),
       .merge_index         (wr_newest_index),
       .merge_strb          (enq_req.strb),
@@ -579,13 +548,15 @@ module lmc_cmd_queue
       .fill_done_bad       (fill_done_bad),
       .entry_hold          (entry_hold),
       .entry_fill_ready    (entry_fill_ready),
+      .copy_start_valid    (copy_grant),
+      .copy_start_index    (copy_owner),
       .pick_valid          (pick_wr),
+      .pick_fill_valid     (pick_fill),
       .pick_index          (sched_queue_pick.entry[WR_IDX_W-1:0]),
       .issue_valid         (issue_wr),
       .issue_index         (issue_index),
       .sched_all_cmd       (sched_all_cmd),
       .wr_alloc            (wr_alloc),
-      .wr_alloc_next       (wr_alloc_next),
       .wr_picked           (wr_picked),
       .wr_issued           (wr_issued),
       .wr_newest           (wr_newest),
@@ -632,6 +603,7 @@ module lmc_cmd_queue
       .slot_all_cpl      (slot_all_cpl),
       .copy_request      (copy_request),
       .copy_source       (copy_source),
+      .copy_owner        (copy_owner),
       .copy_grant        (copy_grant),
       .portb_data_m1     (portb_data_m1),
       .merge_request     (merge_request),
@@ -645,6 +617,7 @@ module lmc_cmd_queue
       .fill_done_index   (fill_done_index),
       .fill_done_bad     (fill_done_bad),
       .hold_busy         (hold_busy),
+      .hold_busy_next    (hold_busy_next),
       .merge_pending_next(merge_pending_next)
   );
 
@@ -676,6 +649,7 @@ module lmc_cmd_queue
       .poison_line         (fwd_poison_line),
       .poison_words        (fwd_poison_words),
       .fwd_busy            (fwd_busy),
+      .fwd_busy_next       (fwd_busy_next),
       .fwd_denied          (fwd_denied)
   );
 
@@ -737,36 +711,43 @@ module lmc_cmd_queue
     queue_slot_wline.data      = issue_data_m1;
   end
 
-  // Count occupancy after this cycle
-  always_comb begin
-    rd_count   = '0;
-    wr_count   = '0;
-    wr_pending = '0;
-    for (int entry = 0; entry < RD_ENTRIES; entry++) begin
-      rd_count = rd_count + 7'(rd_alloc_next[entry]);
-    end
-    for (int entry = 0; entry < WR_ENTRIES; entry++) begin
-      wr_count   = wr_count + 7'(wr_alloc_next[entry]);
-      wr_pending = wr_pending + 7'(wr_live[entry]);
+  // Count allocations less every free of the cycle. A write entry frees at
+  // its issue unless a forward pins it, and a pinned entry frees late in the
+  // cycle after its last pin goes, so two write frees can meet in one cycle.
+  assign wr_issue_free = issue_wr && !wr_pinned[issue_index];
+  assign wr_late_free  = ((wr_alloc & wr_issued & ~wr_pinned) != '0);
+  assign rd_count_next = rd_count_q + 7'(rd_alloc_valid) - 7'(issue_rd) - 7'(fwd_retire_valid);
+  assign wr_count_next = wr_count_q + 7'(wr_alloc_valid) - 7'(wr_issue_free) - 7'(wr_late_free);
+
+  // Register the empty flag from the state of the next cycle
+  assign empty_next = (rd_count_next == '0) && (wr_count_next == '0) && !mirror_valid_next &&
+                      !fwd_busy_next && !hold_busy_next && !accept &&
+                      !(issue_rd || issue_fill || issue_wr);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_count_q <= '0;
+      wr_count_q <= '0;
+    end else begin
+      rd_count_q <= rd_count_next;
+      wr_count_q <= wr_count_next;
     end
   end
 
-  // Acknowledge, occupancy, empty flag and poison log
+  assign queue_sched_rd_count = rd_count_q;
+  assign queue_sched_wr_count = wr_count_q;
+  assign queue_regs_rd_count  = rd_count_q;
+  assign queue_regs_wr_count  = wr_count_q;
+
+  // Acknowledge, empty flag and poison log
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_host_wr_ack    <= 1'b0;
-      queue_regs_rd_count  <= '0;
-      queue_regs_wr_count  <= '0;
-      queue_sched_wr_count <= '0;
       queue_seq_empty      <= 1'b1;
       queue_regs_err       <= '0;
     end else begin
-      queue_host_wr_ack <= accept && (map_queue_req.kind == LMC_REQ_HOST_WR);
-      queue_regs_rd_count <= rd_count;
-      queue_regs_wr_count <= wr_count;
-      queue_sched_wr_count <= wr_pending;
-      queue_seq_empty      <= (rd_alloc_next == '0) && (wr_alloc_next == '0) && !mirror_valid_q &&
-                              !(accept && map_queue_req.mirror) && !fwd_busy && !hold_busy;
+      queue_host_wr_ack    <= accept && (map_queue_req.kind == LMC_REQ_HOST_WR);
+      queue_seq_empty      <= empty_next;
       queue_regs_err.valid <= fwd_poison_valid;
       if (fwd_poison_valid) begin
         queue_regs_err.kind  <= LMC_ERR_POISON;

@@ -15,12 +15,19 @@ module lmc_cmd_queue_checker
     // Ports
     input lmc_req_t                        map_queue_req,
     input logic                            map_queue_valid,
-    input logic                            queue_map_ready,
+    input logic                            queue_map_rd_ready,
+    input logic                            queue_map_wr_ready,
     input lmc_rd_fwd_t                     queue_all_fwd,
     input logic                            host_queue_fwd_ready,
     input lmc_sched_ent_t [RD_ENTRIES-1:0] queue_sched_rd_ent,
     input lmc_sched_ent_t [WR_ENTRIES-1:0] queue_sched_wr_ent,
     input lmc_pick_t                       sched_queue_pick,
+    input logic           [WR_ENTRIES-1:0] sched_queue_wr_closed,
+    input logic           [           6:0] queue_sched_rd_count,
+    input logic           [           6:0] queue_sched_wr_count,
+    input logic           [  RD_IDX_W-1:0] queue_sched_rd_free,
+    input logic                            queue_seq_empty,
+    input logic                            queue_host_wr_ack,
     // verilator lint_off UNUSEDSIGNAL
     // Only the valid and routing fields of these are checked
     input lmc_cmd_issue_t                  sched_all_cmd,
@@ -33,30 +40,38 @@ module lmc_cmd_queue_checker
     // Enqueue stage
     input logic                      accept,
     input logic                      enq_valid,
-    // verilator lint_off UNUSEDSIGNAL
-    // Only the address of the request in the enqueue stage is compared
-    input lmc_req_t                  enq_req,
-    // verilator lint_on UNUSEDSIGNAL
-    input logic                      merged_q,
+    input logic                      mirror_valid_q,
+    input logic                      rd_ready_q,
+    input logic                      wr_ready_q,
+    input logic                      rd_free_valid,
+    input logic                      wr_free_valid,
     input logic                      enq_wr_merge,
+    input logic                      rd_alloc_fwd,
+    input logic                      rd_alloc_drop,
     input logic     [ LMC_WORDS-1:0] merge_rmw,
     input logic     [  WR_IDX_W-1:0] wr_newest_index,
     input logic                      rd_alloc_valid,
     input logic                      wr_alloc_valid,
     input logic     [RD_ENTRIES-1:0] rd_first_free,
     input logic     [WR_ENTRIES-1:0] wr_first_free,
-    input logic     [WR_ENTRIES-1:0] enq_hit,
 
     // Entry state
     input logic           [RD_ENTRIES-1:0]               rd_alloc,
     input logic           [RD_ENTRIES-1:0]               rd_fwd,
     input logic           [RD_ENTRIES-1:0]               rd_drop,
     input logic           [RD_ENTRIES-1:0]               rd_war,
+    input logic           [RD_ENTRIES-1:0]               rd_picked,
     input logic           [RD_ENTRIES-1:0][WR_IDX_W-1:0] rd_link,
     input logic           [WR_ENTRIES-1:0]               wr_alloc,
     input logic           [WR_ENTRIES-1:0]               wr_live,
     input logic           [WR_ENTRIES-1:0]               wr_newest,
     input logic           [WR_ENTRIES-1:0]               wr_picked,
+    input logic           [WR_ENTRIES-1:0]               wr_issued,
+    input logic           [WR_ENTRIES-1:0]               wr_waw,
+    input logic           [WR_ENTRIES-1:0]               entry_hold,
+    input logic           [WR_ENTRIES-1:0]               entry_fill_ready,
+    input logic                                          fwd_busy,
+    input logic                                          hold_busy,
     input logic           [WR_ENTRIES-1:0]               wr_pinned,
     input logic           [WR_ENTRIES-1:0]               wr_closed,
     input logic           [WR_ENTRIES-1:0]               wr_complete,
@@ -93,8 +108,7 @@ module lmc_cmd_queue_checker
   logic [              31:0] reads_accepted;
   logic [              31:0] reads_retired;
   logic                      fill_forward_source_complete;
-  logic                      early_view_mismatch;
-  logic [LMC_BANK_IDX_W-1:0] enq_bank_index;
+  logic                      view_mismatch;
 
   // One open and one newest entry per line
   always_comb begin
@@ -142,27 +156,25 @@ module lmc_cmd_queue_checker
     end
   end
 
-  // An entry shown in its enqueue cycle carries the enqueued request
-  assign enq_bank_index = lmc_bank_index(
-      merged_q ? '0 : enq_req.addr.layer, {enq_req.addr.bank_group, enq_req.addr.bank}
-  );
-
+  // Every valid view entry is schedulable now, with the fill flag it needs
   always_comb begin
-    early_view_mismatch = 1'b0;
+    view_mismatch = 1'b0;
     for (int entry = 0; entry < RD_ENTRIES; entry++) begin
-      if (rd_first_free[entry] && queue_sched_rd_ent[entry].valid &&
-          (!rd_alloc_valid || (queue_sched_rd_ent[entry].bank != enq_bank_index) ||
-           (queue_sched_rd_ent[entry].row != enq_req.addr.row) ||
-           (queue_sched_rd_ent[entry].col != enq_req.addr.col))) begin
-        early_view_mismatch = 1'b1;
+      if (queue_sched_rd_ent[entry].valid &&
+          !(rd_alloc[entry] && !rd_fwd[entry] && !rd_drop[entry] && !rd_picked[entry])) begin
+        view_mismatch = 1'b1;
       end
     end
     for (int entry = 0; entry < WR_ENTRIES; entry++) begin
-      if (wr_first_free[entry] && queue_sched_wr_ent[entry].valid &&
-          (!wr_alloc_valid || (queue_sched_wr_ent[entry].bank != enq_bank_index) ||
-           (queue_sched_wr_ent[entry].row != enq_req.addr.row) ||
-           (queue_sched_wr_ent[entry].col != enq_req.addr.col))) begin
-        early_view_mismatch = 1'b1;
+      logic write_ready;
+      logic fill_ready;
+      write_ready = !wr_needs_fill[entry] && !entry_hold[entry] && (wr_war_count[entry] == '0);
+      fill_ready  = wr_needs_fill[entry] && entry_fill_ready[entry];
+      if (queue_sched_wr_ent[entry].valid &&
+          (!(wr_alloc[entry] && !wr_issued[entry] && !wr_picked[entry] && !wr_waw[entry] &&
+             (write_ready || fill_ready)) ||
+           (queue_sched_wr_ent[entry].fill != wr_needs_fill[entry]))) begin
+        view_mismatch = 1'b1;
       end
     end
   end
@@ -170,12 +182,13 @@ module lmc_cmd_queue_checker
   // Readiness of the picked entry
   assign pick_write_ready = queue_sched_wr_ent[sched_queue_pick.entry[WR_IDX_W-1:0]].valid &&
                             !queue_sched_wr_ent[sched_queue_pick.entry[WR_IDX_W-1:0]].fill &&
-                            !wr_needs_fill[sched_queue_pick.entry[WR_IDX_W-1:0]] &&
-                            !enq_hit[sched_queue_pick.entry[WR_IDX_W-1:0]];
+                            !wr_needs_fill[sched_queue_pick.entry[WR_IDX_W-1:0]];
   assign pick_fill_ready  = queue_sched_wr_ent[sched_queue_pick.entry[WR_IDX_W-1:0]].valid &&
-                            queue_sched_wr_ent[sched_queue_pick.entry[WR_IDX_W-1:0]].fill &&
-                            !enq_hit[sched_queue_pick.entry[WR_IDX_W-1:0]];
-  assign pick_read_ready = queue_sched_rd_ent[sched_queue_pick.entry[RD_IDX_W-1:0]].valid;
+                            queue_sched_wr_ent[sched_queue_pick.entry[WR_IDX_W-1:0]].fill;
+  assign pick_read_ready = sched_queue_pick.fast ?
+      (rd_alloc_valid && accept && !rd_alloc_fwd && !rd_alloc_drop &&
+       (sched_queue_pick.entry[RD_IDX_W-1:0] == queue_sched_rd_free)) :
+      queue_sched_rd_ent[sched_queue_pick.entry[RD_IDX_W-1:0]].valid;
 
   assign fill_forward_source_complete = !fwd_retire_valid || rd_drop[fwd_retire_index] ||
                                         wr_complete[rd_link[fwd_retire_index]];
@@ -198,18 +211,53 @@ module lmc_cmd_queue_checker
     end
   end
 
-  // Input handshake
-  a_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    map_queue_valid && !queue_map_ready |=> map_queue_valid && $stable(
-      map_queue_req
-  ));
-
+  // Input handshake per direction
   a_mirror_gap :
   assert property (@(posedge clk) disable iff (!rst_n)
     accept && map_queue_req.mirror &&
     ((map_queue_req.kind == LMC_REQ_HOST_WR) || (map_queue_req.kind == LMC_REQ_COPY_WR))
-    |=> !queue_map_ready);
+    |=> !queue_map_wr_ready);
+
+  a_read_ready_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_ready_q |-> rd_free_valid);
+
+  a_write_ready_room :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_ready_q |-> wr_free_valid);
+
+  a_ready_ports :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (queue_map_rd_ready == rd_ready_q) && (queue_map_wr_ready == wr_ready_q));
+
+  a_one_enqueue :
+  assert property (@(posedge clk) disable iff (!rst_n) !(accept && mirror_valid_q && wr_free_valid));
+
+  // The entry the next read takes is free
+  a_read_free_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_free_valid |-> !rd_alloc[queue_sched_rd_free]);
+
+  // Occupancy counts equal the allocated entries
+  a_read_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(queue_sched_rd_count) == 32'($countones(rd_alloc)));
+
+  a_write_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(queue_sched_wr_count) == 32'($countones(wr_alloc)));
+
+  a_one_late_free :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wr_alloc & wr_issued & ~wr_pinned));
+
+  c_both_queues_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (32'(queue_sched_rd_count) == RD_ENTRIES) && (32'(queue_sched_wr_count) == WR_ENTRIES));
+
+  // Empty flag describes the queue in the same cycle
+  a_empty_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_seq_empty == ((rd_alloc == '0) && (wr_alloc == '0) && !mirror_valid_q && !fwd_busy &&
+                        !hold_busy && !queue_host_wr_ack && !queue_slot_rtag_valid &&
+                        !queue_slot_wline.valid));
 
   // Host forwards held until taken
   a_forward_held :
@@ -253,8 +301,19 @@ module lmc_cmd_queue_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     enq_wr_merge |-> wr_live[wr_newest_index] && !wr_picked[wr_newest_index] &&
                      !wr_pinned[wr_newest_index] && !wr_closed[wr_newest_index] &&
+                     !sched_queue_wr_closed[wr_newest_index] &&
                      !(sched_queue_pick.valid && (sched_queue_pick.src == LMC_SRC_WRITE) &&
                        (sched_queue_pick.entry[WR_IDX_W-1:0] == wr_newest_index)));
+
+  // Picks come only from the entries the scheduler declared closed
+  a_pick_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_queue_pick.valid && (sched_queue_pick.src != LMC_SRC_READ)
+    |-> sched_queue_wr_closed[sched_queue_pick.entry[WR_IDX_W-1:0]]);
+
+  a_fast_read_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_queue_pick.valid && sched_queue_pick.fast |-> sched_queue_pick.src == LMC_SRC_READ);
 
   a_pinned_closed :
   assert property (@(posedge clk) disable iff (!rst_n) ((wr_alloc & wr_pinned & ~wr_closed) == '0));
@@ -297,8 +356,8 @@ module lmc_cmd_queue_checker
   a_one_buffer_write :
   assert property (@(posedge clk) disable iff (!rst_n) !(enq_write_m1 && fill_write_m1));
 
-  a_early_view :
-  assert property (@(posedge clk) disable iff (!rst_n) !early_view_mismatch);
+  a_view_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) !view_mismatch);
 
   a_merge_read_taken :
   assert property (@(posedge clk) disable iff (!rst_n)

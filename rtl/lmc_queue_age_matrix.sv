@@ -6,30 +6,27 @@ module lmc_queue_age_matrix #(
     input  logic                            clk,
     input  logic                            rst_n,
     input  logic [ENTRIES-1:0]              alloc_q,
-    input  logic [ENTRIES-1:0]              alloc_next,
+    input  logic [ENTRIES-1:0]              load,
     output logic [ENTRIES-1:0][ENTRIES-1:0] older
 );
 
-  logic                            update_enable;
-  logic [ENTRIES-1:0][ENTRIES-1:0] older_next;
-
-  // Keep every free row equal to the allocated set, so that an entry
-  // allocated in cycle k already shows every other entry as older during
-  // cycle k. A freed entry clears its column, so a reused entry starts
-  // younger than all others.
-  always_comb begin
-    for (int row = 0; row < ENTRIES; row++) begin
-      older_next[row] = alloc_next[row] ? (older[row] & alloc_next) : alloc_next;
-    end
-  end
-
-  assign update_enable = (alloc_next != alloc_q);
-
+  // Write only the row and column of the entry being allocated. Its row takes
+  // every allocated entry as older and its column clears, so it starts younger
+  // than all others. Bits left behind by a freed entry are never read, because
+  // the scheduler compares only valid entries and the column clears on reuse.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       older <= '0;
-    end else if (update_enable) begin
-      older <= older_next;
+    end else begin
+      for (int row = 0; row < ENTRIES; row++) begin
+        for (int column = 0; column < ENTRIES; column++) begin
+          if (load[row]) begin
+            older[row][column] <= alloc_q[column] && (column != row);
+          end else if (load[column]) begin
+            older[row][column] <= 1'b0;
+          end
+        end
+      end
     end
   end
 

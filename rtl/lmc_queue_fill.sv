@@ -36,6 +36,7 @@ module lmc_queue_fill
     // Copy from an older complete entry through read port B
     output logic                     copy_request,
     output logic [     WR_IDX_W-1:0] copy_source,
+    output logic [     WR_IDX_W-1:0] copy_owner,
     input  logic                     copy_grant,
     input  logic [LMC_LINE_BITS-1:0] portb_data_m1,
 
@@ -53,6 +54,7 @@ module lmc_queue_fill
 
     // Occupancy
     output logic hold_busy,
+    output logic hold_busy_next,
     output logic merge_pending_next
 );
 
@@ -172,7 +174,8 @@ module lmc_queue_fill
   end
 
   assign copy_request     = (copy_candidate != '0);
-  assign copy_source      = wr_waw_index[hold_owner[copy_line]];
+  assign copy_owner       = hold_owner[copy_line];
+  assign copy_source      = wr_waw_index[copy_owner];
   assign merge_request    = (merge_candidate != '0);
 
   assign fill_return      = slot_all_cpl.valid && (slot_all_cpl.tag.kind == LMC_RET_FILL);
@@ -288,10 +291,14 @@ module lmc_queue_fill
   end
 
   always_comb begin
-    hold_busy = 1'b0;
+    hold_busy      = 1'b0;
+    hold_busy_next = 1'b0;
     for (int line = 0; line < FILL_LINES; line++) begin
       if (hold_state[line] != HOLD_FREE) begin
         hold_busy = 1'b1;
+      end
+      if (hold_state_next[line] != HOLD_FREE) begin
+        hold_busy_next = 1'b1;
       end
     end
   end

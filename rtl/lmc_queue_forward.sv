@@ -41,6 +41,7 @@ module lmc_queue_forward
     output lmc_rd_fwd_t queue_all_fwd,
     input  logic        host_queue_fwd_ready,
     output logic        fwd_busy,
+    output logic        fwd_busy_next,
     output logic        fwd_denied
 );
 
@@ -180,6 +181,7 @@ module lmc_queue_forward
     queue_all_fwd.valid = fifo_valid[0];
   end
 
-  assign fwd_busy = (fifo_valid != '0) || stage_valid_m1;
+  assign fwd_busy      = (fifo_valid != '0) || stage_valid_m1;
+  assign fwd_busy_next = (fifo_valid_next != '0) || start;
 
 endmodule

@@ -18,13 +18,10 @@ module lmc_queue_rd_entries
 
     // Enqueue compare address
     input  lmc_dram_addr_t                  enq_addr,
-    input  lmc_dram_addr_t                  view_addr,
     output logic           [RD_ENTRIES-1:0] rd_line_eq,
 
-    // Allocation of the first free entry
+    // Allocation of the registered free entry
     input  logic                            alloc_valid,
-    input  logic                            alloc_view_load,
-    input  logic                            alloc_view_valid,
     input  logic                            alloc_fwd,
     input  logic                            alloc_drop,
     input  logic           [  WR_IDX_W-1:0] alloc_link,
@@ -33,6 +30,9 @@ module lmc_queue_rd_entries
     input  logic                            alloc_qos_high,
     input  lmc_row_state_e                  alloc_row_state,
     output logic           [RD_ENTRIES-1:0] rd_first_free,
+    output logic           [  RD_IDX_W-1:0] rd_free_index,
+    output logic                            rd_free_valid,
+    output logic                            rd_free_valid_next,
 
     // Write-after-read links set by a new write entry
     input logic [RD_ENTRIES-1:0] war_set,
@@ -44,6 +44,7 @@ module lmc_queue_rd_entries
 
     // Pick, issue and forward retire
     input logic                pick_valid,
+    input logic                pick_fast,
     input logic [RD_IDX_W-1:0] pick_index,
     input logic                issue_valid,
     input logic [RD_IDX_W-1:0] issue_index,
@@ -55,7 +56,6 @@ module lmc_queue_rd_entries
 
     // Entry state
     output logic         [RD_ENTRIES-1:0]               rd_alloc,
-    output logic         [RD_ENTRIES-1:0]               rd_alloc_next,
     output logic         [RD_ENTRIES-1:0]               rd_fwd,
     output logic         [RD_ENTRIES-1:0]               rd_drop,
     output logic         [RD_ENTRIES-1:0]               rd_picked,
@@ -73,27 +73,67 @@ module lmc_queue_rd_entries
   lmc_dram_addr_t [    RD_ENTRIES-1:0]                     rd_addr;
   logic           [    RD_ENTRIES-1:0]                     rd_qos_high;
   logic           [    RD_ENTRIES-1:0][              11:0] rd_age;
+  logic           [    RD_ENTRIES-1:0][              11:0] rd_age_next;
   logic           [    RD_ENTRIES-1:0][LMC_BANK_IDX_W-1:0] rd_bank;
   logic           [    RD_ENTRIES-1:0][     LMC_ROW_W-1:0] rd_row;
   lmc_row_state_e [    RD_ENTRIES-1:0]                     rd_row_state;
   logic           [    RD_ENTRIES-1:0]                     rd_load;
+  logic           [    RD_ENTRIES-1:0]                     rd_alloc_next;
   logic           [    RD_ENTRIES-1:0]                     rd_retire;
   logic           [    RD_ENTRIES-1:0]                     rd_pick_onehot;
+  logic           [    RD_ENTRIES-1:0]                     rd_view_valid;
+  logic           [    RD_ENTRIES-1:0]                     rd_view_valid_next;
+  logic           [    RD_ENTRIES-1:0]                     rd_past_cap;
+  logic           [    RD_ENTRIES-1:0]                     rd_due;
   logic           [LMC_BANK_IDX_W-1:0]                     alloc_bank;
-  logic           [LMC_BANK_IDX_W-1:0]                     view_bank;
+  logic           [    RD_ENTRIES-1:0]                     free_now;
+  logic           [    RD_ENTRIES-1:0]                     free_after;
+  logic           [    RD_ENTRIES-1:0]                     first_now;
+  logic           [    RD_ENTRIES-1:0]                     first_after;
+  logic           [      RD_IDX_W-1:0]                     free_index_next;
+  logic                                                    alloc_fast;
 
-  // Find the first free entry
+  // Decode the registered free entry
   always_comb begin
-    logic [RD_ENTRIES-1:0] free;
-    free          = ~rd_alloc;
-    rd_first_free = free & ~(free - RD_ENTRIES'(1));
+    for (int entry = 0; entry < RD_ENTRIES; entry++) begin
+      rd_first_free[entry] = rd_free_valid && (rd_free_index == RD_IDX_W'(entry));
+    end
+  end
+
+  // Find the next free entry a cycle ahead. Entries freed in this cycle are
+  // found one cycle later, which keeps retire decode off this search.
+  assign free_now    = ~rd_alloc;
+  assign free_after  = ~rd_alloc & ~rd_first_free;
+  assign first_now   = free_now & ~(free_now - RD_ENTRIES'(1));
+  assign first_after = free_after & ~(free_after - RD_ENTRIES'(1));
+
+  always_comb begin
+    logic [RD_ENTRIES-1:0] first;
+    first           = alloc_valid ? first_after : first_now;
+    free_index_next = '0;
+    for (int entry = 0; entry < RD_ENTRIES; entry++) begin
+      free_index_next |= first[entry] ? RD_IDX_W'(entry) : '0;
+    end
+    rd_free_valid_next = (first != '0);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_free_index <= '0;
+      rd_free_valid <= 1'b1;
+    end else begin
+      rd_free_index <= free_index_next;
+      rd_free_valid <= rd_free_valid_next;
+    end
   end
 
   // Decode allocation, pick and retire
+  assign alloc_fast = pick_valid && pick_fast;
+
   always_comb begin
     for (int entry = 0; entry < RD_ENTRIES; entry++) begin
       rd_load[entry] = alloc_valid && rd_first_free[entry];
-      rd_pick_onehot[entry] = pick_valid && (pick_index == RD_IDX_W'(entry));
+      rd_pick_onehot[entry] = pick_valid && !pick_fast && (pick_index == RD_IDX_W'(entry));
       rd_retire[entry]      = (issue_valid && (issue_index == RD_IDX_W'(entry))) ||
                               (fwd_retire_valid && (fwd_retire_index == RD_IDX_W'(entry)));
     end
@@ -105,41 +145,58 @@ module lmc_queue_rd_entries
   always_comb begin
     for (int entry = 0; entry < RD_ENTRIES; entry++) begin
       rd_line_eq[entry] = (rd_addr[entry] == enq_addr);
-      rd_bank[entry] = lmc_bank_index(cfg_merged ? '0 : rd_addr[entry].layer,
-                                      {rd_addr[entry].bank_group, rd_addr[entry].bank});
-      rd_row[entry] = rd_addr[entry].row;
+      rd_row[entry]     = rd_addr[entry].row;
     end
   end
 
   assign alloc_bank = lmc_bank_index(
       cfg_merged ? '0 : enq_addr.layer, {enq_addr.bank_group, enq_addr.bank}
   );
-  assign view_bank = lmc_bank_index(
-      cfg_merged ? '0 : view_addr.layer, {view_addr.bank_group, view_addr.bank}
-  );
+
+  // Age and view flags of the next cycle
+  always_comb begin
+    for (int entry = 0; entry < RD_ENTRIES; entry++) begin
+      if (rd_load[entry]) begin
+        rd_age_next[entry]        = cfg_age_cap;
+        rd_view_valid_next[entry] = !alloc_fwd && !alloc_drop && !alloc_fast;
+      end else begin
+        rd_age_next[entry]        = (rd_age[entry] != '0) ? rd_age[entry] - 12'd1 : '0;
+        rd_view_valid_next[entry] = rd_alloc[entry] && !rd_fwd[entry] && !rd_drop[entry] &&
+                                    !rd_picked[entry] && !rd_pick_onehot[entry] &&
+                                    !rd_retire[entry];
+      end
+    end
+  end
 
   // Control state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_alloc     <= '0;
-      rd_fwd       <= '0;
-      rd_drop      <= '0;
-      rd_picked    <= '0;
-      rd_war       <= '0;
-      rd_src_ready <= '0;
-      rd_link      <= '0;
-      rd_age       <= '0;
+      rd_alloc      <= '0;
+      rd_fwd        <= '0;
+      rd_drop       <= '0;
+      rd_picked     <= '0;
+      rd_war        <= '0;
+      rd_src_ready  <= '0;
+      rd_link       <= '0;
+      rd_age        <= '0;
+      rd_view_valid <= '0;
+      rd_past_cap   <= '0;
+      rd_due        <= '0;
     end else begin
-      rd_alloc <= rd_alloc_next;
+      rd_alloc      <= rd_alloc_next;
+      rd_view_valid <= rd_view_valid_next;
       for (int entry = 0; entry < RD_ENTRIES; entry++) begin
+        rd_age[entry] <= rd_age_next[entry];
+        rd_past_cap[entry] <= rd_load[entry] ? cfg_cap_zero : (rd_age[entry] <= 12'd1);
+        rd_due[entry] <= rd_view_valid_next[entry] &&
+                         (rd_load[entry] ? cfg_cap_due : (rd_age_next[entry] <= cfg_due_window));
         if (rd_load[entry]) begin
           rd_fwd[entry]       <= alloc_fwd;
           rd_drop[entry]      <= alloc_drop;
-          rd_picked[entry]    <= rd_pick_onehot[entry];
+          rd_picked[entry]    <= alloc_fast;
           rd_war[entry]       <= 1'b0;
           rd_src_ready[entry] <= alloc_src_ready;
           rd_link[entry]      <= alloc_link;
-          rd_age[entry]       <= cfg_age_cap;
         end else begin
           if (rd_pick_onehot[entry]) begin
             rd_picked[entry] <= 1'b1;
@@ -151,9 +208,6 @@ module lmc_queue_rd_entries
           if (src_done_valid && rd_fwd[entry] && (rd_link[entry] == src_done_index)) begin
             rd_src_ready[entry] <= 1'b1;
           end
-          if (rd_age[entry] != '0) begin
-            rd_age[entry] <= rd_age[entry] - 12'd1;
-          end
         end
       end
     end
@@ -164,6 +218,7 @@ module lmc_queue_rd_entries
     for (int entry = 0; entry < RD_ENTRIES; entry++) begin
       if (rd_load[entry]) begin
         rd_addr[entry]     <= enq_addr;
+        rd_bank[entry]     <= alloc_bank;
         rd_tag[entry]      <= alloc_tag;
         rd_qos_high[entry] <= alloc_qos_high;
       end
@@ -191,42 +246,27 @@ module lmc_queue_rd_entries
   lmc_queue_age_matrix #(
       .ENTRIES(RD_ENTRIES)
   ) u_age (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .alloc_q   (rd_alloc),
-      .alloc_next(rd_alloc_next),
-      .older     (queue_sched_rd_older)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .alloc_q(rd_alloc),
+      .load   (rd_load),
+      .older  (queue_sched_rd_older)
   );
 
-  // Scheduler view, with the entry being allocated shown in its own cycle.
-  // The fields of the first free entry always show the request port, since
-  // they mean nothing while that entry is invalid, and only valid waits for
-  // the allocation decision.
+  // Scheduler view, every field a register
   always_comb begin
     for (int entry = 0; entry < RD_ENTRIES; entry++) begin
-      lmc_sched_ent_t view;
-      view.fill = 1'b0;
-      if (rd_first_free[entry]) begin
-        view.valid     = alloc_view_load && alloc_view_valid;
-        view.bank      = view_bank;
-        view.row       = view_addr.row;
-        view.col       = view_addr.col;
-        view.row_state = alloc_row_state;
-        view.qos_high  = alloc_qos_high;
-        view.past_cap  = cfg_cap_zero;
-        queue_sched_rd_due[entry] = view.valid && cfg_cap_due;
-      end else begin
-        view.valid     = rd_alloc[entry] && !rd_fwd[entry] && !rd_drop[entry] && !rd_picked[entry];
-        view.bank      = rd_bank[entry];
-        view.row       = rd_addr[entry].row;
-        view.col       = rd_addr[entry].col;
-        view.row_state = rd_row_state[entry];
-        view.qos_high  = rd_qos_high[entry];
-        view.past_cap  = (rd_age[entry] == '0);
-        queue_sched_rd_due[entry] = view.valid && (rd_age[entry] <= cfg_due_window);
-      end
-      queue_sched_rd_ent[entry] = view;
+      queue_sched_rd_ent[entry].valid     = rd_view_valid[entry];
+      queue_sched_rd_ent[entry].fill      = 1'b0;
+      queue_sched_rd_ent[entry].bank      = rd_bank[entry];
+      queue_sched_rd_ent[entry].row       = rd_addr[entry].row;
+      queue_sched_rd_ent[entry].col       = rd_addr[entry].col;
+      queue_sched_rd_ent[entry].row_state = rd_row_state[entry];
+      queue_sched_rd_ent[entry].qos_high  = rd_qos_high[entry];
+      queue_sched_rd_ent[entry].past_cap  = rd_past_cap[entry];
     end
   end
+
+  assign queue_sched_rd_due = rd_due;
 
 endmodule

@@ -18,14 +18,10 @@ module lmc_queue_wr_entries
 
     // Enqueue compare address
     input  lmc_dram_addr_t                  enq_addr,
-    input  lmc_dram_addr_t                  view_addr,
     output logic           [WR_ENTRIES-1:0] wr_line_eq,
-    input  logic           [WR_ENTRIES-1:0] enq_hit,
 
-    // Allocation of the first free entry
+    // Allocation of the registered free entry
     input  logic                                    alloc_valid,
-    input  logic                                    alloc_view_load,
-    input  logic                                    alloc_view_valid,
     input  logic           [LMC_AXI_STRB_WIDTH-1:0] alloc_strb,
     input  logic           [         LMC_WORDS-1:0] alloc_poison,
     input  logic                                    alloc_qos_high,
@@ -37,6 +33,11 @@ module lmc_queue_wr_entries
     input  logic           [        WR_ENTRIES-1:0] alloc_supersede,
     output logic           [        WR_ENTRIES-1:0] wr_first_free,
     output logic           [          WR_IDX_W-1:0] wr_first_free_index,
+    output logic                                    wr_free_valid,
+    output logic                                    wr_free_valid_next,
+
+    // Entries the scheduler may select, closed to merging from now on
+    input logic [WR_ENTRIES-1:0] sched_closed,
 
     // Merge into an open entry
     input logic                          merge_valid,
@@ -61,9 +62,12 @@ module lmc_queue_wr_entries
     // Holding line state per entry
     input logic [WR_ENTRIES-1:0] entry_hold,
     input logic [WR_ENTRIES-1:0] entry_fill_ready,
+    input logic                  copy_start_valid,
+    input logic [  WR_IDX_W-1:0] copy_start_index,
 
     // Pick and issue of write commands
     input logic                pick_valid,
+    input logic                pick_fill_valid,
     input logic [WR_IDX_W-1:0] pick_index,
     input logic                issue_valid,
     input logic [WR_IDX_W-1:0] issue_index,
@@ -73,7 +77,6 @@ module lmc_queue_wr_entries
 
     // Entry state
     output logic           [WR_ENTRIES-1:0]                         wr_alloc,
-    output logic           [WR_ENTRIES-1:0]                         wr_alloc_next,
     output logic           [WR_ENTRIES-1:0]                         wr_picked,
     output logic           [WR_ENTRIES-1:0]                         wr_issued,
     output logic           [WR_ENTRIES-1:0]                         wr_newest,
@@ -104,36 +107,71 @@ module lmc_queue_wr_entries
   logic           [    WR_ENTRIES-1:0]                     wr_qos_high;
   logic           [    WR_ENTRIES-1:0]                     wr_war_wait;
   logic           [    WR_ENTRIES-1:0][              11:0] wr_age;
+  logic           [    WR_ENTRIES-1:0][              11:0] wr_age_next;
   logic           [    WR_ENTRIES-1:0][LMC_BANK_IDX_W-1:0] wr_bank;
   logic           [    WR_ENTRIES-1:0][     LMC_ROW_W-1:0] wr_row;
   lmc_row_state_e [    WR_ENTRIES-1:0]                     wr_row_state;
   logic           [    WR_ENTRIES-1:0]                     wr_load;
-  logic           [    WR_ENTRIES-1:0]                     wr_view_load;
+  logic           [    WR_ENTRIES-1:0]                     wr_alloc_next;
   logic           [    WR_ENTRIES-1:0]                     wr_retire;
   logic           [    WR_ENTRIES-1:0]                     wr_issue_onehot;
   logic           [    WR_ENTRIES-1:0]                     wr_pick_onehot;
+  logic           [    WR_ENTRIES-1:0]                     wr_fill_pick_onehot;
   logic           [    WR_ENTRIES-1:0]                     wr_merge_onehot;
   logic           [    WR_ENTRIES-1:0]                     wr_fill_onehot;
+  logic           [    WR_ENTRIES-1:0]                     wr_copy_onehot;
   logic           [    WR_ENTRIES-1:0]                     wr_pin_up;
   logic           [    WR_ENTRIES-1:0]                     wr_pin_down;
   logic           [    WR_ENTRIES-1:0]                     wr_war_down;
+  logic           [    WR_ENTRIES-1:0]                     wr_schedulable;
+  logic           [    WR_ENTRIES-1:0]                     wr_view_valid;
+  logic           [    WR_ENTRIES-1:0]                     wr_view_valid_next;
+  logic           [    WR_ENTRIES-1:0]                     wr_view_fill;
+  logic           [    WR_ENTRIES-1:0]                     wr_past_cap;
+  logic           [    WR_ENTRIES-1:0]                     wr_due;
   logic           [LMC_BANK_IDX_W-1:0]                     alloc_bank;
-  logic           [LMC_BANK_IDX_W-1:0]                     view_bank;
   logic           [     LMC_WORDS-1:0]                     merge_full;
   logic           [     LMC_WORDS-1:0]                     merge_any;
   logic           [     LMC_WORDS-1:0]                     alloc_full;
   logic           [     LMC_WORDS-1:0]                     alloc_any;
+  logic                                                    alloc_partial;
+  logic           [    WR_ENTRIES-1:0]                     free_now;
+  logic           [    WR_ENTRIES-1:0]                     free_after;
+  logic           [    WR_ENTRIES-1:0]                     first_now;
+  logic           [    WR_ENTRIES-1:0]                     first_after;
+  logic           [      WR_IDX_W-1:0]                     free_index_next;
 
-  // Find the first free entry
+  // Decode the registered free entry
   always_comb begin
-    logic [WR_ENTRIES-1:0] free;
-    free                = ~wr_alloc;
-    wr_first_free       = free & ~(free - WR_ENTRIES'(1));
-    wr_first_free_index = '0;
-    for (int entry = WR_ENTRIES - 1; entry >= 0; entry--) begin
-      if (free[entry]) begin
-        wr_first_free_index = WR_IDX_W'(entry);
-      end
+    for (int entry = 0; entry < WR_ENTRIES; entry++) begin
+      wr_first_free[entry] = wr_free_valid && (wr_first_free_index == WR_IDX_W'(entry));
+    end
+  end
+
+  // Find the next free entry a cycle ahead. Entries freed in this cycle are
+  // found one cycle later, which keeps retire decode off this search.
+  assign free_now    = ~wr_alloc;
+  assign free_after  = ~wr_alloc & ~wr_first_free;
+  assign first_now   = free_now & ~(free_now - WR_ENTRIES'(1));
+  assign first_after = free_after & ~(free_after - WR_ENTRIES'(1));
+
+  always_comb begin
+    logic [WR_ENTRIES-1:0] first;
+    first           = alloc_valid ? first_after : first_now;
+    free_index_next = '0;
+    for (int entry = 0; entry < WR_ENTRIES; entry++) begin
+      free_index_next |= first[entry] ? WR_IDX_W'(entry) : '0;
+    end
+    wr_free_valid_next = (first != '0);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_first_free_index <= '0;
+      wr_free_valid       <= 1'b1;
+    end else begin
+      wr_first_free_index <= free_index_next;
+      wr_free_valid       <= wr_free_valid_next;
     end
   end
 
@@ -147,15 +185,20 @@ module lmc_queue_wr_entries
     end
   end
 
+  assign alloc_partial = ((alloc_any & ~alloc_full) != '0);
+
   // Derived entry state
   always_comb begin
     for (int entry = 0; entry < WR_ENTRIES; entry++) begin
+      logic write_ready;
+      logic fill_ready;
       wr_load[entry] = alloc_valid && wr_first_free[entry];
-      wr_view_load[entry] = alloc_view_load && wr_first_free[entry];
       wr_issue_onehot[entry] = issue_valid && (issue_index == WR_IDX_W'(entry));
       wr_pick_onehot[entry] = pick_valid && (pick_index == WR_IDX_W'(entry));
+      wr_fill_pick_onehot[entry] = pick_fill_valid && (pick_index == WR_IDX_W'(entry));
       wr_merge_onehot[entry] = merge_valid && (merge_index == WR_IDX_W'(entry));
       wr_fill_onehot[entry] = fill_done_valid && (fill_done_index == WR_IDX_W'(entry));
+      wr_copy_onehot[entry] = copy_start_valid && (copy_start_index == WR_IDX_W'(entry));
       wr_pin_up[entry] = pin_inc_valid && (pin_inc_index == WR_IDX_W'(entry));
       wr_pin_down[entry] = pin_dec_valid && (pin_dec_index == WR_IDX_W'(entry));
       wr_war_down[entry] = war_dec_valid && (war_dec_index == WR_IDX_W'(entry));
@@ -167,10 +210,12 @@ module lmc_queue_wr_entries
                                 (wr_pinned[entry] && !(&wr_full[entry])));
       wr_retire[entry]       = wr_alloc[entry] && (wr_issued[entry] || wr_issue_onehot[entry]) &&
                                !wr_pinned[entry];
-      wr_bank[entry] = lmc_bank_index(cfg_merged ? '0 : wr_addr[entry].layer,
-                                      {wr_addr[entry].bank_group, wr_addr[entry].bank});
       wr_row[entry] = wr_addr[entry].row;
       wr_line_eq[entry] = (wr_addr[entry] == enq_addr);
+      write_ready = !wr_needs_fill[entry] && !entry_hold[entry] && !wr_war_wait[entry];
+      fill_ready = wr_needs_fill[entry] && entry_fill_ready[entry];
+      wr_schedulable[entry] = wr_alloc[entry] && !wr_issued[entry] && !wr_picked[entry] &&
+                              !wr_waw[entry] && (write_ready || fill_ready);
     end
   end
 
@@ -178,35 +223,62 @@ module lmc_queue_wr_entries
   assign alloc_bank = lmc_bank_index(
       cfg_merged ? '0 : enq_addr.layer, {enq_addr.bank_group, enq_addr.bank}
   );
-  assign view_bank = lmc_bank_index(
-      cfg_merged ? '0 : view_addr.layer, {view_addr.bank_group, view_addr.bank}
-  );
+
+  // Age and view flags of the next cycle. An entry leaves the view for the
+  // cycle after any event that can change its candidacy or its fill flag.
+  always_comb begin
+    for (int entry = 0; entry < WR_ENTRIES; entry++) begin
+      if (wr_load[entry]) begin
+        wr_age_next[entry]        = cfg_age_cap;
+        wr_view_valid_next[entry] = !alloc_waw && !alloc_partial && (alloc_war_count == '0);
+      end else begin
+        wr_age_next[entry]        = (wr_age[entry] != '0) ? wr_age[entry] - 12'd1 : '0;
+        wr_view_valid_next[entry] = wr_schedulable[entry] && !wr_pick_onehot[entry] &&
+                                    !wr_fill_pick_onehot[entry] &&
+                                    !wr_issue_onehot[entry] && !wr_merge_onehot[entry] &&
+                                    !wr_fill_onehot[entry] && !wr_copy_onehot[entry] &&
+                                    !wr_pin_up[entry] && !wr_pin_down[entry];
+      end
+    end
+  end
 
   // Control state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_alloc     <= '0;
-      wr_picked    <= '0;
-      wr_issued    <= '0;
-      wr_newest    <= '0;
-      wr_closed    <= '0;
-      wr_waw       <= '0;
-      wr_waw_index <= '0;
-      wr_waw_ready <= '0;
-      wr_filled    <= '0;
-      wr_strb      <= '0;
-      wr_written   <= '0;
-      wr_full      <= '0;
-      wr_poison    <= '0;
-      wr_pin_count <= '0;
-      wr_war_count <= '0;
-      wr_qos_high  <= '0;
-      wr_age       <= '0;
+      wr_alloc      <= '0;
+      wr_picked     <= '0;
+      wr_issued     <= '0;
+      wr_newest     <= '0;
+      wr_closed     <= '0;
+      wr_waw        <= '0;
+      wr_waw_index  <= '0;
+      wr_waw_ready  <= '0;
+      wr_filled     <= '0;
+      wr_strb       <= '0;
+      wr_written    <= '0;
+      wr_full       <= '0;
+      wr_poison     <= '0;
+      wr_pin_count  <= '0;
+      wr_war_count  <= '0;
+      wr_qos_high   <= '0;
+      wr_age        <= '0;
+      wr_view_valid <= '0;
+      wr_view_fill  <= '0;
+      wr_past_cap   <= '0;
+      wr_due        <= '0;
     end else begin
-      wr_alloc <= wr_alloc_next;
+      wr_alloc      <= wr_alloc_next;
+      wr_view_valid <= wr_view_valid_next;
       for (int entry = 0; entry < WR_ENTRIES; entry++) begin
+        wr_age[entry] <= wr_age_next[entry];
+        wr_view_fill[entry] <= wr_load[entry] ? alloc_partial : wr_needs_fill[entry];
+        wr_past_cap[entry] <= wr_load[entry] ? cfg_cap_zero : (wr_age[entry] <= 12'd1);
+        wr_due[entry] <= (wr_load[entry] ||
+                          (wr_alloc[entry] && !wr_issued[entry] && !wr_picked[entry] &&
+                           !wr_pick_onehot[entry] && !wr_issue_onehot[entry])) &&
+                         (wr_load[entry] ? cfg_cap_due : (wr_age_next[entry] <= cfg_due_window));
         if (wr_load[entry]) begin
-          wr_picked[entry]    <= wr_pick_onehot[entry];
+          wr_picked[entry]    <= 1'b0;
           wr_issued[entry]    <= 1'b0;
           wr_newest[entry]    <= 1'b1;
           wr_closed[entry]    <= 1'b0;
@@ -221,7 +293,6 @@ module lmc_queue_wr_entries
           wr_pin_count[entry] <= '0;
           wr_war_count[entry] <= alloc_war_count;
           wr_qos_high[entry]  <= alloc_qos_high;
-          wr_age[entry]       <= cfg_age_cap;
         end else begin
           // Selection closes the entry, issue ends its write
           if (wr_pick_onehot[entry]) begin
@@ -234,8 +305,8 @@ module lmc_queue_wr_entries
             wr_newest[entry] <= 1'b0;
           end
 
-          // A forward closes the entry to merging for good
-          if (wr_pin_up[entry]) begin
+          // A forward or a chance of selection closes the entry to merging for good
+          if (wr_pin_up[entry] || (wr_alloc[entry] && sched_closed[entry])) begin
             wr_closed[entry] <= 1'b1;
           end
 
@@ -278,20 +349,17 @@ module lmc_queue_wr_entries
           if (wr_war_down[entry]) begin
             wr_war_count[entry] <= wr_war_count[entry] - COUNT_W'(1);
           end
-
-          if (wr_age[entry] != '0) begin
-            wr_age[entry] <= wr_age[entry] - 12'd1;
-          end
         end
       end
     end
   end
 
-  // Address, written only at allocation
+  // Address and bank, written only at allocation
   always_ff @(posedge clk) begin
     for (int entry = 0; entry < WR_ENTRIES; entry++) begin
       if (wr_load[entry]) begin
         wr_addr[entry] <= enq_addr;
+        wr_bank[entry] <= alloc_bank;
       end
     end
   end
@@ -317,48 +385,27 @@ module lmc_queue_wr_entries
   lmc_queue_age_matrix #(
       .ENTRIES(WR_ENTRIES)
   ) u_age (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .alloc_q   (wr_alloc),
-      .alloc_next(wr_alloc_next),
-      .older     (queue_sched_wr_older)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .alloc_q(wr_alloc),
+      .load   (wr_load),
+      .older  (queue_sched_wr_older)
   );
 
-  // Scheduler view. An entry that the request in the enqueue stage hits is
-  // hidden for that cycle, so a merge or a forward never meets a pick. The
-  // first free entry shows the request port as in the read queue.
+  // Scheduler view, every field a register
   always_comb begin
     for (int entry = 0; entry < WR_ENTRIES; entry++) begin
-      lmc_sched_ent_t view;
-      logic           write_ready;
-      logic           fill_ready;
-      write_ready = !wr_needs_fill[entry] && !entry_hold[entry] && !wr_war_wait[entry];
-      fill_ready  = wr_needs_fill[entry] && entry_fill_ready[entry];
-      if (wr_first_free[entry]) begin
-        view.valid     = wr_view_load[entry] && alloc_view_valid;
-        view.fill      = 1'b0;
-        view.bank      = view_bank;
-        view.row       = view_addr.row;
-        view.col       = view_addr.col;
-        view.row_state = alloc_row_state;
-        view.qos_high  = alloc_qos_high;
-        view.past_cap  = cfg_cap_zero;
-        queue_sched_wr_due[entry] = view.valid && cfg_cap_due;
-      end else begin
-        queue_sched_wr_due[entry] = wr_alloc[entry] && !wr_issued[entry] && !wr_picked[entry]
-                                    && (wr_age[entry] <= cfg_due_window);
-        view.valid     = wr_alloc[entry] && !wr_issued[entry] && !wr_picked[entry] &&
-                         !wr_waw[entry] && !enq_hit[entry] && (write_ready || fill_ready);
-        view.fill = wr_needs_fill[entry];
-        view.bank = wr_bank[entry];
-        view.row = wr_addr[entry].row;
-        view.col = wr_addr[entry].col;
-        view.row_state = wr_row_state[entry];
-        view.qos_high = wr_qos_high[entry];
-        view.past_cap = (wr_age[entry] == '0);
-      end
-      queue_sched_wr_ent[entry] = view;
+      queue_sched_wr_ent[entry].valid     = wr_view_valid[entry];
+      queue_sched_wr_ent[entry].fill      = wr_view_fill[entry];
+      queue_sched_wr_ent[entry].bank      = wr_bank[entry];
+      queue_sched_wr_ent[entry].row       = wr_addr[entry].row;
+      queue_sched_wr_ent[entry].col       = wr_addr[entry].col;
+      queue_sched_wr_ent[entry].row_state = wr_row_state[entry];
+      queue_sched_wr_ent[entry].qos_high  = wr_qos_high[entry];
+      queue_sched_wr_ent[entry].past_cap  = wr_past_cap[entry];
     end
   end
+
+  assign queue_sched_wr_due = wr_due;
 
 endmodule

@@ -197,7 +197,8 @@ module lmc_top
   // Request pipeline to queues
   lmc_req_t          map_queue_req;
   logic              map_queue_valid;
-  logic              queue_map_ready;
+  logic              queue_map_rd_ready;
+  logic              queue_map_wr_ready;
 
   // Queue responses
   logic              queue_host_wr_ack;
@@ -217,6 +218,12 @@ module lmc_top
   logic [WR_ENTRIES-1:0][WR_ENTRIES-1:0]             queue_sched_wr_older;
   logic [6:0]                                        queue_sched_wr_count;
   lmc_pick_t                                         sched_queue_pick;
+  logic [WR_ENTRIES-1:0]                             sched_queue_wr_closed;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the two-stage scheduler's idle fast path once it is connected
+  logic [6:0]                                        queue_sched_rd_count;
+  logic [$clog2(RD_ENTRIES)-1:0]                     queue_sched_rd_free;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Issued commands
   lmc_cmd_issue_t    sched_all_cmd;
@@ -427,7 +434,8 @@ module lmc_top
     .map_seq_restart_col  (map_seq_restart_col),
     .map_queue_req        (map_queue_req),
     .map_queue_valid      (map_queue_valid),
-    .queue_map_ready      (queue_map_ready),
+    .queue_map_rd_ready   (queue_map_rd_ready),
+    .queue_map_wr_ready   (queue_map_wr_ready),
     .map_seq_idle         (map_seq_idle)
   );
 
@@ -441,7 +449,8 @@ module lmc_top
     .cfg                   (regs_all_cfg),
     .map_queue_req         (map_queue_req),
     .map_queue_valid       (map_queue_valid),
-    .queue_map_ready       (queue_map_ready),
+    .queue_map_rd_ready    (queue_map_rd_ready),
+    .queue_map_wr_ready    (queue_map_wr_ready),
     .queue_host_wr_ack     (queue_host_wr_ack),
     .queue_all_fwd         (queue_all_fwd),
     .host_queue_fwd_ready  (host_queue_fwd_ready),
@@ -451,7 +460,10 @@ module lmc_top
     .queue_sched_wr_due    (queue_sched_wr_due),
     .queue_sched_rd_older  (queue_sched_rd_older),
     .queue_sched_wr_older  (queue_sched_wr_older),
+    .queue_sched_rd_count  (queue_sched_rd_count),
     .queue_sched_wr_count  (queue_sched_wr_count),
+    .queue_sched_rd_free   (queue_sched_rd_free),
+    .sched_queue_wr_closed (sched_queue_wr_closed),
     .sched_queue_pick      (sched_queue_pick),
     .sched_all_cmd         (sched_all_cmd),
     .bank_all_open         (bank_all_open),
@@ -465,6 +477,15 @@ module lmc_top
     .queue_regs_rd_count   (queue_regs_rd_count),
     .queue_regs_wr_count   (queue_regs_wr_count)
   );
+
+  // Close every write entry the scheduler can see to merging. The single-stage
+  // scheduler picks from the current view, so its selectable set is the set of
+  // valid write entries until it drives its own registered set.
+  always_comb begin
+    for (int entry = 0; entry < WR_ENTRIES; entry++) begin
+      sched_queue_wr_closed[entry] = queue_sched_wr_ent[entry].valid;
+    end
+  end
 
   // Scheduler
   lmc_scheduler #(

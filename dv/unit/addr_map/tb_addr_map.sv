@@ -41,7 +41,8 @@ module tb_addr_map;
   logic [LMC_COL_W-1:0]       map_seq_restart_col;
   lmc_req_t                   map_queue_req;
   logic                       map_queue_valid;
-  logic                       queue_map_ready;
+  logic                       queue_map_rd_ready;
+  logic                       queue_map_wr_ready;
   logic                       map_seq_idle;
 
   lmc_addr_map #(
@@ -71,7 +72,8 @@ module tb_addr_map;
     .map_seq_restart_col  (map_seq_restart_col),
     .map_queue_req        (map_queue_req),
     .map_queue_valid      (map_queue_valid),
-    .queue_map_ready      (queue_map_ready),
+    .queue_map_rd_ready   (queue_map_rd_ready),
+    .queue_map_wr_ready   (queue_map_wr_ready),
     .map_seq_idle         (map_seq_idle)
   );
 
@@ -82,6 +84,10 @@ module tb_addr_map;
     error_count++;
     $display("TEST FAILED: %s", reason);
     $fatal(1, reason);
+  endfunction
+
+  function automatic bit is_read_kind(lmc_req_kind_e kind);
+    return kind inside {LMC_REQ_HOST_RD, LMC_REQ_SCRUB_RD, LMC_REQ_COPY_RD};
   endfunction
 
   function automatic int unsigned chance(int unsigned range);
@@ -551,7 +557,8 @@ module tb_addr_map;
       if (map_queue_valid && expected.size() == 0) fail($sformatf("cycle %0d: spurious output", cycle));
       if (!map_queue_valid && expected.size() > 0) fail($sformatf("cycle %0d: output lost", cycle));
       if (map_queue_valid != !map_seq_idle) fail("map_seq_idle disagrees with the output register");
-      if (map_queue_valid && queue_map_ready) begin
+      if (map_queue_valid && (is_read_kind(map_queue_req.kind) ? queue_map_rd_ready :
+                                                                   queue_map_wr_ready)) begin
         check_output(map_queue_req, expected[0]);
         count_out[int'(expected[0].kind)]++;
         void'(expected.pop_front());
@@ -698,7 +705,8 @@ module tb_addr_map;
     seq_map_copy_valid  <= engine.valid;
     seq_map_copy_req    <= engine.req;
     seq_map_copy_window <= engine.window;
-    queue_map_ready     <= chance(100) < ready_rate;
+    queue_map_rd_ready  <= chance(100) < ready_rate;
+    queue_map_wr_ready  <= chance(100) < ready_rate;
   end
 
   // Random map configuration with distinct selects, some fields unused

@@ -46,7 +46,11 @@ module tb_cmd_queue;
   lmc_cfg_t                                           cfg;
   lmc_req_t                                           map_queue_req;
   logic                                               map_queue_valid;
-  logic                                               queue_map_ready;
+  logic                                               queue_map_rd_ready;
+  logic                                               queue_map_wr_ready;
+  logic           [              6:0]                 queue_sched_rd_count;
+  logic           [    $clog2(RD_ENTRIES)-1:0]        queue_sched_rd_free;
+  logic           [   WR_ENTRIES-1:0]                 sched_queue_wr_closed;
   logic                                               queue_host_wr_ack;
   lmc_rd_fwd_t                                        queue_all_fwd;
   logic                                               host_queue_fwd_ready;
@@ -77,7 +81,8 @@ module tb_cmd_queue;
       .cfg                  (cfg),
       .map_queue_req        (map_queue_req),
       .map_queue_valid      (map_queue_valid),
-      .queue_map_ready      (queue_map_ready),
+      .queue_map_rd_ready   (queue_map_rd_ready),
+      .queue_map_wr_ready   (queue_map_wr_ready),
       .queue_host_wr_ack    (queue_host_wr_ack),
       .queue_all_fwd        (queue_all_fwd),
       .host_queue_fwd_ready (host_queue_fwd_ready),
@@ -85,7 +90,10 @@ module tb_cmd_queue;
       .queue_sched_wr_ent   (queue_sched_wr_ent),
       .queue_sched_rd_older (queue_sched_rd_older),
       .queue_sched_wr_older (queue_sched_wr_older),
+      .queue_sched_rd_count (queue_sched_rd_count),
       .queue_sched_wr_count (queue_sched_wr_count),
+      .queue_sched_rd_free  (queue_sched_rd_free),
+      .sched_queue_wr_closed(sched_queue_wr_closed),
       .sched_queue_pick     (sched_queue_pick),
       .sched_all_cmd        (sched_all_cmd),
       .bank_all_open        (bank_all_open),
@@ -138,7 +146,10 @@ module tb_cmd_queue;
 
   order_note_t pick_notes           [RD_ENTRIES][$];
   order_note_t wait_notes           [RD_ENTRIES][$];
-  int          same_cycle_kind;
+  bit             fast_offer;
+  bit             pick_fast;
+  lmc_dram_addr_t request_fast_addr;
+  bit          request_accepted;
 
   // Scheduler and environment policy
   bit          allow_read;
@@ -164,7 +175,7 @@ module tb_cmd_queue;
   int unsigned count_accepted;
   int unsigned count_ready_low;
   int unsigned count_order_checks;
-  int unsigned count_same_cycle;
+  int unsigned count_fast_picks;
 
   task automatic fail(string reason);
     $display("[%0d] TEST FAILED: %s", cycle, reason);
@@ -549,18 +560,17 @@ module tb_cmd_queue;
     map_queue_valid = request_active;
     map_queue_req   = request_active ? request_current : '0;
 
-    // Request handshake at the end of this cycle
-    expect_ack      = 1'b0;
-    same_cycle_kind = 0;
-    if (request_active && queue_map_ready && queue_seq_empty) begin
-      if (request_current.kind inside {LMC_REQ_HOST_RD, LMC_REQ_COPY_RD, LMC_REQ_SCRUB_RD}) begin
-        same_cycle_kind = 1;
-      end else if ((request_current.kind inside {LMC_REQ_HOST_WR, LMC_REQ_COPY_WR}) &&
-                   (request_current.strb == '1)) begin
-        same_cycle_kind = 2;
-      end
-    end
-    if (request_active && queue_map_ready) begin
+    // Request handshake at the end of this cycle, with the ready of its direction
+    expect_ack       = 1'b0;
+    request_accepted = request_active && (is_read_kind(request_current.kind) ?
+                                          queue_map_rd_ready : queue_map_wr_ready);
+
+    // Offer a read into two empty queues to the pick of this cycle, as the
+    // scheduler's idle fast path does
+    fast_offer = request_accepted && is_read_kind(request_current.kind) &&
+                 (queue_sched_rd_count == '0) && (queue_sched_wr_count == '0);
+    request_fast_addr = request_current.addr;
+    if (request_accepted) begin
       if (verbose) begin
         $display("[%0d] accept kind %0d addr %h tag %h strb %h", cycle, request_current.kind,
                  request_current.addr, request_current.tag, request_current.strb);
@@ -650,6 +660,10 @@ module tb_cmd_queue;
     return (bank_row[view.bank] == view.row) ? LMC_ROWST_HIT : LMC_ROWST_CONFLICT;
   endfunction
 
+  function automatic bit is_read_kind(lmc_req_kind_e kind);
+    return kind inside {LMC_REQ_HOST_RD, LMC_REQ_COPY_RD, LMC_REQ_SCRUB_RD};
+  endfunction
+
   // Check the view, then pick one valid entry as the scheduler would
   task automatic check_view_and_pick();
     int         reads       [$];
@@ -705,12 +719,14 @@ module tb_cmd_queue;
       end
     end
 
-    // An access into an empty queue is a candidate in its own cycle
-    if (same_cycle_kind != 0) begin
-      if ((same_cycle_kind == 1) ? (reads.size() != 1) : (writes.size() != 1)) begin
-        fail("access into an empty queue is not a candidate in its own cycle");
-      end
-      count_same_cycle++;
+    // Every entry this picker may select is closed to merging in this cycle
+    for (int index = 0; index < WR_ENTRIES; index++) begin
+      sched_queue_wr_closed[index] = queue_sched_wr_ent[index].valid;
+    end
+
+    // Two empty queues show nothing, and the entry the read takes is free
+    if (fast_offer && (reads.size() + writes.size() + fill_entries.size() != 0)) begin
+      fail("view shows an entry while both counts are zero");
     end
 
     if (!allow_read) reads.delete();
@@ -752,8 +768,17 @@ module tb_cmd_queue;
       pick_q.addr = (kind == PICK_READ) ? view_addr(queue_sched_rd_ent[entry]) :
           view_addr(queue_sched_wr_ent[entry]);
     end
+    pick_fast = 1'b0;
+    if (take && fast_offer && allow_read && !pick_q.valid) begin
+      pick_fast    = 1'b1;
+      pick_q.valid = 1'b1;
+      pick_q.kind  = PICK_READ;
+      pick_q.entry = int'(queue_sched_rd_free);
+      pick_q.addr  = request_fast_addr;
+      count_fast_picks++;
+    end
     sched_queue_pick.valid = pick_q.valid;
-    sched_queue_pick.fast  = 1'b0;
+    sched_queue_pick.fast  = pick_fast;
     sched_queue_pick.src   = (pick_q.kind == PICK_READ) ? LMC_SRC_READ :
                              (pick_q.kind == PICK_WRITE) ? LMC_SRC_WRITE : LMC_SRC_FILL;
     sched_queue_pick.entry = LMC_WR_IDX_W'(pick_q.entry);
@@ -1182,7 +1207,7 @@ module tb_cmd_queue;
       send(read_request(LMC_REQ_HOST_RD, fixed_addr(index % 2, 6 + index / 64, index % 64)));
     end
     run_cycles(WR_ENTRIES + RD_ENTRIES + 40);
-    if (queue_map_ready || (queue_regs_wr_count != 7'(WR_ENTRIES))) begin
+    if (queue_map_wr_ready || (queue_regs_wr_count != 7'(WR_ENTRIES))) begin
       fail("full_queues: write queue did not fill and hold back requests");
     end
     expect_count("full_queues", ready_low, count_ready_low, 10);
@@ -1405,6 +1430,7 @@ module tb_cmd_queue;
     map_queue_valid      = 1'b0;
     map_queue_req        = '0;
     sched_queue_pick     = '0;
+    sched_queue_wr_closed = '0;
     sched_all_cmd        = '0;
     slot_all_cpl         = '0;
     host_queue_fwd_ready = 1'b1;
@@ -1417,7 +1443,7 @@ module tb_cmd_queue;
              seed);
 
     repeat (4) @(negedge clk);
-    if (queue_map_ready) begin
+    if (queue_map_rd_ready || queue_map_wr_ready) begin
       fail("ready asserted during reset");
     end
     rst_n         = 1'b1;
@@ -1467,13 +1493,13 @@ module tb_cmd_queue;
         cycle, count_accepted, count_forward, count_forward_slverr, count_dram_reads, count_fills,
         count_wlines, count_scrub_drop, count_poison_events, model.dropped_write_backs,
         count_ready_low);
-    $display("[%0d] %0d age order checks, %0d same-cycle candidates", cycle, count_order_checks,
-             count_same_cycle);
+    $display("[%0d] %0d age order checks, %0d fast picks", cycle, count_order_checks,
+             count_fast_picks);
     $display(
         "[%0d] covered: %0d copy fills, %0d merge read-modify-writes, %0d mirror halves, %0d write-after-read waits, %0d write-after-write waits",
         cycle, cover_copy_fill, cover_rmw_merge, cover_mirror_half, cover_war_wait, cover_waw_wait);
     if (count_forward == 0 || count_fills == 0 || count_scrub_drop == 0 || count_wlines == 0 ||
-        count_order_checks == 0 || count_same_cycle == 0) begin
+        count_order_checks == 0 || count_fast_picks == 0) begin
       fail("random traffic did not reach forwards, fills, scrub drops and writes");
     end
     $display("TEST PASSED");
@@ -1488,11 +1514,12 @@ module tb_cmd_queue;
     rst_n            = 1'b0;
     map_queue_valid  = 1'b0;
     sched_queue_pick = '0;
+    sched_queue_wr_closed = '0;
     sched_all_cmd    = '0;
     slot_all_cpl     = '0;
     repeat (3) begin
       @(negedge clk);
-      if (queue_map_ready || queue_all_fwd.valid || queue_slot_wline.valid || queue_slot_rtag_valid) begin
+      if (queue_map_rd_ready || queue_map_wr_ready || queue_all_fwd.valid || queue_slot_wline.valid || queue_slot_rtag_valid) begin
         fail("outputs active during reset");
       end
     end
