@@ -2065,7 +2065,8 @@ Memory order
 
 Every access (one 64-byte line of a burst, see `AXI4 slave`_) takes one place
 in a single total order, the memory order, when it leaves the request
-pipeline. Host reads and writes, fill reads, scrub reads and write-backs, and
+pipeline. The order of places is the order in which accesses move from the
+request pipeline into the queues. Host reads and writes, fill reads, scrub reads and write-backs, and
 copy reads and writes all take places in it. Accesses that get DECERR take no
 place. The places obey these rules:
 
@@ -2172,6 +2173,15 @@ the set of allowed read results.
    * - Copy request behind a held write
      - Copy-engine requests bypass the held write, so the copy that releases it
        always proceeds. Host requests keep their order
+   * - Full queue
+     - A read waits only for a free read entry and a write only for a free
+       write entry. A request whose queue is full is held at the output of the
+       request pipeline. One request of the other direction may then take its
+       place ahead of the held one, but only when the two touch different lines
+       (a mirrored write touches its line in both rows). A request to the held
+       request's line waits behind it, so a copy read never overtakes an older
+       host write to its line. Requests of one direction never overtake each
+       other
    * - Swap
      - The sparing entry becomes valid in the cycle after the copy writes of
        all columns have taken their places. Every access that takes a place after that cycle goes
@@ -2239,9 +2249,9 @@ is a directed test.
 #. A scrub read is dropped when an unissued write entry holds its line. The
    write-back is dropped after a later host or mirror write to the line, or
    while a copy of its row runs, and it writes only the corrected words.
-#. An entry that the request in the enqueue stage matches is hidden from the
-   scheduler for that cycle, so a merge and a selection never meet on one
-   entry.
+#. A write entry is closed to merging for good from the first cycle in which
+   the scheduler may select it, for a write or for its fill read, so a merge
+   and a selection never meet on one entry.
 #. Two read-modify-writes of one entry in consecutive cycles see each other
    through a bypass of the write port.
 #. A fill taken from an older entry also reserves a holding line.

@@ -41,6 +41,24 @@ module lmc_addr_map
   localparam int unsigned SCRUB_WAIT_MAX = 8;
   localparam int unsigned SCRUB_WAIT_W   = $clog2(SCRUB_WAIT_MAX + 1);
 
+  function automatic logic is_read_kind(lmc_req_kind_e kind);
+    return (kind == LMC_REQ_HOST_RD) || (kind == LMC_REQ_SCRUB_RD) || (kind == LMC_REQ_COPY_RD);
+  endfunction
+
+  function automatic logic lines_meet(lmc_dram_addr_t first_addr, logic first_mirror,
+                                      logic [LMC_ROW_W-1:0] first_mirror_row,
+                                      lmc_dram_addr_t second_addr, logic second_mirror,
+                                      logic [LMC_ROW_W-1:0] second_mirror_row);
+    lmc_dram_addr_t first_spare;
+    lmc_dram_addr_t second_spare;
+    first_spare      = first_addr;
+    first_spare.row  = first_mirror_row;
+    second_spare     = second_addr;
+    second_spare.row = second_mirror_row;
+    return (first_addr == second_addr) || (first_mirror && (first_spare == second_addr)) ||
+           (second_mirror && (first_addr == second_spare));
+  endfunction
+
   lmc_spare_ent_t [SPARE_ENTRIES-1:0] spare_entries;
 
   // Hold the sparing table
@@ -111,7 +129,6 @@ module lmc_addr_map
   logic grant_read_s0;
   logic grant_write_s0;
   logic grant_internal_s0;
-  logic load_s0;
 
   lmc_map_copy_window u_copy_window (
     .clk                  (clk),
@@ -129,46 +146,81 @@ module lmc_addr_map
     .map_seq_restart_col  (map_seq_restart_col)
   );
 
-  // Hand the output to the queue with the ready of its direction
-  logic map_queue_is_read;
-  logic map_queue_taken;
+  // Hand the queue the oldest request, or the younger one when the oldest
+  // waits for a full queue and the two are of different directions and lines
+  lmc_req_t head_req_q;
+  logic     head_valid_q;
+  logic     head_is_read;
+  lmc_req_t pass_req_q;
+  logic     pass_valid_q;
+  logic     pass_allowed_q;
+  logic     head_taken;
+  logic     pass_offered;
+  logic     pass_taken;
 
-  assign map_queue_is_read = (map_queue_req.kind == LMC_REQ_HOST_RD) ||
-                             (map_queue_req.kind == LMC_REQ_SCRUB_RD) ||
-                             (map_queue_req.kind == LMC_REQ_COPY_RD);
-  assign map_queue_taken   = map_queue_valid &&
-                             (map_queue_is_read ? queue_map_rd_ready : queue_map_wr_ready);
+  assign head_is_read    = is_read_kind(head_req_q.kind);
+  assign head_taken      = head_valid_q && (head_is_read ? queue_map_rd_ready : queue_map_wr_ready);
+  assign pass_offered    = head_valid_q && !head_taken && pass_valid_q && pass_allowed_q;
+  assign pass_taken      = pass_offered && (head_is_read ? queue_map_wr_ready : queue_map_rd_ready);
+  assign map_queue_valid = head_valid_q;
+  assign map_queue_req   = pass_offered ? pass_req_q : head_req_q;
+
+  // Find what stays after this cycle's handshake
+  lmc_dram_addr_t       stay_head_addr;
+  logic                 stay_head_mirror;
+  logic [LMC_ROW_W-1:0] stay_head_mirror_row;
+  logic                 stay_head_valid;
+  logic                 stay_head_is_read;
+  logic                 stay_pass_valid;
+
+  assign stay_head_addr       = head_taken ? pass_req_q.addr : head_req_q.addr;
+  assign stay_head_mirror     = head_taken ? pass_req_q.mirror : head_req_q.mirror;
+  assign stay_head_mirror_row = head_taken ? pass_req_q.mirror_row : head_req_q.mirror_row;
+  assign stay_head_valid      = head_taken ? pass_valid_q : head_valid_q;
+  assign stay_head_is_read    = is_read_kind(head_taken ? pass_req_q.kind : head_req_q.kind);
+  assign stay_pass_valid   = pass_valid_q && !head_taken && !pass_taken;
+
+  // Admit a direction while the registers hold no request of it
+  logic allow_read_s0;
+  logic allow_write_s0;
+
+  assign allow_read_s0  = !stay_head_valid || (!stay_pass_valid && !stay_head_is_read);
+  assign allow_write_s0 = !stay_head_valid || (!stay_pass_valid && stay_head_is_read);
 
   // Arbitrate one request per cycle
   logic                    write_turn_q;
   logic [SCRUB_WAIT_W-1:0] scrub_wait_q;
   logic                    read_request_s0;
   logic                    write_request_s0;
+  logic                    internal_allowed_s0;
   logic                    scrub_urgent_s0;
   logic                    host_request_s0;
 
-  assign load_s0          = !map_queue_valid || map_queue_taken;
-  assign read_request_s0  = host_map_rd_valid;
-  assign write_request_s0 = host_map_wr_valid && !write_hold_s0;
-  assign host_request_s0  = read_request_s0 || write_request_s0;
-  assign scrub_urgent_s0  = 32'(scrub_wait_q) >= SCRUB_WAIT_MAX;
+  assign internal_allowed_s0 = is_read_kind(internal_req_s0.kind) ? allow_read_s0 : allow_write_s0;
+  assign read_request_s0     = host_map_rd_valid && allow_read_s0;
+  assign write_request_s0    = host_map_wr_valid && !write_hold_s0 && allow_write_s0;
+  assign host_request_s0     = read_request_s0 || write_request_s0;
+  assign scrub_urgent_s0     = 32'(scrub_wait_q) >= SCRUB_WAIT_MAX;
 
+  // An urgent scrub request whose direction has no room keeps host traffic
+  // out until it has, so that its wait stays bounded
   always_comb begin
     grant_read_s0     = 1'b0;
     grant_write_s0    = 1'b0;
     grant_internal_s0 = 1'b0;
-    if (load_s0) begin
-      if (internal_is_copy_s0) begin
-        grant_internal_s0 = 1'b1;
-      end else if (scrub_map_valid && (scrub_urgent_s0 || !host_request_s0)) begin
-        grant_internal_s0 = 1'b1;
-      end else if (read_request_s0 && write_request_s0) begin
-        grant_write_s0 = write_turn_q;
-        grant_read_s0  = !write_turn_q;
-      end else begin
-        grant_write_s0 = write_request_s0;
-        grant_read_s0  = read_request_s0;
-      end
+    if (internal_is_copy_s0 && internal_allowed_s0) begin
+      grant_internal_s0 = 1'b1;
+    end else if (!internal_is_copy_s0 && scrub_map_valid && internal_allowed_s0 &&
+                 (scrub_urgent_s0 || !host_request_s0)) begin
+      grant_internal_s0 = 1'b1;
+    end else if (!internal_is_copy_s0 && scrub_map_valid && scrub_urgent_s0) begin
+      grant_internal_s0 = 1'b0;
+    end else if (read_request_s0 && write_request_s0) begin
+      grant_write_s0 = write_turn_q;
+      grant_read_s0  = !write_turn_q;
+    end else begin
+      grant_write_s0 = write_request_s0;
+      grant_read_s0  = read_request_s0;
     end
   end
 
@@ -192,7 +244,7 @@ module lmc_addr_map
       scrub_wait_q <= '0;
     end else if (map_scrub_ready || !scrub_map_valid) begin
       scrub_wait_q <= '0;
-    end else if (load_s0 && !scrub_urgent_s0) begin
+    end else if ((grant_read_s0 || grant_write_s0) && !scrub_urgent_s0) begin
       scrub_wait_q <= scrub_wait_q + SCRUB_WAIT_W'(1);
     end
   end
@@ -238,21 +290,45 @@ module lmc_addr_map
     end
   end
 
-  // Register the stage output
+  // Compare the new request with the one it would wait behind. A mirrored
+  // write also covers its spare-row line.
+  logic next_meets_head_s0;
+
+  assign next_meets_head_s0 = lines_meet(next_req_s0.addr, next_req_s0.mirror, next_req_s0.mirror_row,
+                                         stay_head_addr, stay_head_mirror, stay_head_mirror_row);
+
+  // Register the head, the passing request and the idle flag
+  logic load_head_s0;
+  logic load_pass_s0;
+
+  assign load_head_s0 = next_valid_s0 && !stay_head_valid;
+  assign load_pass_s0 = next_valid_s0 && stay_head_valid;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      map_queue_valid <= 1'b0;
-    end else if (load_s0) begin
-      map_queue_valid <= next_valid_s0;
+      head_valid_q   <= 1'b0;
+      pass_valid_q   <= 1'b0;
+      pass_allowed_q <= 1'b0;
+      map_seq_idle   <= 1'b1;
+    end else begin
+      head_valid_q <= stay_head_valid || load_head_s0;
+      pass_valid_q <= stay_pass_valid || load_pass_s0;
+      if (load_pass_s0) begin
+        pass_allowed_q <= !next_meets_head_s0;
+      end
+      map_seq_idle <= !(stay_head_valid || next_valid_s0);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (load_s0 && next_valid_s0) begin
-      map_queue_req <= next_req_s0;
+    if (load_head_s0) begin
+      head_req_q <= next_req_s0;
+    end else if (head_taken) begin
+      head_req_q <= pass_req_q;
+    end
+    if (load_pass_s0) begin
+      pass_req_q <= next_req_s0;
     end
   end
-
-  assign map_seq_idle = !map_queue_valid;
 
 endmodule

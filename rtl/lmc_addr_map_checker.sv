@@ -17,17 +17,70 @@ module lmc_addr_map_checker
   input logic             map_seq_copy_restart,
   input lmc_req_t         map_queue_req,
   input logic             map_queue_valid,
-  input logic             map_queue_taken,
+  input logic             queue_map_rd_ready,
+  input logic             queue_map_wr_ready,
   input logic             map_seq_idle,
   input logic             write_hold_s0,
-  input logic             load_s0
+  input lmc_req_t         head_req_q,
+  input logic             head_valid_q,
+  input lmc_req_t         pass_req_q,
+  input logic             pass_valid_q,
+  input logic             pass_offered,
+  input logic             allow_read_s0,
+  input logic             allow_write_s0,
+  input logic             internal_allowed_s0
 );
 
   localparam int unsigned SCRUB_WAIT_MAX = 8;
 
-  // Output register holds until the queue takes it
-  a_output_stable : assert property (@(posedge clk) disable iff (!rst_n)
-    map_queue_valid && !map_queue_taken |=> map_queue_valid && $stable(map_queue_req));
+  function automatic bit reads(lmc_req_kind_e kind);
+    return kind inside {LMC_REQ_HOST_RD, LMC_REQ_SCRUB_RD, LMC_REQ_COPY_RD};
+  endfunction
+
+  // Lines that each request touches, the spare row of a mirrored write included
+  function automatic bit share_line(lmc_req_t first, lmc_req_t second);
+    lmc_dram_addr_t first_lines [2];
+    lmc_dram_addr_t second_lines[2];
+    first_lines[0]      = first.addr;
+    first_lines[1]      = first.addr;
+    first_lines[1].row  = first.mirror ? first.mirror_row : first.addr.row;
+    second_lines[0]     = second.addr;
+    second_lines[1]     = second.addr;
+    second_lines[1].row = second.mirror ? second.mirror_row : second.addr.row;
+    foreach (first_lines[i]) begin
+      foreach (second_lines[j]) begin
+        if (first_lines[i] == second_lines[j]) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  logic head_taken;
+  logic offered_taken;
+
+  assign head_taken    = head_valid_q && (reads(head_req_q.kind) ? queue_map_rd_ready :
+                                                                    queue_map_wr_ready);
+  assign offered_taken = map_queue_valid && (reads(map_queue_req.kind) ? queue_map_rd_ready :
+                                                                         queue_map_wr_ready);
+
+  // Held requests stay put until the queue takes them
+  a_head_stable : assert property (@(posedge clk) disable iff (!rst_n)
+    head_valid_q && !head_taken |=> head_valid_q && $stable(head_req_q));
+
+  a_pass_stable : assert property (@(posedge clk) disable iff (!rst_n)
+    pass_valid_q && !head_taken && !(pass_offered && offered_taken)
+    |=> pass_valid_q && $stable(pass_req_q));
+
+  // At most one request of each direction waits, the oldest in the head
+  a_pass_behind_head : assert property (@(posedge clk) disable iff (!rst_n)
+    pass_valid_q |-> head_valid_q && (reads(head_req_q.kind) != reads(pass_req_q.kind)));
+
+  // A request passes only a blocked request of the other direction and another line
+  a_pass_rule : assert property (@(posedge clk) disable iff (!rst_n)
+    pass_offered |-> !head_taken && pass_valid_q && !share_line(head_req_q, pass_req_q));
+
+  a_offer_source : assert property (@(posedge clk) disable iff (!rst_n)
+    map_queue_valid |-> (map_queue_req == (pass_offered ? pass_req_q : head_req_q)));
 
   // One request enters the stage per cycle
   a_one_grant : assert property (@(posedge clk) disable iff (!rst_n)
@@ -36,10 +89,22 @@ module lmc_addr_map_checker
               scrub_map_valid && map_scrub_ready,
               seq_map_copy_valid && map_seq_copy_ready}));
 
-  // Ready only when the output register can load
-  a_ready_needs_room : assert property (@(posedge clk) disable iff (!rst_n)
-    (map_host_rd_ready || map_host_wr_ready || map_scrub_ready || map_seq_copy_ready)
-    |-> load_s0);
+  // Ready only for a direction with room
+  a_read_needs_room : assert property (@(posedge clk) disable iff (!rst_n)
+    map_host_rd_ready |-> allow_read_s0);
+
+  a_write_needs_room : assert property (@(posedge clk) disable iff (!rst_n)
+    map_host_wr_ready |-> allow_write_s0);
+
+  a_internal_needs_room : assert property (@(posedge clk) disable iff (!rst_n)
+    (map_seq_copy_ready || map_scrub_ready) |-> internal_allowed_s0);
+
+  // A write blocked in the head never holds back a read, and the reverse
+  a_read_room_past_write : assert property (@(posedge clk) disable iff (!rst_n)
+    head_valid_q && !pass_valid_q && !reads(head_req_q.kind) |-> allow_read_s0);
+
+  a_write_room_past_read : assert property (@(posedge clk) disable iff (!rst_n)
+    head_valid_q && !pass_valid_q && reads(head_req_q.kind) |-> allow_write_s0);
 
   // A held host write is never taken
   a_hold_blocks_write : assert property (@(posedge clk) disable iff (!rst_n)
@@ -47,7 +112,7 @@ module lmc_addr_map_checker
 
   // Copy requests pass whatever host write is held
   a_copy_bypass : assert property (@(posedge clk) disable iff (!rst_n)
-    seq_map_copy_valid && load_s0 |-> map_seq_copy_ready);
+    seq_map_copy_valid && internal_allowed_s0 |-> map_seq_copy_ready);
 
   // Mirrors come only from host writes inside a copy window
   a_mirror_source : assert property (@(posedge clk) disable iff (!rst_n)
@@ -57,9 +122,9 @@ module lmc_addr_map_checker
     map_seq_copy_restart |-> $past(copy_window_active));
 
   a_idle_empty : assert property (@(posedge clk) disable iff (!rst_n)
-    map_seq_idle == !map_queue_valid);
+    map_seq_idle == !(head_valid_q || pass_valid_q));
 
-  // Count stage loads a scrub request loses to host traffic
+  // Count grants a scrub request loses to host traffic
   int unsigned scrub_lost;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -67,7 +132,8 @@ module lmc_addr_map_checker
       scrub_lost <= 0;
     end else if (!scrub_map_valid || map_scrub_ready) begin
       scrub_lost <= 0;
-    end else if (load_s0 && !seq_map_copy_valid) begin
+    end else if (!seq_map_copy_valid && ((map_host_rd_ready && host_map_rd_valid) ||
+                                         (map_host_wr_ready && host_map_wr_valid))) begin
       scrub_lost <= scrub_lost + 1;
     end
   end
@@ -78,22 +144,30 @@ module lmc_addr_map_checker
 endmodule
 
 bind lmc_addr_map lmc_addr_map_checker u_checker (
-  .clk                 (clk),
-  .rst_n               (rst_n),
-  .host_map_rd_valid   (host_map_rd_valid),
-  .map_host_rd_ready   (map_host_rd_ready),
-  .host_map_wr_valid   (host_map_wr_valid),
-  .map_host_wr_ready   (map_host_wr_ready),
-  .scrub_map_valid     (scrub_map_valid),
-  .map_scrub_ready     (map_scrub_ready),
-  .seq_map_copy_valid  (seq_map_copy_valid),
-  .map_seq_copy_ready  (map_seq_copy_ready),
-  .copy_window_active  (seq_map_copy_window.active),
+  .clk                  (clk),
+  .rst_n                (rst_n),
+  .host_map_rd_valid    (host_map_rd_valid),
+  .map_host_rd_ready    (map_host_rd_ready),
+  .host_map_wr_valid    (host_map_wr_valid),
+  .map_host_wr_ready    (map_host_wr_ready),
+  .scrub_map_valid      (scrub_map_valid),
+  .map_scrub_ready      (map_scrub_ready),
+  .seq_map_copy_valid   (seq_map_copy_valid),
+  .map_seq_copy_ready   (map_seq_copy_ready),
+  .copy_window_active   (seq_map_copy_window.active),
   .map_seq_copy_restart (map_seq_copy_restart),
-  .map_queue_req       (map_queue_req),
-  .map_queue_valid     (map_queue_valid),
-  .map_queue_taken     (map_queue_taken),
-  .map_seq_idle        (map_seq_idle),
-  .write_hold_s0       (write_hold_s0),
-  .load_s0             (load_s0)
+  .map_queue_req        (map_queue_req),
+  .map_queue_valid      (map_queue_valid),
+  .queue_map_rd_ready   (queue_map_rd_ready),
+  .queue_map_wr_ready   (queue_map_wr_ready),
+  .map_seq_idle         (map_seq_idle),
+  .write_hold_s0        (write_hold_s0),
+  .head_req_q           (head_req_q),
+  .head_valid_q         (head_valid_q),
+  .pass_req_q           (pass_req_q),
+  .pass_valid_q         (pass_valid_q),
+  .pass_offered         (pass_offered),
+  .allow_read_s0        (allow_read_s0),
+  .allow_write_s0       (allow_write_s0),
+  .internal_allowed_s0  (internal_allowed_s0)
 );

@@ -365,6 +365,11 @@ module tb_addr_map;
   int unsigned write_rate;
   int unsigned scrub_rate;
   int unsigned ready_rate;
+  int unsigned read_ready_rate;
+  int unsigned write_ready_rate;
+  int unsigned hot_columns;
+  int unsigned count_passed;
+  int unsigned count_same_line_wait;
   int unsigned hot_rate;
   int unsigned table_write_rate;
   bit          hammer;
@@ -391,7 +396,7 @@ module tb_addr_map;
   function automatic lmc_dram_addr_t pick_target();
     lmc_dram_addr_t target;
     target = hot_rows[$urandom_range(hot_rows.size() - 1, 0)];
-    target.col = LMC_COL_W'($urandom());
+    target.col = LMC_COL_W'($urandom_range(hot_columns - 1, 0));
     return target;
   endfunction
 
@@ -424,6 +429,59 @@ module tb_addr_map;
     end
     if (want.kind inside {LMC_REQ_SCRUB_WB, LMC_REQ_COPY_WR} && got.poison != want.poison) begin
       fail($sformatf("%s: poison", where));
+    end
+  endfunction
+
+  // Lines a request touches, the spare row of a mirrored write included
+  function automatic bit same_line(lmc_req_t first, lmc_req_t second);
+    lmc_dram_addr_t first_spare;
+    lmc_dram_addr_t second_spare;
+    first_spare      = first.addr;
+    first_spare.row  = first.mirror_row;
+    second_spare     = second.addr;
+    second_spare.row = second.mirror_row;
+    return (first.addr == second.addr) || (first.mirror && first_spare == second.addr) ||
+           (second.mirror && first.addr == second_spare) ||
+           (first.mirror && second.mirror && first_spare == second_spare);
+  endfunction
+
+  // Take the output of this edge. The oldest request goes first unless its
+  // direction is not ready, in which case the next request may go only when it
+  // is of the other direction and another line, and then it must go.
+  function automatic void check_handover();
+    bit head_ready;
+    bit next_ready;
+    bit taken;
+    bit may_pass;
+    taken = map_queue_valid && (is_read_kind(map_queue_req.kind) ? queue_map_rd_ready :
+                                                                  queue_map_wr_ready);
+    if (expected.size() == 0) return;
+    head_ready = is_read_kind(expected[0].kind) ? queue_map_rd_ready : queue_map_wr_ready;
+    may_pass   = 1'b0;
+    next_ready = 1'b0;
+    if (expected.size() > 1) begin
+      next_ready = is_read_kind(expected[1].kind) ? queue_map_rd_ready : queue_map_wr_ready;
+      may_pass   = !head_ready && next_ready &&
+                   (is_read_kind(expected[0].kind) != is_read_kind(expected[1].kind)) &&
+                   !same_line(expected[0], expected[1]);
+      if (!head_ready && next_ready && same_line(expected[0], expected[1]) &&
+          (is_read_kind(expected[0].kind) != is_read_kind(expected[1].kind))) begin
+        count_same_line_wait++;
+      end
+    end
+    if (head_ready) begin
+      if (!taken) fail($sformatf("cycle %0d: oldest request not handed over", cycle));
+      check_output(map_queue_req, expected[0]);
+      count_out[int'(expected[0].kind)]++;
+      void'(expected.pop_front());
+    end else if (may_pass) begin
+      if (!taken) fail($sformatf("cycle %0d: request of the free direction held back", cycle));
+      check_output(map_queue_req, expected[1]);
+      count_out[int'(expected[1].kind)]++;
+      count_passed++;
+      expected.delete(1);
+    end else if (taken) begin
+      fail($sformatf("cycle %0d: request handed over out of order", cycle));
     end
   endfunction
 
@@ -557,12 +615,8 @@ module tb_addr_map;
       if (map_queue_valid && expected.size() == 0) fail($sformatf("cycle %0d: spurious output", cycle));
       if (!map_queue_valid && expected.size() > 0) fail($sformatf("cycle %0d: output lost", cycle));
       if (map_queue_valid != !map_seq_idle) fail("map_seq_idle disagrees with the output register");
-      if (map_queue_valid && (is_read_kind(map_queue_req.kind) ? queue_map_rd_ready :
-                                                                   queue_map_wr_ready)) begin
-        check_output(map_queue_req, expected[0]);
-        count_out[int'(expected[0].kind)]++;
-        void'(expected.pop_front());
-      end
+      if (expected.size() > 2) fail($sformatf("cycle %0d: more than two requests in the stage", cycle));
+      check_handover();
 
       // Restart pulse of the request taken one cycle ago
       if (map_seq_copy_restart != restart_due) begin
@@ -705,8 +759,8 @@ module tb_addr_map;
     seq_map_copy_valid  <= engine.valid;
     seq_map_copy_req    <= engine.req;
     seq_map_copy_window <= engine.window;
-    queue_map_rd_ready  <= chance(100) < ready_rate;
-    queue_map_wr_ready  <= chance(100) < ready_rate;
+    queue_map_rd_ready  <= chance(100) < read_ready_rate;
+    queue_map_wr_ready  <= chance(100) < write_ready_rate;
   end
 
   // Random map configuration with distinct selects, some fields unused
@@ -798,7 +852,9 @@ module tb_addr_map;
     read_rate  = read;
     write_rate = write;
     scrub_rate = scrub;
-    ready_rate = ready;
+    ready_rate       = ready;
+    read_ready_rate  = ready;
+    write_ready_rate = ready;
     hot_rate   = hot;
   endtask
 
@@ -818,6 +874,7 @@ module tb_addr_map;
     model  = new();
     engine = new();
     foreach (count_out[kind]) count_out[kind] = 0;
+    hot_columns = 1 << LMC_COL_W;
     set_traffic(0, 0, 0, 100, 0);
     table_write_rate = 0;
     random_config(1'b0, 2'd2, 1'b0);
@@ -899,6 +956,37 @@ module tb_addr_map;
     apply_reset(1);
     set_traffic(100, 100, 50, 100, 60);
     run_cycles(2000);
+
+    // One direction full for a while, the other flowing past it
+    $display("phase 7: one direction full, same-line requests behind a held one");
+    @(negedge clk);
+    random_config(1'b0, 2'd2, 1'b0);
+    clear_table();
+    pick_hot_rows(1);
+    hot_columns = 2;
+    for (int round = 0; round < 8; round++) begin
+      int unsigned reads_before;
+      int unsigned writes_before;
+      int unsigned waits_before;
+      set_traffic(60, 60, 10, 80, 90);
+      if (round[0]) read_ready_rate = 0;
+      else write_ready_rate = 0;
+      reads_before  = count_out[int'(LMC_REQ_HOST_RD)];
+      writes_before = count_out[int'(LMC_REQ_HOST_WR)];
+      waits_before  = count_same_line_wait;
+      run_cycles(400);
+      // A same-line request behind the held one may rightly stop its direction
+      if ((round[0] ? (count_out[int'(LMC_REQ_HOST_WR)] == writes_before) :
+                      (count_out[int'(LMC_REQ_HOST_RD)] == reads_before)) &&
+          (count_same_line_wait == waits_before)) begin
+        fail("requests of the free direction did not pass a full one");
+      end
+      set_traffic(60, 60, 10, 80, 90);
+      run_cycles(200);
+    end
+    hot_columns = 1 << LMC_COL_W;
+    $display("  passed %0d, same-line waits %0d", count_passed, count_same_line_wait);
+    if (count_passed == 0 || count_same_line_wait == 0) fail("passing cases not reached");
 
     // Drain
     set_traffic(0, 0, 0, 100, 0);

@@ -162,6 +162,7 @@ module tb_cmd_queue;
   int unsigned cpl_delay_min;
   int unsigned cpl_delay_max;
   bit          random_traffic;
+  bit          pick_on_unpin;
   int unsigned request_percent;
 
   // Result counters
@@ -734,6 +735,9 @@ module tb_cmd_queue;
     if (!allow_fill) fill_entries.delete();
 
     take   = ($urandom_range(0, 99) < pick_percent);
+    if (pick_on_unpin) begin
+      take = u_dut.unpin_valid;
+    end
     pick_q = '{valid: 1'b0, kind: PICK_READ, entry: 0, addr: '0};
     if (take && (reads.size() + writes.size() + fill_entries.size() != 0)) begin
       if (prefer_write && writes.size() != 0) begin
@@ -824,6 +828,8 @@ module tb_cmd_queue;
   int unsigned cover_mirror_half;
   int unsigned cover_war_wait;
   int unsigned cover_waw_wait;
+  int unsigned cover_merge;
+  int unsigned cover_two_frees;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -832,6 +838,8 @@ module tb_cmd_queue;
       cover_mirror_half <= cover_mirror_half + int'(u_dut.mirror_go);
       cover_war_wait <= cover_war_wait + int'(u_dut.wr_alloc_valid && (u_dut.war_set != '0));
       cover_waw_wait <= cover_waw_wait + int'(u_dut.wr_alloc_valid && u_dut.wr_alloc_waw);
+      cover_merge <= cover_merge + int'(u_dut.enq_wr_merge);
+      cover_two_frees <= cover_two_frees + int'(u_dut.wr_issue_free && u_dut.wr_late_free);
     end
   end
 
@@ -886,6 +894,9 @@ module tb_cmd_queue;
       end
     end
     run_cycles(4);
+    if ((queue_sched_rd_count != '0) || (queue_sched_wr_count != '0)) begin
+      fail({name, ": occupancy counts not zero after the queues drained"});
+    end
     if (poison_events.size() != 0) begin
       fail({name, ": poison event with no host forward of its line"});
       poison_events.delete();
@@ -920,6 +931,7 @@ module tb_cmd_queue;
     cpl_delay_max     = 16;
     request_percent   = 80;
     random_traffic    = 1'b0;
+    pick_on_unpin     = 1'b0;
   endtask
 
   function automatic lmc_dram_addr_t fixed_addr(int layer, int row, int col);
@@ -1194,26 +1206,119 @@ module tb_cmd_queue;
     expect_count("scrub_write_back", wlines, count_wlines, 1);
   endtask
 
-  // Both queues full with requests held at the input
+  // A full write queue holds writes back while reads still enter, until both queues hold 64
   task automatic case_full_queues();
-    int unsigned ready_low;
+    int unsigned accepted;
     case_begin("full_queues");
     pick_percent = 0;
-    ready_low    = count_ready_low;
-    for (int index = 0; index < WR_ENTRIES + 4; index++) begin
+    for (int index = 0; index < WR_ENTRIES; index++) begin
       send(write_request(LMC_REQ_HOST_WR, fixed_addr(index % 2, 2 + index / 64, index % 64), '1));
     end
-    for (int index = 0; index < RD_ENTRIES + 2; index++) begin
+    wait_sent();
+    run_cycles(8);
+    $display("[%0d] full_queues: write queue at %0d, read ready %0d, write ready %0d", cycle,
+             queue_sched_wr_count, queue_map_rd_ready, queue_map_wr_ready);
+    if (queue_map_wr_ready || !queue_map_rd_ready || (queue_sched_wr_count != 7'(WR_ENTRIES))) begin
+      fail("full_queues: a full write queue did not leave reads free to enter");
+    end
+    for (int index = 0; index < RD_ENTRIES; index++) begin
       send(read_request(LMC_REQ_HOST_RD, fixed_addr(index % 2, 6 + index / 64, index % 64)));
     end
-    run_cycles(WR_ENTRIES + RD_ENTRIES + 40);
-    if (queue_map_wr_ready || (queue_regs_wr_count != 7'(WR_ENTRIES))) begin
-      fail("full_queues: write queue did not fill and hold back requests");
+    wait_sent();
+    run_cycles(8);
+    $display("[%0d] full_queues: read queue at %0d, write queue at %0d", cycle,
+             queue_sched_rd_count, queue_sched_wr_count);
+    if (queue_map_rd_ready || (queue_sched_rd_count != 7'(RD_ENTRIES)) ||
+        (queue_sched_wr_count != 7'(WR_ENTRIES))) begin
+      fail("full_queues: both queues did not hold all their entries at once");
     end
-    expect_count("full_queues", ready_low, count_ready_low, 10);
+
+    // A write and a read beyond the limits wait until entries free
+    accepted = count_accepted;
+    send(write_request(LMC_REQ_HOST_WR, fixed_addr(0, 9, 1), '1));
+    send(read_request(LMC_REQ_HOST_RD, fixed_addr(1, 9, 2)));
+    run_cycles(40);
+    if (count_accepted != accepted) begin
+      fail("full_queues: a request entered a full queue");
+    end
     pick_percent = 70;
     wait_sent();
     drain("full_queues");
+  endtask
+
+  // An issue free and the late free of a pinned entry in one cycle
+  task automatic case_two_frees();
+    int unsigned seen;
+    case_begin("two_frees");
+    seen              = cover_two_frees;
+    allow_write       = 1'b0;
+    fwd_ready_percent = 0;
+
+    // Fill the forward output so that the third forward keeps its entry pinned
+    for (int line = 0; line < 3; line++) begin
+      send(write_request(LMC_REQ_HOST_WR, fixed_addr(1, 4, 40 + line), '1));
+      send(read_request(LMC_REQ_HOST_RD, fixed_addr(1, 4, 40 + line)));
+    end
+    wait_sent();
+    run_cycles(10);
+
+    // Issue every write, the pinned one included
+    allow_read   = 1'b0;
+    allow_write  = 1'b1;
+    pick_percent = 100;
+    run_cycles(20);
+    if (queue_sched_wr_count != 7'd1) begin
+      fail("two_frees: the pinned write is not the only write entry left");
+    end
+
+    // Queue one more write, then pick it in the cycle the pin goes
+    pick_percent = 0;
+    send(write_request(LMC_REQ_HOST_WR, fixed_addr(1, 4, 50), '1));
+    wait_sent();
+    run_cycles(4);
+    pick_on_unpin     = 1'b1;
+    fwd_ready_percent = 100;
+    run_cycles(20);
+    pick_on_unpin = 1'b0;
+    $display("[%0d] two_frees: %0d cycles with two write frees", cycle, cover_two_frees - seen);
+    if (cover_two_frees == seen) begin
+      fail("two_frees: no cycle freed an issued entry and a pinned entry together");
+    end
+    drain("two_frees");
+  endtask
+
+  // Partial writes to one line in every cycle around its selection, under write drain
+  task automatic case_merge_around_selection();
+    int unsigned merges;
+    int unsigned waits;
+    case_begin("merge_around_selection");
+    merges = cover_merge;
+    waits  = cover_waw_wait;
+    for (int offset = 0; offset < 8; offset++) begin
+      lmc_dram_addr_t addr;
+      addr         = fixed_addr(offset % 2, 5, offset);
+      prefer_write = 1'b1;
+      pick_percent = 100;
+      for (int other = 0; other < 6; other++) begin
+        send(write_request(LMC_REQ_HOST_WR, fixed_addr(offset % 2, 7, other), '1));
+      end
+      send(write_request(LMC_REQ_HOST_WR, addr, (offset < 4) ? '1 : word_bytes(0, 8'hff)));
+      wait_sent();
+      run_cycles(offset);
+      for (int index = 0; index < 8; index++) begin
+        send(write_request(LMC_REQ_HOST_WR, addr,
+                           word_bytes((index + offset) % 8, 8'(8'h11 << (index % 4)))));
+      end
+      send(read_request(LMC_REQ_HOST_RD, addr));
+      wait_sent();
+      run_cycles(10);
+    end
+    drain("merge_around_selection");
+    $display("[%0d] merge_around_selection: %0d merges, %0d new entries behind an older one",
+             cycle, cover_merge - merges, cover_waw_wait - waits);
+    if (cover_merge == merges || cover_waw_wait == waits) begin
+      fail("merge_around_selection: merges and closed entries not both reached");
+    end
   endtask
 
   // Mirror write to two rows
@@ -1394,6 +1499,7 @@ module tb_cmd_queue;
     case_merge_one_word();
     case_merge_at_issue();
     case_select_race();
+    case_merge_around_selection();
     // Cases that hold writes back need room for every request they send
     if (WR_ENTRIES >= 8 && RD_ENTRIES >= 8) begin
       case_pinned_entry();
@@ -1408,6 +1514,7 @@ module tb_cmd_queue;
       case_fill_before_newer_write();
       case_fill_overtaken();
       case_write_during_fill_merge();
+      case_two_frees();
     end else begin
       $display("[%0d] cases that hold writes back are skipped below 8 entries", cycle);
     end
