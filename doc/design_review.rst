@@ -113,6 +113,37 @@ tests are named as in the test list, unit tests by their unit.
        Unit-by-unit pnr at 16 plus 16 entries, full-size synthesis.
      - Cell counts of the queue alone (Yosys), full-size ``make synth``
        not yet run
+   * - R14
+     - A write entry is a scheduler candidate while a host write to another
+       word of its line merges into it in the cycle it is selected. The write
+       command reads the line before the new word lands, the entry frees, and
+       the new bytes are lost after their B response.
+     - Data corruption
+     - An entry closes to merging for good from the first cycle the scheduler
+       may select it (``sched_queue_wr_closed``), for its write or its fill
+       read.
+     - queue unit test (partial writes to a line in every cycle around its
+       selection under write drain), checker assertion that no merge meets a
+       selectable entry. The top-level test with the stage-1 pipeline full is
+       still owed
+   * - R15
+     - With the write queue full, a host write to a row under copy is held and
+       a copy read of the same line passes it into the read queue. The read
+       misses the write, and the spare row gets the old line.
+     - Data corruption
+     - A request passes a held request of the other direction only when their
+       lines differ, a mirrored write counting both its rows.
+     - address map unit test (one direction full, same-line requests behind a
+       held one, every handover checked against the rule). The top-level test
+       of sparing with the write queue full is still owed
+   * - R16
+     - Occupancy counters that move by one miss a cycle with two frees, drift
+       upwards, and stall the port at 64 over an empty queue.
+     - Hang
+     - Counts add the allocations and subtract every free of the cycle.
+     - queue checker assertion that each count equals the allocated entries,
+       in every test that contains the queue. Queue unit test of a pinned
+       forward freeing beside an issue in one cycle
    * - N1
      - Host writes that keep hitting a column whose copy is in flight restart
        its copy without end.

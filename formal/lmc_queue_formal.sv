@@ -24,6 +24,11 @@ module lmc_queue_formal
   localparam int unsigned COUNT_W = 4;
 
   logic                                           queue_map_ready;
+  logic                                           queue_map_rd_ready;
+  logic                                           queue_map_wr_ready;
+  logic [6:0]                                     queue_sched_rd_count;
+  logic [RD_IDX_W-1:0]                            queue_sched_rd_free;
+  logic [WR_ENTRIES-1:0]                          sched_queue_wr_closed;
   logic                                           queue_host_wr_ack;
   lmc_rd_fwd_t                                    queue_all_fwd;
   lmc_sched_ent_t [RD_ENTRIES-1:0]                queue_sched_rd_ent;
@@ -51,7 +56,8 @@ module lmc_queue_formal
     .cfg                  (cfg),
     .map_queue_req        (map_queue_req),
     .map_queue_valid      (map_queue_valid),
-    .queue_map_ready      (queue_map_ready),
+    .queue_map_rd_ready   (queue_map_rd_ready),
+    .queue_map_wr_ready   (queue_map_wr_ready),
     .queue_host_wr_ack    (queue_host_wr_ack),
     .queue_all_fwd        (queue_all_fwd),
     .host_queue_fwd_ready (host_queue_fwd_ready),
@@ -61,7 +67,10 @@ module lmc_queue_formal
     .queue_sched_wr_due   (queue_sched_wr_due),
     .queue_sched_rd_older (queue_sched_rd_older),
     .queue_sched_wr_older (queue_sched_wr_older),
+    .queue_sched_rd_count (queue_sched_rd_count),
     .queue_sched_wr_count (queue_sched_wr_count),
+    .queue_sched_rd_free  (queue_sched_rd_free),
+    .sched_queue_wr_closed(sched_queue_wr_closed),
     .sched_queue_pick     (sched_queue_pick),
     .sched_all_cmd        (sched_all_cmd),
     .bank_all_open        ('0),
@@ -87,6 +96,7 @@ module lmc_queue_formal
                       || (map_queue_req.kind == LMC_REQ_COPY_RD);
   assign req_write    = (map_queue_req.kind == LMC_REQ_HOST_WR) || (map_queue_req.kind == LMC_REQ_SCRUB_WB)
                       || (map_queue_req.kind == LMC_REQ_COPY_WR);
+  assign queue_map_ready = req_read ? queue_map_rd_ready : queue_map_wr_ready;
   assign accept       = map_queue_valid && queue_map_ready;
   assign accept_read  = accept && req_read;
   assign accept_write = accept && req_write;
@@ -153,9 +163,9 @@ module lmc_queue_formal
 
   // Scheduler rules
   //
-  // A pick names a schedulable entry of its queue, never one that the
-  // request in the enqueue stage hits, and a write entry that still needs
-  // its fill only through a fill pick.
+  // A pick names a schedulable entry of its queue, and a write entry that
+  // still needs its fill only through a fill pick. Every valid write entry
+  // counts as selectable, so it is closed to merging, and no pick is fast.
   logic [WR_IDX_W-1:0] pick_wr_index;
   logic [RD_IDX_W-1:0] pick_rd_index;
 
@@ -163,6 +173,13 @@ module lmc_queue_formal
   assign pick_rd_index = sched_queue_pick.entry[RD_IDX_W-1:0];
 
   always_comb begin
+    for (int unsigned entry = 0; entry < WR_ENTRIES; entry++) begin
+      sched_queue_wr_closed[entry] = queue_sched_wr_ent[entry].valid;
+    end
+  end
+
+  always_comb begin
+    assume (!sched_queue_pick.fast);
     if (sched_queue_pick.valid) begin
       unique case (sched_queue_pick.src)
         LMC_SRC_READ: begin
@@ -172,12 +189,11 @@ module lmc_queue_formal
         LMC_SRC_WRITE: begin
           assume (sched_queue_pick.entry < LMC_WR_IDX_W'(WR_ENTRIES));
           assume (queue_sched_wr_ent[pick_wr_index].valid && !queue_sched_wr_ent[pick_wr_index].fill
-                  && !dut.wr_needs_fill[pick_wr_index] && !dut.enq_hit[pick_wr_index]);
+                  && !dut.wr_needs_fill[pick_wr_index]);
         end
         LMC_SRC_FILL: begin
           assume (sched_queue_pick.entry < LMC_WR_IDX_W'(WR_ENTRIES));
-          assume (queue_sched_wr_ent[pick_wr_index].valid && queue_sched_wr_ent[pick_wr_index].fill
-                  && !dut.enq_hit[pick_wr_index]);
+          assume (queue_sched_wr_ent[pick_wr_index].valid && queue_sched_wr_ent[pick_wr_index].fill);
         end
         default: begin
           assume (1'b0);

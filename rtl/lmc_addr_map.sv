@@ -125,6 +125,7 @@ module lmc_addr_map
   // Classify against the copy window
   logic write_mirror_s0;
   logic write_hold_s0;
+  logic write_limit_any;
   logic internal_drop_s0;
   logic grant_read_s0;
   logic grant_write_s0;
@@ -137,6 +138,7 @@ module lmc_addr_map
     .write_addr_s0        (write_addr_s0),
     .write_mirror_s0      (write_mirror_s0),
     .write_hold_s0        (write_hold_s0),
+    .write_limit_any      (write_limit_any),
     .internal_kind_s0     (internal_req_s0.kind),
     .internal_addr_s0     (internal_addr_s0),
     .internal_drop_s0     (internal_drop_s0),
@@ -187,6 +189,24 @@ module lmc_addr_map
   assign allow_read_s0  = !stay_head_valid || (!stay_pass_valid && !stay_head_is_read);
   assign allow_write_s0 = !stay_head_valid || (!stay_pass_valid && stay_head_is_read);
 
+  // Judge the hold of a waiting host write a cycle ahead. While no column is
+  // at the restart limit no write can be held, and the write grant does not
+  // wait for the address map. Otherwise a write goes on the verdict taken in
+  // the cycle before, unless that cycle restarted a copy, because only a
+  // restart can turn a write into a held one.
+  logic hold_known_q;
+  logic hold_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_known_q <= 1'b0;
+      hold_seen_q  <= 1'b0;
+    end else begin
+      hold_known_q <= host_map_wr_valid && !map_host_wr_ready;
+      hold_seen_q  <= write_hold_s0;
+    end
+  end
+
   // Arbitrate one request per cycle
   logic                    write_turn_q;
   logic [SCRUB_WAIT_W-1:0] scrub_wait_q;
@@ -198,7 +218,9 @@ module lmc_addr_map
 
   assign internal_allowed_s0 = is_read_kind(internal_req_s0.kind) ? allow_read_s0 : allow_write_s0;
   assign read_request_s0     = host_map_rd_valid && allow_read_s0;
-  assign write_request_s0    = host_map_wr_valid && !write_hold_s0 && allow_write_s0;
+  assign write_request_s0    = host_map_wr_valid && allow_write_s0 &&
+                               (!write_limit_any ||
+                                (hold_known_q && !hold_seen_q && !map_seq_copy_restart));
   assign host_request_s0     = read_request_s0 || write_request_s0;
   assign scrub_urgent_s0     = 32'(scrub_wait_q) >= SCRUB_WAIT_MAX;
 

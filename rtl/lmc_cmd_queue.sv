@@ -721,7 +721,8 @@ module lmc_cmd_queue
 
   // Register the empty flag from the state of the next cycle
   assign empty_next = (rd_count_next == '0) && (wr_count_next == '0) && !mirror_valid_next &&
-                      !fwd_busy_next && !hold_busy_next && !accept &&
+                      !fwd_busy_next && !hold_busy_next &&
+                      !(accept && (map_queue_req.kind == LMC_REQ_HOST_WR)) &&
                       !(issue_rd || issue_fill || issue_wr);
 
   always_ff @(posedge clk or negedge rst_n) begin

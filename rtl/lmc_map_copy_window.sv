@@ -15,6 +15,7 @@ module lmc_map_copy_window
   input  lmc_dram_addr_t       write_addr_s0,
   output logic                 write_mirror_s0,
   output logic                 write_hold_s0,
+  output logic                 write_limit_any,
   input  lmc_req_kind_e        internal_kind_s0,
   input  lmc_dram_addr_t       internal_addr_s0,
   output logic                 internal_drop_s0,
@@ -30,6 +31,7 @@ module lmc_map_copy_window
   logic [COLUMNS-1:0]                copied_q;
   logic [COLUMNS-1:0]                read_in_q;
   logic [COLUMNS-1:0][RESTART_W-1:0] restarts_q;
+  logic [COLUMNS-1:0]                at_limit_next;
 
   logic                 write_in_window;
   logic                 internal_in_window;
@@ -84,6 +86,9 @@ module lmc_map_copy_window
     assign write_here   = internal_load_s0 && copy_write_s0 && read_in_q[column]
                           && (internal_col == LMC_COL_W'(column));
 
+    assign at_limit_next[column] = seq_map_copy_window.active &&
+                                   (32'(restarts_q[column]) + 32'(restart_here) >= RESTART_LIMIT);
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         copied_q[column]   <= 1'b0;
@@ -102,6 +107,16 @@ module lmc_map_copy_window
         copied_q[column]  <= 1'b1;
         read_in_q[column] <= 1'b0;
       end
+    end
+  end
+
+  // Flag a column at the restart limit from the next state, so that the
+  // arbiter knows in the same cycle whether any host write may be held
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_limit_any <= 1'b0;
+    end else begin
+      write_limit_any <= (at_limit_next != '0);
     end
   end
 
