@@ -152,18 +152,18 @@ module lmc_addr_map
   // waits for a full queue and the two are of different directions and lines
   lmc_req_t head_req_q;
   logic     head_valid_q;
-  logic     head_is_read;
+  logic     head_is_read_q;
   lmc_req_t pass_req_q;
   logic     pass_valid_q;
+  logic     pass_is_read_q;
   logic     pass_allowed_q;
   logic     head_taken;
   logic     pass_offered;
   logic     pass_taken;
 
-  assign head_is_read    = is_read_kind(head_req_q.kind);
-  assign head_taken      = head_valid_q && (head_is_read ? queue_map_rd_ready : queue_map_wr_ready);
+  assign head_taken      = head_valid_q && (head_is_read_q ? queue_map_rd_ready : queue_map_wr_ready);
   assign pass_offered    = head_valid_q && !head_taken && pass_valid_q && pass_allowed_q;
-  assign pass_taken      = pass_offered && (head_is_read ? queue_map_wr_ready : queue_map_rd_ready);
+  assign pass_taken      = pass_offered && (head_is_read_q ? queue_map_wr_ready : queue_map_rd_ready);
   assign map_queue_valid = head_valid_q;
   assign map_queue_req   = pass_offered ? pass_req_q : head_req_q;
 
@@ -179,7 +179,7 @@ module lmc_addr_map
   assign stay_head_mirror     = head_taken ? pass_req_q.mirror : head_req_q.mirror;
   assign stay_head_mirror_row = head_taken ? pass_req_q.mirror_row : head_req_q.mirror_row;
   assign stay_head_valid      = head_taken ? pass_valid_q : head_valid_q;
-  assign stay_head_is_read    = is_read_kind(head_taken ? pass_req_q.kind : head_req_q.kind);
+  assign stay_head_is_read    = head_taken ? pass_is_read_q : head_is_read_q;
   assign stay_pass_valid   = pass_valid_q && !head_taken && !pass_taken;
 
   // Admit a direction while the registers hold no request of it
@@ -216,7 +216,9 @@ module lmc_addr_map
   logic                    scrub_urgent_s0;
   logic                    host_request_s0;
 
-  assign internal_allowed_s0 = is_read_kind(internal_req_s0.kind) ? allow_read_s0 : allow_write_s0;
+  assign internal_allowed_s0 = (internal_is_copy_s0 ? is_read_kind(seq_map_copy_req.kind) :
+                                                      is_read_kind(scrub_map_req.kind)) ?
+                               allow_read_s0 : allow_write_s0;
   assign read_request_s0     = host_map_rd_valid && allow_read_s0;
   assign write_request_s0    = host_map_wr_valid && allow_write_s0 &&
                                (!write_limit_any ||
@@ -339,6 +341,22 @@ module lmc_addr_map
         pass_allowed_q <= !next_meets_head_s0;
       end
       map_seq_idle <= !(stay_head_valid || next_valid_s0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_is_read_q <= 1'b0;
+      pass_is_read_q <= 1'b0;
+    end else begin
+      if (load_head_s0) begin
+        head_is_read_q <= is_read_kind(next_req_s0.kind);
+      end else if (head_taken) begin
+        head_is_read_q <= pass_is_read_q;
+      end
+      if (load_pass_s0) begin
+        pass_is_read_q <= is_read_kind(next_req_s0.kind);
+      end
     end
   end
 

@@ -43,14 +43,8 @@ module lmc_map_spare_table
 
   assign spare_entries = entry_q;
 
-  // Read back for the register block
-  always_comb begin
-    map_regs_spare_rdata = '0;
-    for (int unsigned entry = 0; entry < SPARE_ENTRIES; entry++) begin
-      if (32'(regs_map_spare_raddr) == entry) begin
-        map_regs_spare_rdata = entry_q[entry];
-      end
-    end
-  end
+  // Read back for the register block through one index mux
+  assign map_regs_spare_rdata = (32'(regs_map_spare_raddr) < SPARE_ENTRIES) ?
+                                entry_q[regs_map_spare_raddr] : '0;
 
 endmodule
