@@ -208,6 +208,7 @@ module lmc_cmd_queue
   logic                                                            port_stall;
   logic                                                            merged_q;
   logic                                                            pick_wr_newest;
+  logic                                                            issue_wr_newest;
   logic           [                  11:0]                         age_cap_q;
   logic                                                            age_cap_zero_q;
   logic                                                            age_cap_due_q;
@@ -282,7 +283,7 @@ module lmc_cmd_queue
   // selected in this cycle or the last, its write issues before the read can
   // and the read goes to DRAM behind it instead. A scrub read that meets a
   // write entry is dropped.
-  assign pick_wr_newest = pick_wr && (sched_queue_pick.entry[WR_IDX_W-1:0] == wr_newest_index);
+  assign pick_wr_newest = pick_wr && wr_match_newest[sched_queue_pick.entry[WR_IDX_W-1:0]];
   assign rd_alloc_valid = enq_valid && enq_is_read;
   assign rd_alloc_drop = enq_is_scrub_rd && (wr_match != '0);
   assign rd_alloc_fwd = !enq_is_scrub_rd && ((wr_match_newest & ~wr_picked) != '0) &&
@@ -296,7 +297,8 @@ module lmc_cmd_queue
                                               (watch_addr_q == enq_req.addr))));
   assign enq_wr_merge = enq_valid && enq_is_write && !enq_wr_drop && (wr_open != '0);
   assign wr_alloc_valid = enq_valid && enq_is_write && !enq_wr_drop && (wr_open == '0);
-  assign wr_alloc_waw = (wr_match_newest != '0) && !(issue_wr && (issue_index == wr_newest_index));
+  assign issue_wr_newest = issue_wr && wr_match_newest[issue_index];
+  assign wr_alloc_waw = (wr_match_newest != '0) && !issue_wr_newest;
   assign wr_supersede = wr_alloc_valid ? wr_match : '0;
   assign war_set = wr_alloc_valid ? (rd_match & ~rd_war) : '0;
 

@@ -14,18 +14,14 @@ module lmc_queue_age_matrix #(
   // every allocated entry as older and its column clears, so it starts younger
   // than all others. Bits left behind by a freed entry are never read, because
   // the scheduler compares only valid entries and the column clears on reuse.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      older <= '0;
-    end else begin
-      for (int row = 0; row < ENTRIES; row++) begin
-        for (int column = 0; column < ENTRIES; column++) begin
-          if (load[row]) begin
-            older[row][column] <= alloc_q[column] && (column != row);
-          end else if (load[column]) begin
-            older[row][column] <= 1'b0;
-          end
-        end
+  for (genvar row = 0; row < ENTRIES; row++) begin : g_row
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        older[row] <= '0;
+      end else if (load[row]) begin
+        older[row] <= alloc_q & ~(ENTRIES'(1) << row);
+      end else if (load != '0) begin
+        older[row] <= older[row] & ~load;
       end
     end
   end
