@@ -210,43 +210,58 @@ module lmc_addr_map
   // Arbitrate one request per cycle
   logic                    write_turn_q;
   logic [SCRUB_WAIT_W-1:0] scrub_wait_q;
-  logic                    read_request_s0;
-  logic                    write_request_s0;
-  logic                    internal_allowed_s0;
+  logic                    internal_is_read_s0;
+  logic                    write_clear_s0;
   logic                    scrub_urgent_s0;
-  logic                    host_request_s0;
+  logic [             3:0] case_read_s0;
+  logic [             3:0] case_write_s0;
+  logic [             3:0] case_internal_s0;
 
-  assign internal_allowed_s0 = (internal_is_copy_s0 ? is_read_kind(seq_map_copy_req.kind) :
-                                                      is_read_kind(scrub_map_req.kind)) ?
-                               allow_read_s0 : allow_write_s0;
-  assign read_request_s0     = host_map_rd_valid && allow_read_s0;
-  assign write_request_s0    = host_map_wr_valid && allow_write_s0 &&
-                               (!write_limit_any ||
-                                (hold_known_q && !hold_seen_q && !map_seq_copy_restart));
-  assign host_request_s0     = read_request_s0 || write_request_s0;
+  assign internal_is_read_s0 = internal_is_copy_s0 ? is_read_kind(seq_map_copy_req.kind) :
+                                                     is_read_kind(scrub_map_req.kind);
+  assign write_clear_s0      = !write_limit_any ||
+                               (hold_known_q && !hold_seen_q && !map_seq_copy_restart);
   assign scrub_urgent_s0     = 32'(scrub_wait_q) >= SCRUB_WAIT_MAX;
 
-  // An urgent scrub request whose direction has no room keeps host traffic
-  // out until it has, so that its wait stays bounded
+  // Work out the grants for all four values of the room flags and select by
+  // the flags last, because they arrive late from the queue's readies. An
+  // urgent scrub request whose direction has no room keeps host traffic out
+  // until it has room, so that its wait stays bounded.
   always_comb begin
-    grant_read_s0     = 1'b0;
-    grant_write_s0    = 1'b0;
-    grant_internal_s0 = 1'b0;
-    if (internal_is_copy_s0 && internal_allowed_s0) begin
-      grant_internal_s0 = 1'b1;
-    end else if (!internal_is_copy_s0 && scrub_map_valid && internal_allowed_s0 &&
-                 (scrub_urgent_s0 || !host_request_s0)) begin
-      grant_internal_s0 = 1'b1;
-    end else if (!internal_is_copy_s0 && scrub_map_valid && scrub_urgent_s0) begin
-      grant_internal_s0 = 1'b0;
-    end else if (read_request_s0 && write_request_s0) begin
-      grant_write_s0 = write_turn_q;
-      grant_read_s0  = !write_turn_q;
-    end else begin
-      grant_write_s0 = write_request_s0;
-      grant_read_s0  = read_request_s0;
+    for (int room = 0; room < 4; room++) begin
+      logic room_read;
+      logic room_write;
+      logic room_internal;
+      logic read_request;
+      logic write_request;
+      room_read               = room[0];
+      room_write              = room[1];
+      room_internal           = internal_is_read_s0 ? room_read : room_write;
+      read_request            = host_map_rd_valid && room_read;
+      write_request           = host_map_wr_valid && room_write && write_clear_s0;
+      case_read_s0[room]      = 1'b0;
+      case_write_s0[room]     = 1'b0;
+      case_internal_s0[room]  = 1'b0;
+      if (internal_is_copy_s0 && room_internal) begin
+        case_internal_s0[room] = 1'b1;
+      end else if (!internal_is_copy_s0 && scrub_map_valid && room_internal &&
+                   (scrub_urgent_s0 || !(read_request || write_request))) begin
+        case_internal_s0[room] = 1'b1;
+      end else if (!internal_is_copy_s0 && scrub_map_valid && scrub_urgent_s0) begin
+        case_internal_s0[room] = 1'b0;
+      end else if (read_request && write_request) begin
+        case_write_s0[room] = write_turn_q;
+        case_read_s0[room]  = !write_turn_q;
+      end else begin
+        case_write_s0[room] = write_request;
+        case_read_s0[room]  = read_request;
+      end
     end
   end
+
+  assign grant_read_s0     = case_read_s0[{allow_write_s0, allow_read_s0}];
+  assign grant_write_s0    = case_write_s0[{allow_write_s0, allow_read_s0}];
+  assign grant_internal_s0 = case_internal_s0[{allow_write_s0, allow_read_s0}];
 
   assign map_host_rd_ready  = grant_read_s0;
   assign map_host_wr_ready  = grant_write_s0;
