@@ -1204,8 +1204,12 @@ side effect. Every register belongs to one commit class.
    * - Inactive timing set and its mode-register table
      - At once
    * - Address map (``MAP_*``)
-     - When the request pipeline and both queues are empty. ``AWREADY`` and
-       ``ARREADY`` are held low from the commit request until then
+     - The first cycle in which no request is in flight between the host port
+       and DRAM: no address accepted by the host port waits for the request
+       pipeline, the request pipeline and both queues are empty, and no fill
+       read, forward or scrub write-back is pending. ``AWREADY`` and
+       ``ARREADY`` are held low from the commit request until then. Commands
+       already issued to DRAM finish at the addresses they were issued with
    * - Timing-set select (``TIMING_SEL``)
      - Runs the switch sequence when ``SEL`` differs from the active select
        (see `Timing-set and rate switch`_)

@@ -163,9 +163,6 @@ every suite and are reported as `KNOWN`, not counted as failures.
   the scheduler in some direct runs, and the flow run of the scheduler takes
   over 30 minutes. `lmc_top` has not been synthesized, and only
   `lmc_refresh_power` has been laid out.
-- The queue accepts a request only while both queues keep a free entry, so the
-  read and write queues are never full at the same time. This was seen in the
-  queue's formal harness and not analysed further.
 - Slot exclusivity relies on a scheduler rule (consecutive column commands
   keep their direction and change layer) that no checker asserts yet. The
   formal checks are bounded (72 and 24 cycles), not proofs.
