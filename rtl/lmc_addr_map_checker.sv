@@ -169,5 +169,5 @@ bind lmc_addr_map lmc_addr_map_checker u_checker (
   .pass_offered         (pass_offered),
   .allow_read_s0        (allow_read_s0),
   .allow_write_s0       (allow_write_s0),
-  .internal_allowed_s0  (internal_allowed_s0)
+  .internal_allowed_s0  (internal_is_read_s0 ? allow_read_s0 : allow_write_s0)
 );
