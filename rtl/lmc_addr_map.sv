@@ -74,12 +74,25 @@ module lmc_addr_map
     .spare_entries        (spare_entries)
   );
 
-  // Put copy requests ahead of scrub in the internal slot
+  // Put copy requests ahead of scrub in the internal slot. The slot follows
+  // the copy valid of the cycle before, because the valid arrives late and
+  // would otherwise steer the whole request bus.
   lmc_int_req_t internal_req_s0;
   logic         internal_is_copy_s0;
+  logic         internal_valid_s0;
+  logic         copy_turn_q;
 
-  assign internal_is_copy_s0 = seq_map_copy_valid;
-  assign internal_req_s0     = seq_map_copy_valid ? seq_map_copy_req : scrub_map_req;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_turn_q <= 1'b0;
+    end else begin
+      copy_turn_q <= seq_map_copy_valid;
+    end
+  end
+
+  assign internal_is_copy_s0 = copy_turn_q;
+  assign internal_valid_s0   = copy_turn_q ? seq_map_copy_valid : scrub_map_valid;
+  assign internal_req_s0     = copy_turn_q ? seq_map_copy_req : scrub_map_req;
 
   // Resolve every candidate in parallel
   lmc_dram_addr_t read_addr_s0;
@@ -149,23 +162,31 @@ module lmc_addr_map
   );
 
   // Hand the queue the oldest request, or the younger one when the oldest
-  // waits for a full queue and the two are of different directions and lines
+  // waits for a full queue and the two are of different directions and lines.
+  // The offered request sits in its own register and is chosen a cycle ahead
+  // from the readies of this cycle, because the readies arrive too late to
+  // steer the request bus. Once the oldest request has seen its direction
+  // ready it is offered until taken, so it cannot starve.
   lmc_req_t head_req_q;
   logic     head_valid_q;
   logic     head_is_read_q;
+  logic     head_seen_q;
   lmc_req_t pass_req_q;
   logic     pass_valid_q;
   logic     pass_is_read_q;
   logic     pass_allowed_q;
+  lmc_req_t offer_req_q;
+  logic     offer_pass_q;
+  logic     offer_is_read_q;
+  logic     offer_taken;
   logic     head_taken;
-  logic     pass_offered;
   logic     pass_taken;
 
-  assign head_taken      = head_valid_q && (head_is_read_q ? queue_map_rd_ready : queue_map_wr_ready);
-  assign pass_offered    = head_valid_q && !head_taken && pass_valid_q && pass_allowed_q;
-  assign pass_taken      = pass_offered && (head_is_read_q ? queue_map_wr_ready : queue_map_rd_ready);
+  assign offer_taken     = head_valid_q && (offer_is_read_q ? queue_map_rd_ready : queue_map_wr_ready);
+  assign head_taken      = offer_taken && !offer_pass_q;
+  assign pass_taken      = offer_taken && offer_pass_q;
   assign map_queue_valid = head_valid_q;
-  assign map_queue_req   = pass_offered ? pass_req_q : head_req_q;
+  assign map_queue_req   = offer_req_q;
 
   // Find what stays after this cycle's handshake
   lmc_dram_addr_t       stay_head_addr;
@@ -242,12 +263,12 @@ module lmc_addr_map
       case_read_s0[room]      = 1'b0;
       case_write_s0[room]     = 1'b0;
       case_internal_s0[room]  = 1'b0;
-      if (internal_is_copy_s0 && room_internal) begin
+      if (internal_is_copy_s0 && internal_valid_s0 && room_internal) begin
         case_internal_s0[room] = 1'b1;
-      end else if (!internal_is_copy_s0 && scrub_map_valid && room_internal &&
+      end else if (!internal_is_copy_s0 && internal_valid_s0 && room_internal &&
                    (scrub_urgent_s0 || !(read_request || write_request))) begin
         case_internal_s0[room] = 1'b1;
-      end else if (!internal_is_copy_s0 && scrub_map_valid && scrub_urgent_s0) begin
+      end else if (!(internal_is_copy_s0 && internal_valid_s0) && scrub_map_valid && scrub_urgent_s0) begin
         case_internal_s0[room] = 1'b0;
       end else if (read_request && write_request) begin
         case_write_s0[room] = write_turn_q;
@@ -329,49 +350,80 @@ module lmc_addr_map
     end
   end
 
-  // Compare the new request with the one it would wait behind. A mirrored
-  // write also covers its spare-row line.
+  // Compare each candidate with the request it would wait behind, and pick
+  // the answer by the grant. A mirrored write also covers its spare-row line.
+  logic read_meets_head_s0;
+  logic write_meets_head_s0;
+  logic internal_meets_head_s0;
   logic next_meets_head_s0;
+  logic next_is_read_s0;
 
-  assign next_meets_head_s0 = lines_meet(next_req_s0.addr, next_req_s0.mirror, next_req_s0.mirror_row,
-                                         stay_head_addr, stay_head_mirror, stay_head_mirror_row);
+  assign read_meets_head_s0     = lines_meet(read_addr_s0, 1'b0, '0, stay_head_addr, stay_head_mirror,
+                                             stay_head_mirror_row);
+  assign write_meets_head_s0    = lines_meet(write_addr_s0, write_mirror_s0, seq_map_copy_window.spare_row,
+                                             stay_head_addr, stay_head_mirror, stay_head_mirror_row);
+  assign internal_meets_head_s0 = lines_meet(internal_addr_s0, 1'b0, '0, stay_head_addr, stay_head_mirror,
+                                             stay_head_mirror_row);
+  assign next_meets_head_s0     = grant_read_s0 ? read_meets_head_s0 :
+                                  grant_write_s0 ? write_meets_head_s0 : internal_meets_head_s0;
+  assign next_is_read_s0        = grant_read_s0 || (grant_internal_s0 && internal_is_read_s0);
 
-  // Register the head, the passing request and the idle flag
-  logic load_head_s0;
-  logic load_pass_s0;
+  // Decide the contents of the next cycle
+  logic     load_head_s0;
+  logic     load_pass_s0;
+  logic     head_valid_next;
+  logic     head_is_read_next;
+  logic     head_ready_now;
+  logic     head_seen_next;
+  logic     pass_valid_next;
+  logic     pass_is_read_next;
+  logic     pass_allowed_next;
+  logic     offer_pass_next;
+  lmc_req_t offer_req_next;
 
-  assign load_head_s0 = next_valid_s0 && !stay_head_valid;
-  assign load_pass_s0 = next_valid_s0 && stay_head_valid;
+  assign load_head_s0      = next_valid_s0 && !stay_head_valid;
+  assign load_pass_s0      = next_valid_s0 && stay_head_valid;
+  assign head_valid_next   = stay_head_valid || load_head_s0;
+  assign head_is_read_next = load_head_s0 ? next_is_read_s0 : stay_head_is_read;
+  assign head_ready_now    = head_is_read_next ? queue_map_rd_ready : queue_map_wr_ready;
+  assign head_seen_next    = (head_valid_q && !head_taken && head_seen_q) || head_ready_now;
+  assign pass_valid_next   = stay_pass_valid || load_pass_s0;
+  assign pass_is_read_next = load_pass_s0 ? next_is_read_s0 : pass_is_read_q;
+  assign pass_allowed_next = load_pass_s0 ? !next_meets_head_s0 : pass_allowed_q;
+  assign offer_pass_next   = pass_valid_next && pass_allowed_next && !head_seen_next;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_valid_q   <= 1'b0;
-      pass_valid_q   <= 1'b0;
-      pass_allowed_q <= 1'b0;
-      map_seq_idle   <= 1'b1;
+  always_comb begin
+    if (offer_pass_next) begin
+      offer_req_next = load_pass_s0 ? next_req_s0 : pass_req_q;
+    end else if (load_head_s0) begin
+      offer_req_next = next_req_s0;
     end else begin
-      head_valid_q <= stay_head_valid || load_head_s0;
-      pass_valid_q <= stay_pass_valid || load_pass_s0;
-      if (load_pass_s0) begin
-        pass_allowed_q <= !next_meets_head_s0;
-      end
-      map_seq_idle <= !(stay_head_valid || next_valid_s0);
+      offer_req_next = head_taken ? pass_req_q : head_req_q;
     end
   end
 
+  // Register the head, the passing request, the offer and the idle flag
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_is_read_q <= 1'b0;
-      pass_is_read_q <= 1'b0;
+      head_valid_q    <= 1'b0;
+      head_is_read_q  <= 1'b0;
+      head_seen_q     <= 1'b0;
+      pass_valid_q    <= 1'b0;
+      pass_is_read_q  <= 1'b0;
+      pass_allowed_q  <= 1'b0;
+      offer_pass_q    <= 1'b0;
+      offer_is_read_q <= 1'b0;
+      map_seq_idle    <= 1'b1;
     end else begin
-      if (load_head_s0) begin
-        head_is_read_q <= is_read_kind(next_req_s0.kind);
-      end else if (head_taken) begin
-        head_is_read_q <= pass_is_read_q;
-      end
-      if (load_pass_s0) begin
-        pass_is_read_q <= is_read_kind(next_req_s0.kind);
-      end
+      head_valid_q    <= head_valid_next;
+      head_is_read_q  <= head_is_read_next;
+      head_seen_q     <= head_seen_next;
+      pass_valid_q    <= pass_valid_next;
+      pass_is_read_q  <= pass_is_read_next;
+      pass_allowed_q  <= pass_allowed_next;
+      offer_pass_q    <= offer_pass_next;
+      offer_is_read_q <= offer_pass_next ? pass_is_read_next : head_is_read_next;
+      map_seq_idle    <= !head_valid_next;
     end
   end
 
@@ -383,6 +435,9 @@ module lmc_addr_map
     end
     if (load_pass_s0) begin
       pass_req_q <= next_req_s0;
+    end
+    if (head_valid_next) begin
+      offer_req_q <= offer_req_next;
     end
   end
 

@@ -25,7 +25,8 @@ module lmc_addr_map_checker
   input logic             head_valid_q,
   input lmc_req_t         pass_req_q,
   input logic             pass_valid_q,
-  input logic             pass_offered,
+  input logic             offer_pass_q,
+  input logic             copy_turn,
   input logic             allow_read_s0,
   input logic             allow_write_s0,
   input logic             internal_allowed_s0
@@ -55,20 +56,32 @@ module lmc_addr_map_checker
     return 1'b0;
   endfunction
 
+  logic head_ready;
   logic head_taken;
   logic offered_taken;
+  logic head_ready_before;
 
-  assign head_taken    = head_valid_q && (reads(head_req_q.kind) ? queue_map_rd_ready :
-                                                                    queue_map_wr_ready);
+  assign head_ready    = head_valid_q && (reads(head_req_q.kind) ? queue_map_rd_ready :
+                                                                   queue_map_wr_ready);
   assign offered_taken = map_queue_valid && (reads(map_queue_req.kind) ? queue_map_rd_ready :
                                                                          queue_map_wr_ready);
+  assign head_taken    = offered_taken && !offer_pass_q;
+
+  // Note whether the head has seen its direction ready before
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_ready_before <= 1'b0;
+    end else begin
+      head_ready_before <= head_valid_q && !head_taken && (head_ready_before || head_ready);
+    end
+  end
 
   // Held requests stay put until the queue takes them
   a_head_stable : assert property (@(posedge clk) disable iff (!rst_n)
     head_valid_q && !head_taken |=> head_valid_q && $stable(head_req_q));
 
   a_pass_stable : assert property (@(posedge clk) disable iff (!rst_n)
-    pass_valid_q && !head_taken && !(pass_offered && offered_taken)
+    pass_valid_q && !head_taken && !(offer_pass_q && offered_taken)
     |=> pass_valid_q && $stable(pass_req_q));
 
   // At most one request of each direction waits, the oldest in the head
@@ -77,10 +90,14 @@ module lmc_addr_map_checker
 
   // A request passes only a blocked request of the other direction and another line
   a_pass_rule : assert property (@(posedge clk) disable iff (!rst_n)
-    pass_offered |-> !head_taken && pass_valid_q && !share_line(head_req_q, pass_req_q));
+    offer_pass_q |-> pass_valid_q && !share_line(head_req_q, pass_req_q));
 
   a_offer_source : assert property (@(posedge clk) disable iff (!rst_n)
-    map_queue_valid |-> (map_queue_req == (pass_offered ? pass_req_q : head_req_q)));
+    map_queue_valid |-> (map_queue_req == (offer_pass_q ? pass_req_q : head_req_q)));
+
+  // The oldest request goes by the second cycle in which its direction is ready
+  a_head_progress : assert property (@(posedge clk) disable iff (!rst_n)
+    head_ready && head_ready_before |-> head_taken);
 
   // One request enters the stage per cycle
   a_one_grant : assert property (@(posedge clk) disable iff (!rst_n)
@@ -112,7 +129,7 @@ module lmc_addr_map_checker
 
   // Copy requests pass whatever host write is held
   a_copy_bypass : assert property (@(posedge clk) disable iff (!rst_n)
-    seq_map_copy_valid && internal_allowed_s0 |-> map_seq_copy_ready);
+    copy_turn && seq_map_copy_valid && internal_allowed_s0 |-> map_seq_copy_ready);
 
   // Mirrors come only from host writes inside a copy window
   a_mirror_source : assert property (@(posedge clk) disable iff (!rst_n)
@@ -166,7 +183,8 @@ bind lmc_addr_map lmc_addr_map_checker u_checker (
   .head_valid_q         (head_valid_q),
   .pass_req_q           (pass_req_q),
   .pass_valid_q         (pass_valid_q),
-  .pass_offered         (pass_offered),
+  .offer_pass_q         (offer_pass_q),
+  .copy_turn            (copy_turn_q),
   .allow_read_s0        (allow_read_s0),
   .allow_write_s0       (allow_write_s0),
   .internal_allowed_s0  (internal_is_read_s0 ? allow_read_s0 : allow_write_s0)

@@ -445,9 +445,11 @@ module tb_addr_map;
            (first.mirror && second.mirror && first_spare == second_spare);
   endfunction
 
-  // Take the output of this edge. The oldest request goes first unless its
-  // direction is not ready, in which case the next request may go only when it
-  // is of the other direction and another line, and then it must go.
+  // Take the output of this edge. The oldest request may go, or the next one
+  // when the oldest waits and the two are of different directions and lines.
+  // The oldest must go by the second cycle in which its direction is ready.
+  bit head_ready_before;
+
   function automatic void check_handover();
     bit head_ready;
     bit next_ready;
@@ -455,33 +457,45 @@ module tb_addr_map;
     bit may_pass;
     taken = map_queue_valid && (is_read_kind(map_queue_req.kind) ? queue_map_rd_ready :
                                                                   queue_map_wr_ready);
-    if (expected.size() == 0) return;
+    if (expected.size() == 0) begin
+      head_ready_before = 1'b0;
+      return;
+    end
     head_ready = is_read_kind(expected[0].kind) ? queue_map_rd_ready : queue_map_wr_ready;
     may_pass   = 1'b0;
     next_ready = 1'b0;
     if (expected.size() > 1) begin
       next_ready = is_read_kind(expected[1].kind) ? queue_map_rd_ready : queue_map_wr_ready;
-      may_pass   = !head_ready && next_ready &&
-                   (is_read_kind(expected[0].kind) != is_read_kind(expected[1].kind)) &&
+      may_pass   = (is_read_kind(expected[0].kind) != is_read_kind(expected[1].kind)) &&
                    !same_line(expected[0], expected[1]);
       if (!head_ready && next_ready && same_line(expected[0], expected[1]) &&
           (is_read_kind(expected[0].kind) != is_read_kind(expected[1].kind))) begin
         count_same_line_wait++;
       end
     end
-    if (head_ready) begin
-      if (!taken) fail($sformatf("cycle %0d: oldest request not handed over", cycle));
+    // The two waiting requests differ in direction, so the direction names the one taken
+    if (taken && (is_read_kind(map_queue_req.kind) == is_read_kind(expected[0].kind))) begin
       check_output(map_queue_req, expected[0]);
       count_out[int'(expected[0].kind)]++;
       void'(expected.pop_front());
-    end else if (may_pass) begin
-      if (!taken) fail($sformatf("cycle %0d: request of the free direction held back", cycle));
+      head_ready_before = 1'b0;
+    end else if (taken && may_pass) begin
       check_output(map_queue_req, expected[1]);
       count_out[int'(expected[1].kind)]++;
       count_passed++;
       expected.delete(1);
+      if (head_ready && head_ready_before) begin
+        fail($sformatf("cycle %0d: oldest request passed in its second ready cycle", cycle));
+      end
+      head_ready_before |= head_ready;
     end else if (taken) begin
+      check_output(map_queue_req, expected[0]);
       fail($sformatf("cycle %0d: request handed over out of order", cycle));
+    end else begin
+      if (head_ready && head_ready_before) begin
+        fail($sformatf("cycle %0d: oldest request not handed over in its second ready cycle", cycle));
+      end
+      head_ready_before |= head_ready;
     end
   endfunction
 
@@ -609,6 +623,7 @@ module tb_addr_map;
     window_now = seq_map_copy_window;
     if (!rst_n) begin
       expected.delete();
+      head_ready_before = 1'b0;
       restart_due = 1'b0;
     end else begin
       // Output handshake
