@@ -126,6 +126,17 @@ order. A request whose direction is full is held in the address map, and a
 request of the other direction may pass it only when their lines differ.
 Copy requests have a path around a stalled sparing stage.
 
+``map_queue_req`` and ``map_queue_valid`` come straight from flops. The map
+holds at most one waiting request of each direction, the older one being the
+head, and loads its output register a cycle ahead with the head or the
+passing request. It offers the passing request while the head has not seen its
+direction ready since it became the head, and the head from then on until the
+queue takes it. The head therefore moves by the second cycle in which its
+direction is ready, and a passing request enters at full rate while the other
+direction stays full. The copy-or-scrub turn of the internal slot is taken from
+``seq_map_copy_valid`` of the previous cycle, so a new copy request can wait
+one cycle.
+
 Idle fast path
 ==============
 
