@@ -134,8 +134,10 @@ tests are named as in the test list, unit tests by their unit.
      - A request passes a held request of the other direction only when their
        lines differ, a mirrored write counting both its rows.
      - address map unit test (one direction full, same-line requests behind a
-       held one, every handover checked against the rule). The top-level test
-       of sparing with the write queue full is still owed
+       held one, every handover checked against the rule) and the map
+       checker's assertions that a request passes only on another line and
+       that the oldest goes by the second cycle its direction is ready. The
+       top-level test of sparing with the write queue full is still owed
    * - R16
      - Occupancy counters that move by one miss a cycle with two frees, drift
        upwards, and stall the port at 64 over an empty queue.
