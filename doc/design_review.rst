@@ -124,8 +124,8 @@ tests are named as in the test list, unit tests by their unit.
        read.
      - queue unit test (partial writes to a line in every cycle around its
        selection under write drain), checker assertion that no merge meets a
-       selectable entry. The top-level test with the stage-1 pipeline full is
-       still owed
+       selectable entry, ``ordering_partial_at_selection`` (partial writes to
+       hot lines in every cycle around their selection under write drain)
    * - R15
      - With the write queue full, a host write to a row under copy is held and
        a copy read of the same line passes it into the read queue. The read
@@ -136,7 +136,9 @@ tests are named as in the test list, unit tests by their unit.
      - address map unit test (one direction full, same-line requests behind a
        held one, every handover checked against the rule) and the map
        checker's assertions that a request passes only on another line and
-       that the oldest goes by the second cycle its direction is ready. The
+       that the oldest goes by the second cycle its direction is ready,
+       ``queue_held_direction`` (a write held behind a full write queue, reads
+       to other lines passing it and a read of its line waiting). The
        top-level test of sparing with the write queue full is still owed
    * - R16
      - Occupancy counters that move by one miss a cycle with two frees, drift
@@ -145,7 +147,8 @@ tests are named as in the test list, unit tests by their unit.
      - Counts add the allocations and subtract every free of the cycle.
      - queue checker assertion that each count equals the allocated entries,
        in every test that contains the queue. Queue unit test of a pinned
-       forward freeing beside an issue in one cycle
+       forward freeing beside an issue in one cycle. ``queue_outstanding_64_64``
+       holds 64 reads and 64 writes at once
    * - N1
      - Host writes that keep hitting a column whose copy is in flight restart
        its copy without end.
