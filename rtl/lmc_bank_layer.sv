@@ -19,12 +19,12 @@ module lmc_bank_layer
   input  lmc_row_cmd_t                        row_cmd,
   input  lmc_col_cmd_t                        col_cmd,
   // verilator lint_on UNUSEDSIGNAL
-  output logic [BANKS-1:0]                    act_ok_q,
-  output logic [BANKS-1:0]                    pre_ok_q,
-  output logic [BANKS-1:0]                    rd_ok_q,
-  output logic [BANKS-1:0]                    wr_ok_q,
-  output logic [BANKS-1:0]                    refpb_ok_q,
-  output logic                                refab_ok_q,
+  output logic [BANKS-1:0]                    act_ok,
+  output logic [BANKS-1:0]                    pre_ok,
+  output logic [BANKS-1:0]                    rd_ok,
+  output logic [BANKS-1:0]                    wr_ok,
+  output logic [BANKS-1:0]                    refpb_ok,
+  output logic                                refab_ok,
   output logic [BANKS-1:0]                    open_q,
   output logic [BANKS-1:0][LMC_ROW_W-1:0]     open_row_q,
   output logic                                idle_next,
@@ -164,55 +164,69 @@ module lmc_bank_layer
     );
   end
 
-  // Column spacing of the merged rank
-  logic              ccd_short_ok;
-  logic [GROUPS-1:0] ccd_long_ok;
+  // Column spacing of the merged rank, per direction
+  logic              ccd_read_short_ok;
+  logic              ccd_write_short_ok;
+  logic [GROUPS-1:0] ccd_read_long_ok;
+  logic [GROUPS-1:0] ccd_write_long_ok;
 
   if (HAS_CCD) begin : g_ccd
-    logic                        short_zero;
-    logic [GROUPS-1:0]           long_zero;
+    logic [1:0]              short_zero;
+    logic [1:0][GROUPS-1:0]  long_zero;
 
-    lmc_bank_timer #(
-      .WIDTH (LMC_BANK_SHORT_W)
-    ) u_ccd_short (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .load       (col_cmd.valid),
-      .load_value (limits.ccd_short),
-      .zero_q     (),
-      .zero_next  (short_zero)
-    );
+    for (genvar d = 0; d < 2; d++) begin : g_dir
+      logic dir_col;
 
-    for (genvar g = 0; g < GROUPS; g++) begin : g_long
+      assign dir_col = col_cmd.valid && (col_cmd.write == (d == 1));
+
       lmc_bank_timer #(
         .WIDTH (LMC_BANK_SHORT_W)
-      ) u_timer (
+      ) u_ccd_short (
         .clk        (clk),
         .rst_n      (rst_n),
-        .load       (col_cmd.valid && (col_group == GROUP_W'(g))),
-        .load_value (limits.ccd_long),
+        .load       (dir_col),
+        .load_value (limits.ccd_short),
         .zero_q     (),
-        .zero_next  (long_zero[g])
+        .zero_next  (short_zero[d])
       );
+
+      for (genvar g = 0; g < GROUPS; g++) begin : g_long
+        lmc_bank_timer #(
+          .WIDTH (LMC_BANK_SHORT_W)
+        ) u_timer (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .load       (dir_col && (col_group == GROUP_W'(g))),
+          .load_value (limits.ccd_long),
+          .zero_q     (),
+          .zero_next  (long_zero[d][g])
+        );
+      end
     end
 
-    assign ccd_short_ok = !ccd_enable || short_zero;
-    assign ccd_long_ok  = {GROUPS{!ccd_enable}} | long_zero;
+    assign ccd_read_short_ok  = !ccd_enable || short_zero[0];
+    assign ccd_write_short_ok = !ccd_enable || short_zero[1];
+    assign ccd_read_long_ok   = {GROUPS{!ccd_enable}} | long_zero[0];
+    assign ccd_write_long_ok  = {GROUPS{!ccd_enable}} | long_zero[1];
   end else begin : g_no_ccd
-    assign ccd_short_ok = 1'b1;
-    assign ccd_long_ok  = '1;
+    assign ccd_read_short_ok  = 1'b1;
+    assign ccd_write_short_ok = 1'b1;
+    assign ccd_read_long_ok   = '1;
+    assign ccd_write_long_ok  = '1;
   end
 
   // Layer-wide terms shared by every bank
   logic layer_act_ok;
   logic layer_ref_ok;
   logic layer_rd_ok;
+  logic layer_wr_ok;
   logic layer_any_ok;
 
   assign layer_any_ok = chan_ok_next && layer_enable;
   assign layer_act_ok = layer_any_ok && rrd_short_zero && faw_ok && rfcab_zero;
   assign layer_ref_ok = layer_any_ok && rfcab_zero;
-  assign layer_rd_ok  = layer_any_ok && wtr_short_zero && ccd_short_ok;
+  assign layer_rd_ok  = layer_any_ok && wtr_short_zero && ccd_read_short_ok;
+  assign layer_wr_ok  = layer_any_ok && ccd_write_short_ok;
 
   // Per-bank state
   logic [BANKS-1:0] bank_idle;
@@ -353,28 +367,16 @@ module lmc_bank_layer
       .zero_next  (col_zero)
     );
 
-    // Register the readiness for the cycle after next
+    // Readiness for a command two cycles ahead, counting the one issued now
     assign idle              = !open_next && !pend_d && act_zero;
     assign bank_idle[b]      = idle;
     assign bank_pre_ready[b] = !open_next || pre_zero;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        act_ok_q[b]   <= 1'b0;
-        refpb_ok_q[b] <= 1'b0;
-        pre_ok_q[b]   <= 1'b0;
-        rd_ok_q[b]    <= 1'b0;
-        wr_ok_q[b]    <= 1'b0;
-      end else begin
-        act_ok_q[b]   <= idle && layer_act_ok && rrd_long_zero[GROUP];
-        refpb_ok_q[b] <= idle && layer_act_ok && rrd_long_zero[GROUP];
-        pre_ok_q[b]   <= open_next && pre_zero && layer_any_ok;
-        rd_ok_q[b]    <= open_next && col_zero && layer_rd_ok && wtr_long_zero[GROUP]
-                         && ccd_long_ok[GROUP];
-        wr_ok_q[b]    <= open_next && col_zero && layer_any_ok && ccd_short_ok
-                         && ccd_long_ok[GROUP];
-      end
-    end
+    assign act_ok[b]         = idle && layer_act_ok && rrd_long_zero[GROUP];
+    assign refpb_ok[b]       = idle && layer_act_ok && rrd_long_zero[GROUP];
+    assign pre_ok[b]         = open_next && pre_zero && layer_any_ok;
+    assign rd_ok[b]          = open_next && col_zero && layer_rd_ok && wtr_long_zero[GROUP]
+                               && ccd_read_long_ok[GROUP];
+    assign wr_ok[b]          = open_next && col_zero && layer_wr_ok && ccd_write_long_ok[GROUP];
   end
 
   // Layer summaries for channel-wide commands
@@ -382,13 +384,7 @@ module lmc_bank_layer
   assign idle_next   = closed_next && rfcab_zero;
   assign prea_next   = (&bank_pre_ready) && rfcab_zero;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      refab_ok_q <= 1'b0;
-    end else begin
-      refab_ok_q <= idle_next && layer_ref_ok;
-    end
-  end
+  assign refab_ok = idle_next && layer_ref_ok;
 
   // verilator lint_on PINCONNECTEMPTY
 endmodule

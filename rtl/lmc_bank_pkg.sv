@@ -11,7 +11,8 @@ package lmc_bank_pkg;
 
   // Limits of one timing set in counter units.
   // A timer loaded with N-2 at the end of the issue cycle reads zero in the
-  // cycle before the first legal cycle, which is when readiness is registered.
+  // cycle before the first legal cycle, so its zero flag for the next cycle
+  // tells two cycles ahead whether the rule allows a command.
   typedef struct packed {
     logic [LMC_BANK_SHORT_W-1:0] rcd;
     logic [LMC_BANK_SHORT_W-1:0] rp;
@@ -27,6 +28,7 @@ package lmc_bank_pkg;
     logic [LMC_BANK_SHORT_W-1:0] cke;
     logic [LMC_BANK_SHORT_W-1:0] mrd;
     logic [LMC_BANK_SHORT_W-1:0] read_burst;
+    logic [LMC_BANK_SHORT_W-1:0] write_burst;
     logic [LMC_BANK_SHORT_W-1:0] precharge_fire;
     logic [LMC_BANK_MID_W-1:0]   write_recovery;
     logic [LMC_BANK_MID_W-1:0]   wtr_short;
@@ -44,24 +46,23 @@ package lmc_bank_pkg;
     return (value > LMC_BANK_LONG_W'(2)) ? value - LMC_BANK_LONG_W'(2) : '0;
   endfunction
 
-  // Cycles from the first to the last beat of a burst, plus one
-  function automatic logic [3:0] lmc_bank_burst_cycles(
+  // Cycles from the first to the last beat of a burst
+  function automatic logic [3:0] lmc_bank_burst_span(
       input logic [1:0] layers_log2,
       input logic       merged,
       input logic       half_rate
   );
-    logic [3:0] cycles;
+    logic [3:0] span;
     if (merged) begin
-      cycles = half_rate ? 4'd2 : 4'd1;
+      span = half_rate ? 4'd1 : 4'd0;
     end else begin
-      // Two layers at full rate take the worst lane phase, three cycles
       unique case (layers_log2)
-        2'd1:    cycles = half_rate ? 4'd4 : 4'd3;
-        2'd2:    cycles = half_rate ? 4'd7 : 4'd4;
-        default: cycles = half_rate ? 4'd13 : 4'd7;
+        2'd1:    span = half_rate ? 4'd3 : 4'd1;
+        2'd2:    span = half_rate ? 4'd6 : 4'd3;
+        default: span = half_rate ? 4'd12 : 4'd6;
       endcase
     end
-    return cycles;
+    return span;
   endfunction
 
   // Derive the counter limits of one timing set
@@ -69,17 +70,17 @@ package lmc_bank_pkg;
   // tREFI, the slot gaps and the rate flag belong to other units
   function automatic lmc_bank_limits_t lmc_bank_limits(
       input lmc_timing_t timing,
-      input logic [3:0]  burst_cycles
+      input logic [3:0]  burst_span
   );
     lmc_bank_limits_t            limits;
     logic [LMC_BANK_LONG_W-1:0]  write_end;
     logic [LMC_BANK_LONG_W-1:0]  write_pre;
     logic [LMC_BANK_LONG_W-1:0]  read_end;
 
-    // Sum the burst-relative distances
-    write_end = LMC_BANK_LONG_W'(timing.wl) + LMC_BANK_LONG_W'(burst_cycles);
+    // Sum the distances from the command to the last beat
+    write_end = LMC_BANK_LONG_W'(timing.wl) + LMC_BANK_LONG_W'(burst_span);
     write_pre = write_end + LMC_BANK_LONG_W'(timing.t_wr);
-    read_end  = LMC_BANK_LONG_W'(timing.rl) + LMC_BANK_LONG_W'(burst_cycles);
+    read_end  = LMC_BANK_LONG_W'(timing.rl) + LMC_BANK_LONG_W'(burst_span);
 
     // Convert every rule to counter units
     limits.rcd            = LMC_BANK_SHORT_W'(lmc_bank_less2(LMC_BANK_LONG_W'(timing.t_rcd)));
@@ -95,7 +96,8 @@ package lmc_bank_pkg;
     limits.xp             = LMC_BANK_SHORT_W'(lmc_bank_less2(LMC_BANK_LONG_W'(timing.t_xp)));
     limits.cke            = LMC_BANK_SHORT_W'(lmc_bank_less2(LMC_BANK_LONG_W'(timing.t_cke)));
     limits.mrd            = LMC_BANK_SHORT_W'(lmc_bank_less2(LMC_BANK_LONG_W'(timing.t_mrd)));
-    limits.read_burst     = LMC_BANK_SHORT_W'(lmc_bank_less2(read_end));
+    limits.read_burst     = LMC_BANK_SHORT_W'(lmc_bank_less2(read_end + LMC_BANK_LONG_W'(1)));
+    limits.write_burst    = LMC_BANK_SHORT_W'(lmc_bank_less2(write_end + LMC_BANK_LONG_W'(1)));
     limits.write_recovery = LMC_BANK_MID_W'(lmc_bank_less2(write_pre));
     limits.wtr_short      = LMC_BANK_MID_W'(lmc_bank_less2(write_end + LMC_BANK_LONG_W'(timing.t_wtr_s)));
     limits.wtr_long       = LMC_BANK_MID_W'(lmc_bank_less2(write_end + LMC_BANK_LONG_W'(timing.t_wtr_l)));

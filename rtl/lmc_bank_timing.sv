@@ -47,9 +47,9 @@ module lmc_bank_timing
         limits_q[s] <= '0;
       end else begin
         limits_q[s] <= lmc_bank_limits(cfg.timing[s],
-                                       lmc_bank_burst_cycles(cfg.boot.layers_log2,
-                                                             cfg.boot.merged,
-                                                             cfg.timing[s].half_rate));
+                                       lmc_bank_burst_span(cfg.boot.layers_log2,
+                                                           cfg.boot.merged,
+                                                           cfg.timing[s].half_rate));
       end
     end
   end
@@ -155,7 +155,7 @@ module lmc_bank_timing
   logic                       burst_zero;
 
   assign burst_load  = sched_all_cmd.col.valid;
-  assign burst_value = sched_all_cmd.col.write ? limits.write_recovery
+  assign burst_value = sched_all_cmd.col.write ? LMC_BANK_MID_W'(limits.write_burst)
                                                : LMC_BANK_MID_W'(limits.read_burst);
 
   lmc_bank_timer #(
@@ -266,12 +266,12 @@ module lmc_bank_timing
       .chan_ok_next (chan_ok_next),
       .row_cmd      (layer_row_cmd[l]),
       .col_cmd      (layer_col_cmd[l]),
-      .act_ok_q     (layer_act_ok[l]),
-      .pre_ok_q     (layer_pre_ok[l]),
-      .rd_ok_q      (layer_rd_ok[l]),
-      .wr_ok_q      (layer_wr_ok[l]),
-      .refpb_ok_q   (layer_refpb_ok[l]),
-      .refab_ok_q   (layer_refab_ok[l]),
+      .act_ok       (layer_act_ok[l]),
+      .pre_ok       (layer_pre_ok[l]),
+      .rd_ok        (layer_rd_ok[l]),
+      .wr_ok        (layer_wr_ok[l]),
+      .refpb_ok     (layer_refpb_ok[l]),
+      .refab_ok     (layer_refab_ok[l]),
       .open_q       (layer_open[l]),
       .open_row_q   (layer_open_row[l]),
       .idle_next    (layer_idle[l]),
@@ -280,27 +280,30 @@ module lmc_bank_timing
     );
   end
 
-  // Register channel readiness
+  // Channel readiness for a command two cycles ahead
   logic all_idle;
   logic quiet_next;
 
   assign all_idle   = &layer_idle;
   assign quiet_next = chan_ok_next && burst_zero && refresh_zero;
 
+  always_comb begin
+    bank_sched_chan_ok                = '0;
+    bank_sched_chan_ok[LMC_ROW_PREA]  = chan_ok_next && (&layer_prea);
+    bank_sched_chan_ok[LMC_ROW_REFAB] = chan_ok_next && all_idle;
+    bank_sched_chan_ok[LMC_ROW_PDE]   = quiet_next;
+    bank_sched_chan_ok[LMC_ROW_PDX]   = powerdown_next && stay_zero && exit_zero;
+    bank_sched_chan_ok[LMC_ROW_SRE]   = quiet_next && all_idle;
+    bank_sched_chan_ok[LMC_ROW_SRX]   = selfrefresh_next && stay_zero && exit_zero;
+    bank_sched_chan_ok[LMC_ROW_MRW]   = quiet_next && all_idle;
+  end
+
+  // Register the closed flag for the quiesce handshake
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bank_sched_chan_ok <= '0;
-      bank_all_closed    <= 1'b0;
+      bank_all_closed <= 1'b0;
     end else begin
-      bank_sched_chan_ok                <= '0;
-      bank_sched_chan_ok[LMC_ROW_PREA]  <= chan_ok_next && (&layer_prea);
-      bank_sched_chan_ok[LMC_ROW_REFAB] <= chan_ok_next && all_idle;
-      bank_sched_chan_ok[LMC_ROW_PDE]   <= quiet_next;
-      bank_sched_chan_ok[LMC_ROW_PDX]   <= powerdown_next && stay_zero && exit_zero;
-      bank_sched_chan_ok[LMC_ROW_SRE]   <= quiet_next && all_idle;
-      bank_sched_chan_ok[LMC_ROW_SRX]   <= selfrefresh_next && stay_zero && exit_zero;
-      bank_sched_chan_ok[LMC_ROW_MRW]   <= quiet_next && all_idle;
-      bank_all_closed                   <= &layer_closed;
+      bank_all_closed <= &layer_closed;
     end
   end
 

@@ -41,8 +41,24 @@ module lmc_bank_timing_checker
   logic [LMC_LAYERS_MAX-1:0] refab_ok_q;
   logic [15:0]               chan_ok_q;
 
+  logic [LMC_BANKS_MAX-1:0]  act_ok_p;
+  logic [LMC_BANKS_MAX-1:0]  pre_ok_p;
+  logic [LMC_BANKS_MAX-1:0]  rd_ok_p;
+  logic [LMC_BANKS_MAX-1:0]  wr_ok_p;
+  logic [LMC_BANKS_MAX-1:0]  refpb_ok_p;
+  logic [LMC_LAYERS_MAX-1:0] refab_ok_p;
+  logic [15:0]               chan_ok_p;
+
+  // Keep the readiness seen two cycles before
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      act_ok_p   <= '0;
+      pre_ok_p   <= '0;
+      rd_ok_p    <= '0;
+      wr_ok_p    <= '0;
+      refpb_ok_p <= '0;
+      refab_ok_p <= '0;
+      chan_ok_p  <= '0;
       act_ok_q   <= '0;
       pre_ok_q   <= '0;
       rd_ok_q    <= '0;
@@ -51,13 +67,20 @@ module lmc_bank_timing_checker
       refab_ok_q <= '0;
       chan_ok_q  <= '0;
     end else begin
-      act_ok_q   <= bank_sched_act_ok;
-      pre_ok_q   <= bank_sched_pre_ok;
-      rd_ok_q    <= bank_sched_rd_ok;
-      wr_ok_q    <= bank_sched_wr_ok;
-      refpb_ok_q <= bank_sched_refpb_ok;
-      refab_ok_q <= bank_sched_refab_ok;
-      chan_ok_q  <= bank_sched_chan_ok;
+      act_ok_p   <= bank_sched_act_ok;
+      pre_ok_p   <= bank_sched_pre_ok;
+      rd_ok_p    <= bank_sched_rd_ok;
+      wr_ok_p    <= bank_sched_wr_ok;
+      refpb_ok_p <= bank_sched_refpb_ok;
+      refab_ok_p <= bank_sched_refab_ok;
+      chan_ok_p  <= bank_sched_chan_ok;
+      act_ok_q   <= act_ok_p;
+      pre_ok_q   <= pre_ok_p;
+      rd_ok_q    <= rd_ok_p;
+      wr_ok_q    <= wr_ok_p;
+      refpb_ok_q <= refpb_ok_p;
+      refab_ok_q <= refab_ok_p;
+      chan_ok_q  <= chan_ok_p;
     end
   end
 
@@ -96,7 +119,7 @@ module lmc_bank_timing_checker
                                         sched_all_cmd.col.bank);
   assign col_was_ready = sched_all_cmd.col.write ? wr_ok_q[col_index] : rd_ok_q[col_index];
 
-  // Every issued command was ready in the cycle before
+  // Every issued command was ready two cycles before
   for (genvar p = 0; p < 2; p++) begin : g_port
     a_row_issue_ready : assert property (
       sched_all_cmd.row[p].valid |-> row_was_ready(sched_all_cmd.row[p], cfg.boot.merged)
@@ -121,19 +144,19 @@ module lmc_bank_timing_checker
     sched_all_cmd.row[1].valid |-> !row_is_channel(sched_all_cmd.row[1].op)
   ) else $error("channel-wide command on row port 1");
 
-  // Readiness agrees with the open-row table
-  a_act_closed : assert property ((bank_sched_act_ok & bank_all_open) == '0)
+  // Readiness agrees with the open-row table of the next cycle, which includes the command issued with it
+  a_act_closed : assert property ((act_ok_p & bank_all_open) == '0)
     else $error("ACT ready on an open bank");
-  a_refpb_closed : assert property ((bank_sched_refpb_ok & bank_all_open) == '0)
+  a_refpb_closed : assert property ((refpb_ok_p & bank_all_open) == '0)
     else $error("REFPB ready on an open bank");
-  a_column_open : assert property (((bank_sched_rd_ok | bank_sched_wr_ok) & ~bank_all_open) == '0)
+  a_column_open : assert property (((rd_ok_p | wr_ok_p) & ~bank_all_open) == '0)
     else $error("column command ready on a closed bank");
-  a_pre_open : assert property ((bank_sched_pre_ok & ~bank_all_open) == '0)
+  a_pre_open : assert property ((pre_ok_p & ~bank_all_open) == '0)
     else $error("PRE ready on a closed bank");
   a_all_closed : assert property (bank_all_closed |-> (bank_all_open == '0))
     else $error("all-closed flag with an open bank");
 
-  // Only the exit command is ready in a power state
+  // Only the exit command was ready for a cycle in a power state
   logic [15:0] chan_pdx_only;
   logic [15:0] chan_srx_only;
 
@@ -142,16 +165,14 @@ module lmc_bank_timing_checker
 
   a_powerdown_quiet : assert property (
     bank_pwr_powerdown
-    |-> ((bank_sched_act_ok | bank_sched_pre_ok | bank_sched_rd_ok | bank_sched_wr_ok
-          | bank_sched_refpb_ok) == '0)
-        && (bank_sched_refab_ok == '0) && ((bank_sched_chan_ok & ~chan_pdx_only) == '0)
+    |-> ((act_ok_p | pre_ok_p | rd_ok_p | wr_ok_p | refpb_ok_p) == '0)
+        && (refab_ok_p == '0) && ((chan_ok_p & ~chan_pdx_only) == '0)
   ) else $error("command other than PDX ready in power-down");
 
   a_selfrefresh_quiet : assert property (
     bank_pwr_selfrefresh
-    |-> ((bank_sched_act_ok | bank_sched_pre_ok | bank_sched_rd_ok | bank_sched_wr_ok
-          | bank_sched_refpb_ok) == '0)
-        && (bank_sched_refab_ok == '0) && ((bank_sched_chan_ok & ~chan_srx_only) == '0)
+    |-> ((act_ok_p | pre_ok_p | rd_ok_p | wr_ok_p | refpb_ok_p) == '0)
+        && (refab_ok_p == '0) && ((chan_ok_p & ~chan_srx_only) == '0)
   ) else $error("command other than SRX ready in self-refresh");
 
   a_one_power_state : assert property (!(bank_pwr_powerdown && bank_pwr_selfrefresh))

@@ -58,7 +58,8 @@ module tb_bank_timing;
     N_XS,
     N_CKESR,
     N_MRD,
-    N_READ_END
+    N_READ_END,
+    N_WRITE_END
   } limit_e;
 
   // One rule: command x at least N cycles after command y in scope
@@ -192,12 +193,8 @@ module tb_bank_timing;
 
     // Column spacing of the merged rank
     add_rule(K_RD, K_RD, S_LAYER, N_CCD_S, 1'b1);
-    add_rule(K_RD, K_WR, S_LAYER, N_CCD_S, 1'b1);
-    add_rule(K_WR, K_RD, S_LAYER, N_CCD_S, 1'b1);
     add_rule(K_WR, K_WR, S_LAYER, N_CCD_S, 1'b1);
     add_rule(K_RD, K_RD, S_GROUP, N_CCD_L, 1'b1);
-    add_rule(K_RD, K_WR, S_GROUP, N_CCD_L, 1'b1);
-    add_rule(K_WR, K_RD, S_GROUP, N_CCD_L, 1'b1);
     add_rule(K_WR, K_WR, S_GROUP, N_CCD_L, 1'b1);
 
     // Channel-wide commands
@@ -210,11 +207,11 @@ module tb_bank_timing;
     add_rule(K_MRW, K_REFPB, S_CHAN, N_RFCPB);
     add_rule(K_MRW, K_REFAB, S_CHAN, N_RFCAB);
     add_rule(K_PDE, K_RD, S_CHAN, N_READ_END);
-    add_rule(K_PDE, K_WR, S_CHAN, N_WRITE_PRE);
+    add_rule(K_PDE, K_WR, S_CHAN, N_WRITE_END);
     add_rule(K_SRE, K_RD, S_CHAN, N_READ_END);
-    add_rule(K_SRE, K_WR, S_CHAN, N_WRITE_PRE);
+    add_rule(K_SRE, K_WR, S_CHAN, N_WRITE_END);
     add_rule(K_MRW, K_RD, S_CHAN, N_READ_END);
-    add_rule(K_MRW, K_WR, S_CHAN, N_WRITE_PRE);
+    add_rule(K_MRW, K_WR, S_CHAN, N_WRITE_END);
     add_rule(K_PDE, K_REFPB, S_CHAN, N_RFCPB);
     add_rule(K_PDE, K_REFAB, S_CHAN, N_RFCAB);
     add_rule(K_PREA, K_REFAB, S_CHAN, N_RFCAB);
@@ -243,25 +240,14 @@ module tb_bank_timing;
     return cfg.boot.merged ? 1 : layer_count();
   endfunction
 
-  // Cycles a burst spans, found by walking its slots
+  // Burst span D of the specification
   function automatic int burst_span(int set);
     int beats_per_cycle;
-    int layers;
-    int worst;
     beats_per_cycle = cfg.timing[set].half_rate ? 2 : 4;
-    layers          = layer_count();
     if (cfg.boot.merged) begin
-      return (4 + beats_per_cycle - 1) / beats_per_cycle;
+      return 4 / beats_per_cycle - 1;
     end
-    worst = 0;
-    for (int first = 0; first < layers * beats_per_cycle; first++) begin
-      int span;
-      span = (first + 3 * layers) / beats_per_cycle - first / beats_per_cycle + 1;
-      if (span > worst) begin
-        worst = span;
-      end
-    end
-    return worst;
+    return 3 * layer_count() / beats_per_cycle;
   endfunction
 
   // Value of a rule under one timing set
@@ -288,7 +274,8 @@ module tb_bank_timing;
       N_XS:        return int'(timing.t_xs);
       N_CKESR:     return int'(timing.t_ckesr);
       N_MRD:       return int'(timing.t_mrd);
-      N_READ_END:  return int'(timing.rl) + burst_span(set);
+      N_READ_END:  return int'(timing.rl) + burst_span(set) + 1;
+      N_WRITE_END: return int'(timing.wl) + burst_span(set) + 1;
       default:     return 0;
     endcase
   endfunction
@@ -456,9 +443,37 @@ module tb_bank_timing;
     end
   endfunction
 
+  // Check the state flags, which describe the commands before this cycle
+  function automatic void check_state();
+    for (int l = 0; l < LAYERS_MAX; l++) begin
+      bit used;
+      used = (l < model_layers());
+      for (int b = 0; b < BANKS_PER_LAYER; b++) begin
+        int index;
+        index = l * LMC_BANKS_PER_LAYER + b;
+        if (bank_all_open[index] !== (used && model_open[l][b])) begin
+          state_errors++;
+          $display("ERROR cycle %0d: open flag of bank %0d is %0b", now, index, bank_all_open[index]);
+        end else if (bank_all_open[index] && (int'(bank_all_open_row[index]) != model_row[l][b])) begin
+          state_errors++;
+          $display("ERROR cycle %0d: open row of bank %0d is %0h, expected %0h", now, index,
+                   bank_all_open_row[index], model_row[l][b]);
+        end
+      end
+    end
+    report("bank_all_closed", 0, bank_all_closed, idle_expected(now + 1));
+    checks += 1;
+    if ((bank_pwr_powerdown !== model_pd) || (bank_pwr_selfrefresh !== model_sr)) begin
+      state_errors++;
+      $display("ERROR cycle %0d: power flags %0b %0b, expected %0b %0b", now,
+               bank_pwr_powerdown, bank_pwr_selfrefresh, model_pd, model_sr);
+    end
+  endfunction
+
+  // Check readiness for a command two cycles ahead, once this cycle's command is in the model
   function automatic void check_outputs();
     longint t;
-    t = now + 1;
+    t = now + 2;
     for (int l = 0; l < LAYERS_MAX; l++) begin
       bit used;
       used = (l < model_layers());
@@ -472,14 +487,6 @@ module tb_bank_timing;
         report("wr_ok", index, bank_sched_wr_ok[index], used && bank_legal(K_WR, l, b, t));
         report("refpb_ok", index, bank_sched_refpb_ok[index],
                used && bank_legal(K_REFPB, l, b, t));
-        if (bank_all_open[index] !== (used && model_open[l][b])) begin
-          state_errors++;
-          $display("ERROR cycle %0d: open flag of bank %0d is %0b", now, index, bank_all_open[index]);
-        end else if (bank_all_open[index] && (int'(bank_all_open_row[index]) != model_row[l][b])) begin
-          state_errors++;
-          $display("ERROR cycle %0d: open row of bank %0d is %0h, expected %0h", now, index,
-                   bank_all_open_row[index], model_row[l][b]);
-        end
         checks += 5;
       end
     end
@@ -490,13 +497,7 @@ module tb_bank_timing;
     report("chan_ok.SRE", int'(LMC_ROW_SRE), bank_sched_chan_ok[LMC_ROW_SRE], chan_legal(K_SRE, t));
     report("chan_ok.SRX", int'(LMC_ROW_SRX), bank_sched_chan_ok[LMC_ROW_SRX], chan_legal(K_SRX, t));
     report("chan_ok.MRW", int'(LMC_ROW_MRW), bank_sched_chan_ok[LMC_ROW_MRW], chan_legal(K_MRW, t));
-    report("bank_all_closed", 0, bank_all_closed, idle_expected(t));
-    checks += 8;
-    if ((bank_pwr_powerdown !== model_pd) || (bank_pwr_selfrefresh !== model_sr)) begin
-      state_errors++;
-      $display("ERROR cycle %0d: power flags %0b %0b, expected %0b %0b", now,
-               bank_pwr_powerdown, bank_pwr_selfrefresh, model_pd, model_sr);
-    end
+    checks += 7;
   endfunction
 
   // Apply the commands issued in the current cycle
@@ -744,17 +745,25 @@ module tb_bank_timing;
     chan_goal.active = 1'b1;
   endfunction
 
-  // Readiness the engine shows now for a goal issued next cycle
+  // Readiness the engine showed in the cycle before, for a goal issued next cycle
+  logic [LMC_BANKS_MAX-1:0]  act_seen_q;
+  logic [LMC_BANKS_MAX-1:0]  pre_seen_q;
+  logic [LMC_BANKS_MAX-1:0]  rd_seen_q;
+  logic [LMC_BANKS_MAX-1:0]  wr_seen_q;
+  logic [LMC_BANKS_MAX-1:0]  refpb_seen_q;
+  logic [LMC_LAYERS_MAX-1:0] refab_seen_q;
+  logic [15:0]               chan_seen_q;
+
   function automatic bit engine_row_ok(lmc_row_cmd_t cmd);
     int index;
     index = (cfg.boot.merged ? 0 : int'(cmd.layer)) * LMC_BANKS_PER_LAYER + int'(cmd.bank);
     unique case (cmd.op)
-      LMC_ROW_ACT:   return bank_sched_act_ok[index];
-      LMC_ROW_PRE:   return bank_sched_pre_ok[index];
-      LMC_ROW_REFPB: return bank_sched_refpb_ok[index];
-      LMC_ROW_REFAB: return cmd.all_layers ? bank_sched_chan_ok[LMC_ROW_REFAB]
-                                           : bank_sched_refab_ok[cmd.layer];
-      default:       return bank_sched_chan_ok[cmd.op];
+      LMC_ROW_ACT:   return act_seen_q[index];
+      LMC_ROW_PRE:   return pre_seen_q[index];
+      LMC_ROW_REFPB: return refpb_seen_q[index];
+      LMC_ROW_REFAB: return cmd.all_layers ? chan_seen_q[LMC_ROW_REFAB]
+                                           : refab_seen_q[cmd.layer];
+      default:       return chan_seen_q[cmd.op];
     endcase
   endfunction
 
@@ -816,10 +825,8 @@ module tb_bank_timing;
       if (!clash) begin
         kind_e kind;
         kind = col_goal.cmd.write ? K_WR : K_RD;
-        if ((col_goal.cmd.write ? bank_sched_wr_ok[layer * LMC_BANKS_PER_LAYER
-                                                    + int'(col_goal.cmd.bank)]
-                                : bank_sched_rd_ok[layer * LMC_BANKS_PER_LAYER
-                                                   + int'(col_goal.cmd.bank)])
+        if ((col_goal.cmd.write ? wr_seen_q[layer * LMC_BANKS_PER_LAYER + int'(col_goal.cmd.bank)]
+                                : rd_seen_q[layer * LMC_BANKS_PER_LAYER + int'(col_goal.cmd.bank)])
             && bank_legal(kind, layer, int'(col_goal.cmd.bank), t)) begin
           next_cmd.col    = col_goal.cmd;
           col_goal.active = 1'b0;
@@ -840,7 +847,7 @@ module tb_bank_timing;
     if (running) begin
       int set;
       set = int'(cfg.timing_sel);
-      check_outputs();
+      check_state();
       for (int p = 0; p < 2; p++) begin
         if (sched_all_cmd.row[p].valid) begin
           apply_row(sched_all_cmd.row[p], set);
@@ -852,7 +859,15 @@ module tb_bank_timing;
         phase_commands++;
       end
       fire_pending(set);
+      check_outputs();
       plan_next();
+      act_seen_q   = bank_sched_act_ok;
+      pre_seen_q   = bank_sched_pre_ok;
+      rd_seen_q    = bank_sched_rd_ok;
+      wr_seen_q    = bank_sched_wr_ok;
+      refpb_seen_q = bank_sched_refpb_ok;
+      refab_seen_q = bank_sched_refab_ok;
+      chan_seen_q  = bank_sched_chan_ok;
       now++;
     end
   end
