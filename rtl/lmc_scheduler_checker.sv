@@ -86,7 +86,7 @@ module lmc_scheduler_checker
   // Never pick an entry that is not valid
   a_pick_read_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sched_queue_pick.valid && (sched_queue_pick.src == LMC_SRC_READ) |->
+    sched_queue_pick.valid && !sched_queue_pick.fast && (sched_queue_pick.src == LMC_SRC_READ) |->
       (32'(sched_queue_pick.entry) < RD_ENTRIES) && queue_sched_rd_ent[sched_queue_pick.entry].valid);
 
   a_pick_write_valid :
@@ -145,6 +145,33 @@ module lmc_scheduler_checker
 
   a_merged_layer_zero :
   assert property (@(posedge clk) disable iff (!rst_n) merged |-> merged_layer_ok);
+
+  // Slot exclusivity rests on this rule. Readiness does not count the column command of the cycle before, so
+  // back-to-back column commands keep their direction, and change layer in the independent organization. The
+  // merged rank takes no back-to-back column commands at half rate.
+  logic         col_prev_valid;
+  lmc_col_cmd_t col_prev;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_prev_valid <= 1'b0;
+      col_prev       <= '0;
+    end else begin
+      col_prev_valid <= sched_all_cmd.col.valid;
+      col_prev       <= sched_all_cmd.col;
+    end
+  end
+
+  a_col_back_to_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_all_cmd.col.valid && col_prev_valid |->
+      (sched_all_cmd.col.write == col_prev.write) &&
+      (merged ? !cfg.timing[cfg.timing_sel].half_rate : (sched_all_cmd.col.layer != col_prev.layer)));
+
+  // A fast pick is a read
+  a_fast_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_queue_pick.valid && sched_queue_pick.fast |-> sched_queue_pick.src == LMC_SRC_READ);
 
   // Row ports
   a_row_layers_differ :

@@ -176,8 +176,8 @@ module lmc_slot_engine
 
   // Admission for a command issued two cycles ahead
   //
-  // Distances are taken from lane 0 of the next cycle, when the result is
-  // visible. A burst must start beyond the gap after the other direction's
+  // Distances are taken from lane 0 of the next cycle and include the
+  // command issued in this one. A burst must start beyond the gap after the other direction's
   // latest beat, and in the independent organization after its own layer's
   // latest beat.
   logic [1:0]                read_land_cycle;
@@ -242,15 +242,8 @@ module lmc_slot_engine
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_sched_rd_ok <= '0;
-      slot_sched_wr_ok <= '0;
-    end else begin
-      slot_sched_rd_ok <= read_ok;
-      slot_sched_wr_ok <= write_ok;
-    end
-  end
+  assign slot_sched_rd_ok = read_ok;
+  assign slot_sched_wr_ok = write_ok;
 
   // Beat owners for the bound checker, unused by the logic
   /* verilator lint_off UNUSEDSIGNAL */

@@ -132,17 +132,23 @@ module lmc_slot_engine_checker
     end
   end
 
-  // Keep the readiness seen in the previous cycle
+  // Keep the readiness seen two cycles before
+  logic [LMC_LAYERS_MAX-1:0] read_ok_p;
+  logic [LMC_LAYERS_MAX-1:0] write_ok_p;
   logic [LMC_LAYERS_MAX-1:0] read_ok_q;
   logic [LMC_LAYERS_MAX-1:0] write_ok_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      read_ok_p  <= '0;
+      write_ok_p <= '0;
       read_ok_q  <= '0;
       write_ok_q <= '0;
     end else begin
-      read_ok_q  <= slot_sched_rd_ok;
-      write_ok_q <= slot_sched_wr_ok;
+      read_ok_p  <= slot_sched_rd_ok;
+      write_ok_p <= slot_sched_wr_ok;
+      read_ok_q  <= read_ok_p;
+      write_ok_q <= write_ok_p;
     end
   end
 

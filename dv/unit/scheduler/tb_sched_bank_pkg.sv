@@ -6,7 +6,7 @@ package tb_sched_bank_pkg;
   localparam int BANKS = LMC_BANKS_MAX;
   localparam longint NEVER = -100000;
 
-  // Burst length in cycles for the slot model and write recovery
+  // Cycles from the first beat of a burst to one past its last (the span D plus one)
   function automatic int burst_span(bit merged, bit half_rate, int layers_log2);
     int lanes;
     int layers;
@@ -92,8 +92,8 @@ package tb_sched_bank_pkg;
     longint      last_wr     [BANKS];
     longint      act_group   [    8] [4];
     longint      act_window  [    8] [$];
-    longint      col_any;
-    longint      col_group   [    4];
+    longint      col_any     [    2];
+    longint      col_group   [    2] [4];
     longint      wr_end_group[    8] [4];
     longint      chan_until;
     int          power;
@@ -103,7 +103,7 @@ package tb_sched_bank_pkg;
       t           = to_cycles(timing);
       merged      = merged_org;
       layers_log2 = log2_layers;
-      span        = burst_span(merged, t.half_rate, layers_log2);
+      span        = burst_span(merged, t.half_rate, layers_log2) - 1;
       for (int b = 0; b < BANKS; b++) begin
         open[b]      = 0;
         open_row[b]  = 0;
@@ -120,9 +120,11 @@ package tb_sched_bank_pkg;
         end
         act_window[l].delete();
       end
-      col_any = NEVER;
+      col_any[0] = NEVER;
+      col_any[1] = NEVER;
       for (int g = 0; g < 4; g++) begin
-        col_group[g] = NEVER;
+        col_group[0][g] = NEVER;
+        col_group[1][g] = NEVER;
       end
       chan_until = NEVER;
       power      = 0;
@@ -252,11 +254,11 @@ package tb_sched_bank_pkg;
         why = "column within tRCD";
         return 0;
       end
-      if (merged && now < col_any + t.t_ccd_s) begin
+      if (merged && now < col_any[write] + t.t_ccd_s) begin
         why = "column within tCCD_S";
         return 0;
       end
-      if (merged && now < col_group[g] + t.t_ccd_l) begin
+      if (merged && now < col_group[write][g] + t.t_ccd_l) begin
         why = "column within tCCD_L";
         return 0;
       end
@@ -449,8 +451,8 @@ package tb_sched_bank_pkg;
       b            = index(c.layer, c.bank);
       l            = scope(b);
       g            = (b % 16) / 4;
-      col_any      = now;
-      col_group[g] = now;
+      col_any[c.write]      = now;
+      col_group[c.write][g] = now;
       if (c.write) begin
         last_wr[b]         = now;
         wr_end_group[l][g] = now + t.wl + span;

@@ -197,6 +197,26 @@ package tb_sched_queue_pkg;
       end
     endfunction
 
+    // Add a read at the entry the scheduler was told it would take
+    function void add_at(longint now, int index, int bank, int unsigned row, int unsigned col);
+      rd[index]      = make_entry(now, 0);
+      rd[index].bank = bank;
+      rd[index].row  = row;
+      rd[index].col  = col;
+      rd[index].qos  = 0;
+    endfunction
+
+    function int rd_count();
+      int n;
+      n = 0;
+      foreach (rd[i]) begin
+        if (rd[i].alloc) begin
+          n++;
+        end
+      end
+      return n;
+    endfunction
+
     function int wr_count();
       int n;
       n = 0;

@@ -48,7 +48,42 @@ package tb_sched_ref_pkg;
     lmc_row_cmd_t                      pwr_cmd;
     bit                                quiesce;
     int                                wr_count;
+    // Look-ahead readiness for stage 1; the fields above are its registered copy
+    bit [BANKS-1:0]                    la_act_ok;
+    bit [BANKS-1:0]                    la_pre_ok;
+    bit [BANKS-1:0]                    la_rd_ok;
+    bit [BANKS-1:0]                    la_wr_ok;
+    bit [7:0]                          la_slot_rd_ok;
+    bit [7:0]                          la_slot_wr_ok;
+    // Address-map register and the read queue's free entry
+    bit                                map_valid;
+    bit                                map_rd_ready;
+    bit                                map_read;
+    int                                map_bank;
+    int unsigned                       map_row;
+    int unsigned                       map_col;
+    int                                rd_count;
+    int                                rd_free;
+    int unsigned                       open_row       [BANKS];
   } ref_in_t;
+
+  // Stage-1 register of one entry
+  typedef struct {
+    bit row;
+    bit col;
+    bit head;
+    bit act;
+    int rank;
+    int bank;
+  } ref_stage_t;
+
+  // Fast-path retry register
+  typedef struct {
+    bit          valid;
+    int          bank;
+    int unsigned col;
+    int          entry;
+  } ref_fast_t;
 
   class ref_sched;
     ref_entry_t     ent            [    $];
@@ -72,7 +107,23 @@ package tb_sched_ref_pkg;
     bit             cand_row       [    $];
     bit             cand_col       [    $];
     longint         fast_picks;
-    longint         late_entries;
+    ref_stage_t     stage          [int];
+    ref_stage_t     stage_next     [int];
+    bit             stage_mode;
+    bit             stage_mode_next;
+    bit             stage_any;
+    bit             stage_any_next;
+    ref_fast_t      fast_q;
+    ref_fast_t      fast_next;
+    bit             snap_q         [int];
+    bit             snap_next      [int];
+    bit             forced_q       [    8];
+    bit             join_q         [    8];
+    bit             join_next      [    8];
+    bit             rise           [    8];
+    bit             map_hit        [    8];
+    bit             fast_issue;
+    ref_fast_t      fast_f;
 
     // Results of one cycle
     lmc_pick_t      exp_pick;
@@ -126,7 +177,15 @@ package tb_sched_ref_pkg;
       pwr_idle = 0;
       was_valid.delete();
       fast_picks   = 0;
-      late_entries = 0;
+      stage.delete();
+      stage_mode = 0;
+      stage_any  = 0;
+      fast_q     = '{default: 0};
+      snap_q.delete();
+      foreach (forced_q[l]) begin
+        forced_q[l] = 0;
+        join_q[l]   = 0;
+      end
     endfunction
 
     function int key(ref_entry_t e);
@@ -158,8 +217,63 @@ package tb_sched_ref_pkg;
       return live[l] && (in.cfg.power.all_bank || in.ref_req[l].bank == (e.bank % 16));
     endfunction
 
+    // Snapshot of a forced refresh: entries present when it became forced
+    function bit in_snap(ref_entry_t e);
+      int l;
+      l = layer_of(e.bank);
+      if (!(targeted(e) && forced[l])) return 0;
+      return rise[l] || (snap_q.exists(key(e)) && snap_q[key(e)]);
+    endfunction
+
     function bit urgent(ref_entry_t e);
-      return e.past_cap || (e.due && targeted(e) && forced[layer_of(e.bank)]);
+      return e.past_cap || (e.due && in_snap(e));
+    endfunction
+
+    function int stage_rank(ref_entry_t e);
+      return stage.exists(key(e)) ? stage[key(e)].rank : 0;
+    endfunction
+
+    // Scopes in which the command in the issue register starts a rule, as {row, column} blocks
+    function bit [1:0] issue_mask(int b, bit act);
+      bit row_block;
+      bit col_block;
+      row_block = 0;
+      col_block = 0;
+      for (int p = 0; p < 2; p++) begin
+        lmc_row_cmd_t r;
+        int           rb;
+        bit           same_layer;
+        r          = in.cmd.row[p];
+        rb         = (merged ? 0 : r.layer) * 16 + r.bank;
+        same_layer = (merged ? 0 : r.layer) == layer_of(b);
+        if (!r.valid) continue;
+        if (chan_cmd(r) || (r.op == LMC_ROW_REFAB && r.all_layers)) begin
+          row_block = 1;
+          col_block = 1;
+        end else if (r.op == LMC_ROW_REFAB) begin
+          if (same_layer) begin
+            row_block = 1;
+            col_block = 1;
+          end
+        end else begin
+          if (rb == b) begin
+            row_block = 1;
+            col_block = 1;
+          end
+          if (r.op inside {LMC_ROW_ACT, LMC_ROW_REFPB} && act && same_layer) row_block = 1;
+        end
+      end
+      if (in.cmd.col.valid) begin
+        if (col_bank() == b) begin
+          row_block = 1;
+          if (in.cmd.col.auto_pre) col_block = 1;
+        end
+        if (in.cmd.col.write != stage_mode) col_block = 1;
+        if (merged && (t.half_rate || t.t_ccd_s > 1)) col_block = 1;
+        if (merged && t.t_ccd_l > 1 && (b % 16) / 4 == in.cmd.col.bank / 4) col_block = 1;
+        if (!merged && layer_of(b) == in.cmd.col.layer) col_block = 1;
+      end
+      return {row_block, col_block};
     endfunction
 
     // Commands in the issue register that rule out a command next cycle
@@ -229,62 +343,66 @@ package tb_sched_ref_pkg;
 
     function bit slot_ok(ref_entry_t e);
       bit [7:0] v;
-      v = mode_write ? in.slot_wr_ok : in.slot_rd_ok;
+      v = mode_write ? in.la_slot_wr_ok : in.la_slot_rd_ok;
       if (merged) begin
         return v[eight?e.col[0] : 0];
       end
       return v[layer_of(e.bank)];
     endfunction
 
+    // Stage 1, for the pick of the next cycle
     function bit row_ready(ref_entry_t e);
       int b;
       b = e.bank;
       if (!in_dir(e) || e.state == LMC_ROWST_HIT || entry_hold) return 0;
       if (e.state == LMC_ROWST_CLOSED) begin
         if (targeted(e) && forced[layer_of(b)] && serve[layer_of(b)] && !urgent(e)) return 0;
-        return in.act_ok[b] && !act_blocked(b) && !closing(b);
+        return in.la_act_ok[b] && !closing(b);
       end
-      return in.pre_ok[b] && !pre_blocked(b) && !pre_hold[b];
+      return in.la_pre_ok[b] && !pre_hold[b];
     endfunction
 
     function bit col_ready(ref_entry_t e);
       int b;
       b = e.bank;
       if (!in_dir(e) || e.state != LMC_ROWST_HIT || entry_hold) return 0;
-      if (!(mode_write ? in.wr_ok[b] : in.rd_ok[b])) return 0;
-      return !col_blocked(b) && !col_hold[b] && !closing(b) && slot_ok(e);
+      if (!(mode_write ? in.la_wr_ok[b] : in.la_rd_ok[b])) return 0;
+      return !col_hold[b] && !closing(b) && slot_ok(e);
     endfunction
 
-    // Candidates: an entry is looked up from its second cycle in the view. A lone valid entry is a column
-    // candidate at once.
+    // Stage 2: the stage-1 register masked against the issue register and the current view
+    bit cand_head[$];
+
     function void candidates();
-      int valid_count;
-      int last_valid;
       cand_row.delete();
       cand_col.delete();
+      cand_head.delete();
       next_valid.delete();
-      valid_count = 0;
-      last_valid  = -1;
+      stage_next.delete();
+      stage_any_next = 0;
       foreach (ent[i]) begin
-        bit seen;
-        seen = was_valid.exists(key(ent[i])) ? was_valid[key(ent[i])] : 0;
-        cand_row.push_back(seen && row_ready(ent[i]));
-        cand_col.push_back(seen && col_ready(ent[i]));
+        ref_stage_t st;
+        ref_stage_t nx;
+        bit         entry_live;
+        bit [1:0]   block;
+        st = stage.exists(key(ent[i])) ? stage[key(ent[i])] : '{default: 0};
+        entry_live = ent[i].valid && !entry_hold &&
+               !(in.cmd.col.valid && (in.cmd.col_src != LMC_SRC_READ) == ent[i].wq && in.cmd.col_entry == ent[i].index);
+        block = issue_mask(st.bank, st.act);
+        cand_row.push_back(st.row && entry_live && !block[1]);
+        cand_col.push_back(st.col && entry_live && !block[0] && stage_mode == mode_write);
+        cand_head.push_back(st.head && entry_live && stage_mode == mode_write);
         next_valid[key(ent[i])] = ent[i].valid;
-        if (ent[i].valid) begin
-          valid_count++;
-          last_valid = i;
-          if (!seen && (row_ready(ent[i]) || col_ready(ent[i]))) begin
-            late_entries++;
-          end
-        end
+        nx.row  = ent[i].valid && row_ready(ent[i]);
+        nx.col  = ent[i].valid && col_ready(ent[i]);
+        nx.head = in_dir(ent[i]);
+        nx.act  = ent[i].state == LMC_ROWST_CLOSED;
+        nx.rank = rank(ent[i]);
+        nx.bank = ent[i].bank;
+        stage_next[key(ent[i])] = nx;
+        stage_any_next |= ent[i].valid;
       end
-      if (valid_count == 1) begin
-        cand_col[last_valid] = col_ready(ent[last_valid]);
-        if (cand_col[last_valid] && !(was_valid.exists(key(ent[last_valid])) && was_valid[key(ent[last_valid])])) begin
-          fast_picks++;
-        end
-      end
+      stage_mode_next = mode_write;
     endfunction
 
     function int port_of(int b);
@@ -294,9 +412,9 @@ package tb_sched_ref_pkg;
     // Better entry under rank, then age, then the read queue
     function bit better(int a, int b, bit use_rank);
       if (b < 0) return 1;
-      if (use_rank && rank(ent[a]) != rank(ent[b])) return rank(ent[a]) > rank(ent[b]);
+      if (use_rank && stage_rank(ent[a]) != stage_rank(ent[b])) return stage_rank(ent[a]) > stage_rank(ent[b]);
       if (ent[a].wq != ent[b].wq) begin
-        if (!use_rank && rank(ent[a]) != rank(ent[b])) return rank(ent[a]) > rank(ent[b]);
+        if (!use_rank && stage_rank(ent[a]) != stage_rank(ent[b])) return stage_rank(ent[a]) > stage_rank(ent[b]);
         return !ent[a].wq;
       end
       return ent[a].seq < ent[b].seq;
@@ -306,7 +424,7 @@ package tb_sched_ref_pkg;
       lmc_row_cmd_t r;
       r            = '0;
       r.valid      = 1;
-      r.op         = (ent[i].state == LMC_ROWST_CLOSED) ? LMC_ROW_ACT : LMC_ROW_PRE;
+      r.op         = (stage.exists(key(ent[i])) && stage[key(ent[i])].act) ? LMC_ROW_ACT : LMC_ROW_PRE;
       r.all_layers = merged;
       r.layer      = layer_of(ent[i].bank);
       r.bank       = ent[i].bank % 16;
@@ -400,22 +518,42 @@ package tb_sched_ref_pkg;
       prea_go = in.quiesce && cmd_empty && (|in.open) && in.chan_ok[LMC_ROW_PREA];
       exp_quiesced = in.quiesce && in.all_closed && cmd_empty && inflight == 0;
 
-      // Refresh phases
+      // Refresh phases. The request in the address-map register counts as queued, and only the snapshot
+      // taken when a refresh becomes forced is served first.
+      for (int l = 0; l < 8; l++) begin
+        live[l]    = in.ref_req[l].valid && (l < layers);
+        forced[l]  = live[l] && in.ref_req[l].forced;
+        rise[l]    = forced[l] && !forced_q[l];
+        map_hit[l] = in.map_valid && live[l] && layer_of(in.map_bank) == l &&
+                     (in.cfg.power.all_bank || (in.map_bank % 16) == in.ref_req[l].bank);
+      end
       for (int l = 0; l < 8; l++) begin
         bit queued;
         bit due_here;
-        live[l]   = in.ref_req[l].valid && (l < layers);
-        forced[l] = live[l] && in.ref_req[l].forced;
-        queued    = 0;
+        bit joined;
+        queued    = map_hit[l];
         due_here  = 0;
+        joined    = 0;
         for (int i = 0; i < n; i++) begin
           if (ent[i].valid && layer_of(ent[i].bank) == l && targeted(ent[i])) begin
             queued = 1;
-            if (ent[i].due || ent[i].past_cap) begin
+            if (in_snap(ent[i]) && (ent[i].due || ent[i].past_cap)) begin
               due_here = 1;
             end
           end
         end
+        foreach (ent[i]) begin
+          bit was;
+          bit join_here;
+          was = was_valid.exists(key(ent[i])) ? was_valid[key(ent[i])] : 0;
+          join_here = targeted(ent[i]) && forced[layer_of(ent[i].bank)] && ent[i].valid && !was &&
+                      join_q[layer_of(ent[i].bank)];
+          if (layer_of(ent[i].bank) == l) begin
+            joined |= join_here;
+            snap_next[key(ent[i])] = ent[i].valid && (in_snap(ent[i]) || join_here);
+          end
+        end
+        join_next[l] = forced[l] && ((rise[l] && map_hit[l]) || (join_q[l] && !joined));
         serve[l]       = forced[l] && due_here &&
                          (serve_count[l] < (in.cfg.power.all_bank ? t.t_rfcab : t.t_rfcpb));
         close_phase[l] = forced[l] && !serve[l];
@@ -432,13 +570,13 @@ package tb_sched_ref_pkg;
         head_rd = -1;
         head_wr = -1;
         for (int i = 0; i < n; i++) begin
-          if (in_dir(ent[i])) begin
+          if (cand_head[i]) begin
             if (!ent[i].wq && (head_rd < 0 || ent[i].seq < ent[head_rd].seq)) head_rd = i;
             if (ent[i].wq && (head_wr < 0 || ent[i].seq < ent[head_wr].seq)) head_wr = i;
           end
         end
         col_pick = head_rd;
-        if (head_wr >= 0 && (head_rd < 0 || rank(ent[head_wr]) > rank(ent[head_rd]))) begin
+        if (head_wr >= 0 && (head_rd < 0 || stage_rank(ent[head_wr]) > stage_rank(ent[head_rd]))) begin
           col_pick = head_wr;
         end
         col_issue = col_pick >= 0 && cand_col[col_pick];
@@ -469,7 +607,7 @@ package tb_sched_ref_pkg;
         row_cmd[p]  = '0;
         row_chan[p] = 0;
         row_kind[p] = ROW_NONE;
-        row_rank[p] = (best >= 0) ? rank(ent[best]) : 0;
+        row_rank[p] = (best >= 0) ? stage_rank(ent[best]) : 0;
 
         // Sources in priority order
         if (p == 0 && maint_accept) begin
@@ -537,50 +675,95 @@ package tb_sched_ref_pkg;
         end
       end
 
+      // Idle fast path, offered only when stage 1 found nothing
+      fast_issue = 0;
+      fast_next  = '{default: 0};
+      begin
+        ref_fast_t f;
+        bit        found;
+        int        slot;
+        bit [1:0]  block;
+        fast_next.bank  = in.map_bank;
+        fast_next.col   = in.map_col;
+        fast_next.entry = in.rd_free;
+        fast_next.valid = in.map_valid && in.map_rd_ready && in.map_read && in.open[in.map_bank] &&
+                          in.open_row[in.map_bank] == in.map_row && in.rd_count == 0 && in.wr_count == 0 &&
+                          !stage_any && !fast_q.valid;
+        f = fast_q.valid ? fast_q : fast_next;
+        if (fast_q.valid) begin
+          f.valid = 0;
+          foreach (ent[i]) begin
+            if (!ent[i].wq && ent[i].index == fast_q.entry) f.valid = ent[i].valid;
+          end
+        end
+        slot  = merged ? (eight ? f.col % 2 : 0) : layer_of(f.bank);
+        block = issue_mask(f.bank, 0);
+        found = 0;
+        for (int i = 0; i < n; i++) begin
+          if (in_order ? cand_head[i] : cand_col[i]) found = 1;
+        end
+        if (f.valid && !found && !entry_hold && in.rd_ok[f.bank] && in.slot_rd_ok[slot] && !col_hold[f.bank] &&
+            !closing(f.bank) && !block[0] && !(in.cmd.col.valid && in.cmd.col.write)) begin
+          fast_issue = 1;
+          fast_f     = f;
+        end
+      end
+
       // A channel-wide command on port 0 issues alone
       if (row_chan[0]) begin
-        col_issue = 0;
+        col_issue  = 0;
+        fast_issue = 0;
       end
+      if (fast_issue) begin
+        fast_picks++;
+      end
+      fast_next.valid = fast_next.valid && !fast_issue;
 
       // Column command and its page decision
       exp_pick = '0;
       exp_cmd  = '0;
       col_set  = 0;
-      if (col_issue) begin
+      if (col_issue || fast_issue) begin
         bit other_hit;
         bit conflict;
         int b;
-        b = ent[col_pick].bank;
+        int pick_rank;
+        b         = fast_issue ? fast_f.bank : ent[col_pick].bank;
+        pick_rank = fast_issue ? 0 : stage_rank(ent[col_pick]);
         exp_pick.valid = 1;
-        exp_pick.src   = !ent[col_pick].wq ? LMC_SRC_READ : (ent[col_pick].fill ? LMC_SRC_FILL : LMC_SRC_WRITE);
-        exp_pick.entry = ent[col_pick].index;
+        if (fast_issue) begin
+          exp_pick.fast  = !fast_q.valid;
+          exp_pick.src   = LMC_SRC_READ;
+          exp_pick.entry = fast_f.entry;
+        end else begin
+          exp_pick.src   = !ent[col_pick].wq ? LMC_SRC_READ : (ent[col_pick].fill ? LMC_SRC_FILL : LMC_SRC_WRITE);
+          exp_pick.entry = ent[col_pick].index;
+        end
         other_hit = 0;
         conflict = 0;
         for (int i = 0; i < n; i++) begin
           if (ent[i].valid && ent[i].bank == b) begin
-            if (ent[i].state == LMC_ROWST_HIT && i != col_pick) other_hit = 1;
+            if (ent[i].state == LMC_ROWST_HIT && (fast_issue || i != col_pick)) other_hit = 1;
             if (ent[i].state == LMC_ROWST_CONFLICT) conflict = 1;
             if (!in_order && in_dir(
                     ent[i]
                 ) && ent[i].state == LMC_ROWST_CONFLICT && rank(
                     ent[i]
-                ) > rank(
-                    ent[col_pick]
-                )) begin
+                ) > pick_rank) begin
               col_set = 1;
             end
           end
         end
         col_set_bank            = b;
         exp_cmd.col.valid       = 1;
-        exp_cmd.col.write       = ent[col_pick].wq && !ent[col_pick].fill;
+        exp_cmd.col.write       = !fast_issue && ent[col_pick].wq && !ent[col_pick].fill;
         exp_cmd.col.auto_pre    = in.cfg.sched.page_idle == 0 || (conflict && !other_hit);
         exp_cmd.col.layer       = merged ? 0 : layer_of(b);
-        exp_cmd.col.layer_group = merged && eight && ent[col_pick].col[0];
+        exp_cmd.col.layer_group = merged && eight && ((fast_issue ? fast_f.col : ent[col_pick].col) % 2 == 1);
         exp_cmd.col.bank        = b % 16;
-        exp_cmd.col.col         = ent[col_pick].col;
+        exp_cmd.col.col         = fast_issue ? fast_f.col : ent[col_pick].col;
         exp_cmd.col_src         = exp_pick.src;
-        exp_cmd.col_entry       = ent[col_pick].index;
+        exp_cmd.col_entry       = exp_pick.entry;
       end
 
       // Row vetoes and collisions
@@ -611,7 +794,7 @@ package tb_sched_ref_pkg;
             end
           end
         end
-        if (col_issue && !row_chan[p] && row_cmd[p].valid) begin
+        if ((col_issue || fast_issue) && !row_chan[p] && row_cmd[p].valid) begin
           int cb;
           cb = (merged ? 0 : exp_cmd.col.layer) * 16 + exp_cmd.col.bank;
           if (b == cb) drop = 1;
@@ -754,6 +937,18 @@ package tb_sched_ref_pkg;
       end
       pwr_idle = !any_valid && !exp_cmd.col.valid && inflight == 0;
       was_valid = next_valid;
+
+      // Stage-1 register, fast-path retry and refresh snapshot
+      stage      = stage_next;
+      stage_mode = stage_mode_next;
+      stage_any  = stage_any_next;
+      fast_q     = fast_next;
+      snap_q     = snap_next;
+      snap_next.delete();
+      for (int l = 0; l < 8; l++) begin
+        forced_q[l] = forced[l];
+        join_q[l]   = join_next[l];
+      end
     endfunction
   endclass
 

@@ -91,6 +91,25 @@ module tb_scheduler #(
   logic                                                quiesced;
   logic                                                pwr_idle;
   lmc_cmd_issue_t                                      issue;
+  logic           [               6:0]                 rd_count;
+  logic           [  LMC_WR_IDX_W-1:0]                 rd_free;
+  lmc_req_t                                            map_req;
+  logic                                                map_valid;
+  logic                                                map_rd_ready;
+  logic           [    WR_ENTRIES-1:0]                 wr_closed;
+  logic           [ LMC_BANKS_MAX-1:0][ LMC_ROW_W-1:0] open_row_table;
+
+  // Readiness driven in the previous cycle, which the scheduler holds as its registered copy
+  logic           [ LMC_BANKS_MAX-1:0]                 act_ok_prev;
+  logic           [ LMC_BANKS_MAX-1:0]                 pre_ok_prev;
+  logic           [ LMC_BANKS_MAX-1:0]                 rd_ok_prev;
+  logic           [ LMC_BANKS_MAX-1:0]                 wr_ok_prev;
+  logic           [ LMC_BANKS_MAX-1:0]                 refpb_ok_prev;
+  logic           [LMC_LAYERS_MAX-1:0]                 refab_ok_prev;
+  logic           [              15:0]                 chan_ok_prev;
+  logic           [LMC_LAYERS_MAX-1:0]                 slot_rd_ok_prev;
+  logic           [LMC_LAYERS_MAX-1:0]                 slot_wr_ok_prev;
+  bit                                                  view_any_prev;
 
   lmc_scheduler #(
       .RD_ENTRIES(RD_ENTRIES),
@@ -104,6 +123,12 @@ module tb_scheduler #(
       .queue_sched_rd_older(rd_older),
       .queue_sched_wr_older(wr_older),
       .queue_sched_wr_count(wr_count),
+      .queue_sched_rd_count(rd_count),
+      .queue_sched_rd_free (rd_free),
+      .map_queue_req       (map_req),
+      .map_queue_valid     (map_valid),
+      .queue_map_rd_ready  (map_rd_ready),
+      .sched_queue_wr_closed(wr_closed),
       .queue_sched_rd_due  (rd_due),
       .queue_sched_wr_due  (wr_due),
       .sched_queue_pick    (pick),
@@ -115,6 +140,7 @@ module tb_scheduler #(
       .bank_sched_refab_ok (refab_ok),
       .bank_sched_chan_ok  (chan_ok),
       .bank_all_open       (open_table),
+      .bank_all_open_row   (open_row_table),
       .bank_all_closed     (all_closed),
       .slot_sched_rd_ok    (slot_rd_ok),
       .slot_sched_wr_ok    (slot_wr_ok),
@@ -263,9 +289,27 @@ module tb_scheduler #(
     return (cfg.power.all_bank ? t.t_rfcab : t.t_rfcpb) + t.t_rp;
   endfunction
 
-  // Readiness for the coming cycle from history through the previous one
+  // Open-row table as the bank engine registers it, before this cycle's command
+  function automatic void compute_state();
+    for (int b = 0; b < LMC_BANKS_MAX; b++) begin
+      open_table[b]     = bank.open[b];
+      open_row_table[b] = LMC_ROW_W'(bank.open_row[b]);
+    end
+    all_closed = bank.all_closed(now);
+  endfunction
+
+  // Readiness two cycles ahead, counting the command issued this cycle
   function automatic void compute_ready();
     string why;
+    act_ok_prev     = act_ok;
+    pre_ok_prev     = pre_ok;
+    rd_ok_prev      = rd_ok;
+    wr_ok_prev      = wr_ok;
+    refpb_ok_prev   = refpb_ok;
+    refab_ok_prev   = refab_ok;
+    chan_ok_prev    = chan_ok;
+    slot_rd_ok_prev = slot_rd_ok;
+    slot_wr_ok_prev = slot_wr_ok;
     act_ok   = '0;
     pre_ok   = '0;
     rd_ok    = '0;
@@ -274,17 +318,16 @@ module tb_scheduler #(
     refab_ok = '0;
     chan_ok  = '0;
     for (int b = 0; b < LMC_BANKS_MAX; b++) begin
-      open_table[b] = bank.open[b];
       if (bank.bank_exists(b)) begin
-        act_ok[b]   = bank.act_legal(b, now + 1, why);
-        pre_ok[b]   = bank.pre_legal(b, now + 1, why);
-        rd_ok[b]    = bank.col_legal(b, 0, now + 1, why);
-        wr_ok[b]    = bank.col_legal(b, 1, now + 1, why);
-        refpb_ok[b] = bank.refpb_legal(b, now + 1, why);
+        act_ok[b]   = bank.act_legal(b, now + 2, why);
+        pre_ok[b]   = bank.pre_legal(b, now + 2, why);
+        rd_ok[b]    = bank.col_legal(b, 0, now + 2, why);
+        wr_ok[b]    = bank.col_legal(b, 1, now + 2, why);
+        refpb_ok[b] = bank.refpb_legal(b, now + 2, why);
       end
     end
     for (int l = 0; l < bank.layers(); l++) begin
-      refab_ok[l] = bank.refab_legal(l, 0, now + 1, why);
+      refab_ok[l] = bank.refab_legal(l, 0, now + 2, why);
     end
     for (int op = LMC_ROW_PREA; op <= LMC_ROW_MRW; op++) begin
       lmc_row_cmd_t r;
@@ -293,14 +336,13 @@ module tb_scheduler #(
       r.valid      = 1;
       r.op         = lmc_row_op_e'(op);
       r.all_layers = 1;
-      chan_ok[op]  = bank.row_legal(r, now + 1, why);
+      chan_ok[op]  = bank.row_legal(r, now + 2, why);
     end
-    all_closed = bank.all_closed(now);
     slot_rd_ok = '0;
     slot_wr_ok = '0;
     for (int l = 0; l < (ph.merged ? (ph.layers_log2 == 3 ? 2 : 1) : bank.layers()); l++) begin
-      slot_rd_ok[l] = slots.legal(l, 0, now + 1, why);
-      slot_wr_ok[l] = slots.legal(l, 1, now + 1, why);
+      slot_rd_ok[l] = slots.legal(l, 0, now + 2, why);
+      slot_wr_ok[l] = slots.legal(l, 1, now + 2, why);
     end
 
     // Hide some legal commands at random
@@ -444,6 +486,22 @@ module tb_scheduler #(
       end
     end
     wr_count = 7'(queue.wr_count());
+    rd_count = 7'(queue.rd_count());
+
+    // Address-map register: only the idle probe presents a request there
+    map_valid    = (probe_state == 2) && (now == probe_cycle);
+    map_rd_ready = 1'b1;
+    map_req      = '0;
+    rd_free      = '0;
+    if (map_valid) begin
+      map_req.kind                = LMC_REQ_HOST_RD;
+      map_req.addr.layer          = LMC_LAYER_W'(probe_bank / 16);
+      map_req.addr.bank_group     = LMC_BG_W'((probe_bank % 16) >> LMC_BA_W);
+      map_req.addr.bank           = LMC_BA_W'(probe_bank % 16);
+      map_req.addr.row            = LMC_ROW_W'(probe_row);
+      map_req.addr.col            = LMC_COL_W'(probe_col);
+      rd_free                     = LMC_WR_IDX_W'(probe_entry);
+    end
   endfunction
 
   // Hand the same view to the reference model
@@ -482,19 +540,35 @@ module tb_scheduler #(
       e.seq      = queue.wr[i].seq;
       ref_model.ent.push_back(e);
     end
-    in.cfg        = cfg;
-    in.cmd        = c;
-    in.act_ok     = act_ok;
-    in.pre_ok     = pre_ok;
-    in.rd_ok      = rd_ok;
-    in.wr_ok      = wr_ok;
-    in.refpb_ok   = refpb_ok;
-    in.refab_ok   = refab_ok;
-    in.chan_ok    = chan_ok;
-    in.open       = open_table;
-    in.all_closed = all_closed;
-    in.slot_rd_ok = slot_rd_ok;
-    in.slot_wr_ok = slot_wr_ok;
+    in.cfg           = cfg;
+    in.cmd           = c;
+    in.act_ok        = act_ok_prev;
+    in.pre_ok        = pre_ok_prev;
+    in.rd_ok         = rd_ok_prev;
+    in.wr_ok         = wr_ok_prev;
+    in.refpb_ok      = refpb_ok_prev;
+    in.refab_ok      = refab_ok_prev;
+    in.chan_ok       = chan_ok_prev;
+    in.open          = open_table;
+    in.all_closed    = all_closed;
+    in.slot_rd_ok    = slot_rd_ok_prev;
+    in.slot_wr_ok    = slot_wr_ok_prev;
+    in.la_act_ok     = act_ok;
+    in.la_pre_ok     = pre_ok;
+    in.la_rd_ok      = rd_ok;
+    in.la_wr_ok      = wr_ok;
+    in.la_slot_rd_ok = slot_rd_ok;
+    in.la_slot_wr_ok = slot_wr_ok;
+    in.map_valid     = map_valid;
+    in.map_rd_ready  = map_rd_ready;
+    in.map_read      = 1;
+    in.map_bank      = (ph.merged ? 0 : int'(map_req.addr.layer)) * 16 +
+                       int'({map_req.addr.bank_group, map_req.addr.bank});
+    in.map_row       = map_req.addr.row;
+    in.map_col       = map_req.addr.col;
+    in.rd_count      = rd_count;
+    in.rd_free       = rd_free;
+    foreach (in.open_row[b]) in.open_row[b] = open_row_table[b];
     in.ref_req    = ref_req;
     in.init_cmd   = init_cmd;
     in.seq_cmd    = seq_cmd;
@@ -504,7 +578,9 @@ module tb_scheduler #(
     ref_model.in  = in;
   endfunction
 
-  // Idle fast path: an idle row-hit read goes out the cycle after it is enqueued
+  // Idle fast path: an idle row-hit read in the address-map register is picked in the cycle it is enqueued
+  int unsigned probe_col;
+
   function automatic void probe_hook();
     int layer;
     if (ph.kind != PHASE_IDLE) return;
@@ -521,12 +597,13 @@ module tb_scheduler #(
       end
       1: begin
         int group;
-        group = (ph.merged && ph.layers_log2 == 3) ? (slot_rd_ok[1] ? 1 : 0) : 0;
-        if (queue.empty() && pwr_idle && bank.open[probe_bank] && bank.open_row[probe_bank] == probe_row &&
-            rd_ok[probe_bank] && slot_rd_ok[ph.merged ? group : layer] && !pwr_cmd.valid && !issue.row[0].valid &&
+        group = (ph.merged && ph.layers_log2 == 3) ? (slot_rd_ok_prev[1] ? 1 : 0) : 0;
+        if (queue.empty() && !view_any_prev && pwr_idle && bank.open[probe_bank] &&
+            bank.open_row[probe_bank] == probe_row && rd_ok_prev[probe_bank] &&
+            slot_rd_ok_prev[ph.merged ? group : layer] && !pwr_cmd.valid && !issue.row[0].valid &&
             !issue.row[1].valid && !issue.col.valid) begin
-          probe_entry = queue.add(now, 0, 0, probe_bank, probe_row, 0);
-          queue.rd[probe_entry].col = (queue.rd[probe_entry].col & ~1) | group;
+          probe_entry = queue.free_slot(0);
+          probe_col   = ($urandom_range(63) & ~1) | group;
           probe_cycle = now;
           probe_state = 2;
         end else if (queue.empty() && !bank.open[probe_bank]) begin
@@ -537,10 +614,16 @@ module tb_scheduler #(
     endcase
   endfunction
 
+  // Enqueue the probe read at the end of the cycle it was presented
+  function automatic void probe_enqueue();
+    if (ph.kind != PHASE_IDLE || probe_state != 2 || now != probe_cycle + 1) return;
+    queue.add_at(now - 1, probe_entry, probe_bank, probe_row, probe_col);
+  endfunction
+
   function automatic void probe_check();
     if (ph.kind != PHASE_IDLE || probe_state != 2) return;
     if (now == probe_cycle) begin
-      if (!(pick.valid && pick.src == LMC_SRC_READ && pick.entry == probe_entry)) begin
+      if (!(pick.valid && pick.fast && pick.src == LMC_SRC_READ && pick.entry == probe_entry)) begin
         fail("idle row-hit read not picked in the cycle it was enqueued");
       end
     end else if (now == probe_cycle + 1) begin
@@ -700,9 +783,11 @@ module tb_scheduler #(
       checks_passed++;
     end
 
-    compute_ready();
+    compute_state();
     check_issue(c);
+    compute_ready();
     update_refresh(c);
+    probe_enqueue();
     queue.advance(now, last_pick, 1'b1);
     if (traffic_on) begin
       queue.arrive(now);
@@ -745,6 +830,9 @@ module tb_scheduler #(
     expect_valid = 1;
     ref_model.commit();
     last_pick = pick;
+    view_any_prev = 0;
+    for (int i = 0; i < RD_ENTRIES; i++) view_any_prev |= rd_ent[i].valid;
+    for (int i = 0; i < WR_ENTRIES; i++) view_any_prev |= wr_ent[i].valid;
     if (ph.starve_limit > 0 && queue.oldest_valid(now) > ph.starve_limit) begin
       describe_oldest();
       fail($sformatf("an entry waited %0d cycles", queue.oldest_valid(now)));
@@ -883,8 +971,7 @@ module tb_scheduler #(
       $display("  quiesce rounds with SRE, SRX and MRW: %0d", maint_rounds);
       if (maint_rounds < 3) fail("too few quiesce rounds");
     end
-    $display("  entries ready in their first cycle: %0d, lone entries picked at once: %0d", ref_model.late_entries,
-             ref_model.fast_picks);
+    $display("  fast-path picks predicted by the reference: %0d", ref_model.fast_picks);
     if (stat_back_to_back < p.min_back_to_back)
       fail("merged organization issued no back-to-back column commands");
     if (p.refresh_permille > 0 && stat_refresh == 0) fail("no refresh issued");
