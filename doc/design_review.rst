@@ -6,7 +6,8 @@ The architecture was reviewed before design work by working concrete cases
 through it. Every finding below was shown with a failing case and was fixed in
 the architecture before the RTL was written. The R rows and the two notes come
 from the review of the plan, the S rows from a second review of the revised
-plan. The last column names the test or run that covers each case. Top-level
+plan, and rows R13 onward from a review of the revision that followed the
+first synthesis. The last column names the test or run that covers each case. Top-level
 tests are named as in the test list, unit tests by their unit.
 
 .. list-table::
@@ -113,6 +114,32 @@ tests are named as in the test list, unit tests by their unit.
        Unit-by-unit pnr at 16 plus 16 entries, full-size synthesis.
      - Cell counts of the queue alone (Yosys), full-size ``make synth``
        not yet run
+   * - R13
+     - Stage 2 masks only the bank of the command in the issue register. Two
+       reads to different banks of one layer, picked in consecutive cycles,
+       share that layer's slots. ACTs to one layer break tRRD the same way,
+       merged reads break tCCD_L, and a read follows a write inside tWTR.
+     - Illegal command
+     - Stage 2 masks every scope in which the issued command starts a rule:
+       its bank, its layer for ACT, REFPB and an independent column command,
+       its bank group in the merged rank, and the whole channel for
+       channel-wide commands. A column command also masks every column
+       candidate of the other direction.
+     - Stack-model checks in ``random_indep4``, ``random_indep8``,
+       ``random_merged4``, ``random_merged8``, ``random_indep2_half`` and
+       ``random_merged4_half``, checker assertion ``a_col_back_to_back``,
+       scheduler unit test (phases with back-to-back candidates to one layer,
+       one bank and the merged rank, against a cycle-exact reference)
+   * - R17
+     - From power-down with eight independent layers, a fast path that offers
+       an idle read once on stage-1 readiness either breaks tXP or falls back
+       to the queue, 13 to 14 cycles beyond RL.
+     - Target missed or illegal command
+     - The fast path uses the readiness registered for the current pick and
+       offers the read again until stage 1 holds it.
+     - ``perf_read_latency`` (from power-down, every full-rate
+       configuration), scheduler unit test (idle phases in four
+       organizations)
    * - N1
      - Host writes that keep hitting a column whose copy is in flight restart
        its copy without end.

@@ -937,11 +937,11 @@ Timing rules
      - channel
      - PRE or PREA of each bank
      - tRP
-   * - PDE, SRE
+   * - PDE, SRE, MRW
      - channel
      - RD to any layer
      - RL + D + 1
-   * - PDE, SRE
+   * - PDE, SRE, MRW
      - channel
      - WR to any layer
      - WL + D + 1
@@ -1117,14 +1117,18 @@ lowers the debt of every layer.
 
 The debt stays between -8 (eight refreshes pulled in) and 8 (eight postponed).
 A refresh is polite while the debt is between 1 and 4. A polite refresh waits
-until its bank (every bank of the layer for REFAB) has no queued request, and
-the controller may also pull a refresh in while the debt is between -7 and 0
-and the bank is idle. At a debt of 5 the refresh is forced. The scheduler then opens
-no new row in the bank and precharges it. Before it starts the refresh it
-first serves every queued request to that bank that would pass the age cap
-before the refresh ends, so a forced refresh cannot push a request past the
-bound in `Performance targets`_. Because forcing starts three intervals before
-the limit, that service still leaves the debt at 8 or below.
+until its bank (every bank of the layer for REFAB) has no request queued or in
+the address-map output register, and the controller may also pull a refresh
+in while the debt is between -7 and 0 and the bank is idle. At a debt of 5 the
+refresh is forced. The scheduler then opens no new row in the bank and
+precharges it. Before it starts the refresh it first serves the requests to
+that bank that were queued or in the address-map output register when the
+refresh became forced and that would pass the age cap before the refresh
+ends, so a forced refresh cannot push a request past the bound in
+`Performance targets`_. Requests that arrive later wait for the refresh, so a
+host that keeps the queue full cannot hold it off. Because forcing starts
+three intervals before the limit, that service still leaves the debt at 8 or
+below.
 
 While the channel is in self-refresh the stack refreshes itself, so every
 timer stops from the SRE cycle to the SRX cycle and every debt is held

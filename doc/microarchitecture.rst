@@ -79,6 +79,22 @@ The command issued in cycle ``j+1`` is not counted, because stage 2 masks it.
 Bank vectors are indexed by ``{layer, bank}``, and the merged organization uses
 layer index 0.
 
+Both engines compute these vectors from their registered timers and the
+command in the issue register, so every timer, the four-activate window, the
+turnaround distances and the slot windows report legality one cycle ahead.
+Row commands that do not come from a queue entry (refresh, idle precharge,
+maintenance commands) and the idle fast path are decided in stage 2. They use
+a copy of the vectors registered in the scheduler, masked against the issue
+register in the same way.
+
+Because the vectors do not count the column command of the cycle before,
+stage 2 also drops every column candidate of the other direction while a
+column command is in the issue register. Back-to-back column commands
+therefore keep their direction, and go to different layers in the independent
+organization. The merged rank takes no back-to-back column commands at half
+rate. The slot engine relies on this rule, and the scheduler checker asserts
+it (``a_col_back_to_back``).
+
 Queue view
 ==========
 
@@ -127,9 +143,10 @@ When both occupancy counts are zero and stage 1 holds no candidate, the
 scheduler offers a read in the address-map output register to stage 2
 directly, in the cycle the read is enqueued, on readiness registered from the
 previous cycle and masked like any other stage-2 candidate. A pick made this
-way sets ``fast`` and names ``queue_sched_rd_free``. If the read does not
-issue, the fast path offers the same entry again each cycle until it issues or
-stage 1 holds it. An idle read therefore issues in the cycle after the map
+way sets ``fast`` and names ``queue_sched_rd_free``. Only a read that hits
+the open row of its bank is offered. If the read does not issue, the fast
+path offers the same entry again each cycle until it issues or stage 1 holds
+it, which is from the second cycle after the enqueue. An idle read therefore issues in the cycle after the map
 stage, or in the first cycle that tXP and its layer's slot allow.
 
 Safe point of a commit
@@ -167,3 +184,11 @@ priority, and a quiesce input. While any quiesce input is high the scheduler
 opens no row, lets issued bursts finish, closes every bank and then raises
 ``sched_all_quiesced``. Refresh requests come one per layer, or one for the
 merged rank, and a forced request blocks new activates to its bank.
+
+A request counts as queued for its bank from the cycle it sits in the
+address-map output register, so a polite refresh never starts on a bank with
+a request on its way to the queue. When a refresh becomes forced the
+scheduler marks the entries queued for its bank, and the request then in the
+address-map register once it is enqueued, as its snapshot. Only snapshot
+entries that would pass the age cap before the refresh ends are served first,
+so later arrivals cannot hold the refresh off.
