@@ -4,7 +4,8 @@ module lmc_scheduler
   import lmc_pkg::*;
 #(
     parameter int unsigned RD_ENTRIES = LMC_RD_ENTRIES,
-    parameter int unsigned WR_ENTRIES = LMC_WR_ENTRIES
+    parameter int unsigned WR_ENTRIES = LMC_WR_ENTRIES,
+    localparam int unsigned RD_IDX_W = (RD_ENTRIES > 1) ? $clog2(RD_ENTRIES) : 1
 ) (
     input  logic                                                clk,
     input  logic                                                rst_n,
@@ -15,7 +16,7 @@ module lmc_scheduler
     input  logic           [    WR_ENTRIES-1:0][WR_ENTRIES-1:0] queue_sched_wr_older,
     input  logic           [               6:0]                 queue_sched_rd_count,
     input  logic           [               6:0]                 queue_sched_wr_count,
-    input  logic           [  LMC_WR_IDX_W-1:0]                 queue_sched_rd_free,
+    input  logic           [      RD_IDX_W-1:0]                 queue_sched_rd_free,
     // verilator lint_off UNUSEDSIGNAL
     // The fast path reads only the kind and the DRAM address
     input  lmc_req_t                                            map_queue_req,

@@ -92,7 +92,8 @@ module tb_scheduler #(
   logic                                                pwr_idle;
   lmc_cmd_issue_t                                      issue;
   logic           [               6:0]                 rd_count;
-  logic           [  LMC_WR_IDX_W-1:0]                 rd_free;
+  localparam int RD_IDX_W = $clog2(RD_ENTRIES);
+  logic           [      RD_IDX_W-1:0]                 rd_free;
   lmc_req_t                                            map_req;
   logic                                                map_valid;
   logic                                                map_rd_ready;
@@ -500,7 +501,7 @@ module tb_scheduler #(
       map_req.addr.bank           = LMC_BA_W'(probe_bank % 16);
       map_req.addr.row            = LMC_ROW_W'(probe_row);
       map_req.addr.col            = LMC_COL_W'(probe_col);
-      rd_free                     = LMC_WR_IDX_W'(probe_entry);
+      rd_free                     = RD_IDX_W'(probe_entry);
     end
   endfunction
 
