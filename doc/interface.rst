@@ -804,6 +804,13 @@ cycle ``c``). After a read beat in slot ``n`` no write beat may use slots
 slots ``n + 1`` to ``n + G_wr``. G_rw and G_wr are timing-set fields counted in
 slots, and beats of one direction need no gap.
 
+Bursts of the two directions also keep the order of their column commands on
+the bus. A burst is placed only when its first slot lies more than the gap
+beyond the last beat of every burst of the other direction presented before
+it. Because WL is shorter than RL, a WR after an RD waits until the read's last
+beat lies G_rw slots or more before the write's first slot, even where the
+write burst would fit ahead of the read beats.
+
 DRAM timing
 ===========
 

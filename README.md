@@ -128,21 +128,27 @@ slack at WC and +15 ps of hold slack at BC.
 Tests that fail today are listed in `dv/tests/known_failures.txt`. They run in
 every suite and are reported as `KNOWN`, not counted as failures.
 
-- `sched_refresh_age_cap` fails: a request to a bank near a refresh waits 136
-  cycles against the bound of `AGE_CAP` + 64 = 128. After a forced refresh the
-  polite REFPBs of a layer go out every two to three cycles, and each new
-  pointer bank's reads are still in the request pipeline, so they pile up on
-  one layer. A minimum gap between polite refreshes, or counting requests in
-  the address-map stage as queued, would fix it. Neither is specified yet.
-- `refresh_all_bank_mode` fails for the same reason around all-bank
-  refreshes (312 cycles against 192 seen with four merged layers).
+- `sched_refresh_age_cap` fails: a read to the bank at the refresh pointer
+  waits 141 cycles against the bound of `AGE_CAP` + 64 = 128. The scheduler
+  now counts the request in the address-map output register as queued and
+  serves only the snapshot of a forced refresh first, but the test still sees
+  polite refreshes go to a bank with requests that arrived four or more cycles
+  before, and the long waits occur with no refresh to the read's own bank.
+- `refresh_all_bank_mode` fails around all-bank refreshes: reads wait 210 and
+  writes 224 cycles against 192 with four independent layers, 302 and 347
+  with four merged layers.
+- `sched_write_stream_age_cap` fails with the two-stage scheduler: the worst
+  read wait under a saturating write stream is 203 cycles against 192.
+- `commit_sched_fields` fails with the two-stage scheduler: no PDE is issued
+  in the idle gaps after a commit of `PD_ENABLE` with closed page and
+  all-bank refresh.
+- `scrub_under_traffic` fails on the address-map checker assertion
+  `a_internal_needs_room` since the per-direction queue ready was merged.
 - `scrub_poison_pattern` fails: a host read logs a CE event on a line that the
   scrubber read while the line was being written, which the reference model
   does not allow. The poison word itself now logs nothing, as specified. The
   case was not analysed. The scrubber also logs the address produced by the
   active map, not the spare row.
-- An intermediate build also showed `scrub_under_traffic` logging such a CE
-  event. The test passes on the current design.
 - Read latency with eight independent layers at full rate is 13 cycles, one
   above the requirement (four independent layers give 9 against a budget of
   8). The architecture's budget assumes tXP is hidden, but PDX reaches the PHY
@@ -163,9 +169,7 @@ every suite and are reported as `KNOWN`, not counted as failures.
   the scheduler in some direct runs, and the flow run of the scheduler takes
   over 30 minutes. `lmc_top` has not been synthesized, and only
   `lmc_refresh_power` has been laid out.
-- Slot exclusivity relies on a scheduler rule (consecutive column commands
-  keep their direction and change layer) that no checker asserts yet. The
-  formal checks are bounded (72 and 24 cycles), not proofs.
+- The formal checks are bounded (72 and 24 cycles), not proofs.
 - Not yet covered by top-level tests, though built and covered by unit tests:
   the timing-set and rate switch, live row sparing, and two controllers on
   one APB bus. No coverage is collected yet.
@@ -173,8 +177,6 @@ every suite and are reported as `KNOWN`, not counted as failures.
   port, pipeline and queues rather than one exact empty signal.
 - The APB crossing resets its handshake flops with the AND of both resets, so
   their reset release is not synchronized to `pclk`.
-- The bank engine is one cycle more conservative than the specification for
-  write recovery and write-to-read, and applies tCCD across directions.
 - The queue is about 177,000 cells at full size, three times the plan's
   estimate, and the slot engine about 128,000.
 - The mutants run against unit tests only. CI takes longer than the
