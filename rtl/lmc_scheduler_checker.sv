@@ -32,7 +32,9 @@ module lmc_scheduler_checker
     input logic           [   WR_ENTRIES-1:0]                     wr_row_cand,
     input logic           [   WR_ENTRIES-1:0]                     wr_col_cand,
     input logic           [   RD_ENTRIES-1:0][LMC_BANK_IDX_W-1:0] rd_bank_q,
-    input logic           [   WR_ENTRIES-1:0][LMC_BANK_IDX_W-1:0] wr_bank_q
+    input logic           [   WR_ENTRIES-1:0][LMC_BANK_IDX_W-1:0] wr_bank_q,
+    input logic           [LMC_LAYERS_MAX-1:0]                    slot_sched_rd_ok,
+    input logic           [LMC_LAYERS_MAX-1:0]                    slot_sched_wr_ok
 );
 
   logic                                                  merged;
@@ -168,6 +170,28 @@ module lmc_scheduler_checker
       (sched_all_cmd.col.write == col_prev.write) &&
       (merged ? !cfg.timing[cfg.timing_sel].half_rate : (sched_all_cmd.col.layer != col_prev.layer)));
 
+  // Slot admission seen two cycles before the issue, as the look-ahead contract states
+  logic [1:0][LMC_LAYERS_MAX-1:0] slot_rd_ok_hist;
+  logic [1:0][LMC_LAYERS_MAX-1:0] slot_wr_ok_hist;
+  logic [     LMC_LAYER_W-1:0]    col_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_rd_ok_hist <= '0;
+      slot_wr_ok_hist <= '0;
+    end else begin
+      slot_rd_ok_hist <= {slot_rd_ok_hist[0], slot_sched_rd_ok};
+      slot_wr_ok_hist <= {slot_wr_ok_hist[0], slot_sched_wr_ok};
+    end
+  end
+
+  assign col_slot = merged ? LMC_LAYER_W'(sched_all_cmd.col.layer_group) : sched_all_cmd.col.layer;
+
+  a_col_admitted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_all_cmd.col.valid |->
+      (sched_all_cmd.col.write ? slot_wr_ok_hist[1][col_slot] : slot_rd_ok_hist[1][col_slot]));
+
   // A fast pick is a read
   a_fast_read :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -283,5 +307,7 @@ bind lmc_scheduler lmc_scheduler_checker #(
     .wr_row_cand       (wr_row_cand),
     .wr_col_cand       (wr_col_cand),
     .rd_bank_q         (rd_bank_q),
-    .wr_bank_q         (wr_bank_q)
+    .wr_bank_q         (wr_bank_q),
+    .slot_sched_rd_ok  (slot_sched_rd_ok),
+    .slot_sched_wr_ok  (slot_sched_wr_ok)
 );
