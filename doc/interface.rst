@@ -1126,7 +1126,11 @@ The debt stays between -8 (eight refreshes pulled in) and 8 (eight postponed).
 A refresh is polite while the debt is between 1 and 4. A polite refresh waits
 until its bank (every bank of the layer for REFAB) has no request queued or in
 the address-map output register, and the controller may also pull a refresh
-in while the debt is between -7 and 0 and the bank is idle. At a debt of 5 the
+in while the debt is between -7 and 0 and the bank is idle. A polite or
+pulled-in refresh of a layer (of the rank in the merged organization) is
+presented at least tRFCpb cycles after the previous refresh of that layer
+(tRFCab in all-bank mode). That spacing gives requests to the next bank at the
+refresh pointer time to reach the queue. At a debt of 5 the
 refresh is forced. The scheduler then opens no new row in the bank and
 precharges it. Before it starts the refresh it first serves the requests to
 that bank that were queued or in the address-map output register when the
@@ -1638,7 +1642,7 @@ Scheduler, refresh, power and scrub
      - ``SWITCH_AFTER``
      - 4
      - Column commands still allowed in the current direction once an entry
-       of the other direction is past the age cap
+       of the other direction is past the age cap or due for a forced refresh
    * -
      -
      - 31:28
@@ -1716,7 +1720,12 @@ Scheduler, refresh, power and scrub
 
 The scheduler enters write mode when the write-queue occupancy reaches
 ``WR_HIGH_MARK`` or when no read is ready and a write is, and leaves it at
-``WR_LOW_MARK`` or when no write is ready. The patrol scrub walks the block
+``WR_LOW_MARK`` or when no write is ready. It also changes direction
+``SWITCH_AFTER`` column commands after an entry of the other direction passes
+the age cap or becomes due for a forced refresh (it is in the refresh's
+snapshot and would pass the age cap before the refresh ends). It then keeps
+the new direction until every such entry has had its column command. The
+patrol scrub walks the block
 addresses from 0 to ``2^CAPACITY_LOG2 - 1`` and wraps, issuing one read every
 ``INTERVAL`` cycles.
 

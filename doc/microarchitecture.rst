@@ -197,4 +197,12 @@ a request on its way to the queue. When a refresh becomes forced the
 scheduler marks the entries queued for its bank, and the request then in the
 address-map register once it is enqueued, as its snapshot. Only snapshot
 entries that would pass the age cap before the refresh ends are served first,
-so later arrivals cannot hold the refresh off.
+so later arrivals cannot hold the refresh off. Such an entry also counts as
+past the cap for the direction switch, because a read that is due while the
+scheduler stays in write mode would otherwise miss the service window and then
+wait out the whole refresh.
+
+Each layer has a counter that is loaded with the refresh time whenever a
+refresh of the layer is in the issue register. A polite refresh of the layer
+waits for it to reach zero, so the bank pointer never moves faster than
+requests to the next bank can reach the address-map register.

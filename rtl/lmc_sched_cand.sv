@@ -28,7 +28,6 @@ module lmc_sched_cand
     output logic           [       ENTRIES-1:0]                     conflict_s0,
     output logic           [       ENTRIES-1:0]                     urgent_s0,
     output logic           [       ENTRIES-1:0]                     qos_s0,
-    output logic           [       ENTRIES-1:0]                     capped_s0,
     output logic           [       ENTRIES-1:0]                     odd_port_s0,
     output logic           [       ENTRIES-1:0]                     row_need_s0,
     output logic           [       ENTRIES-1:0]                     col_need_s0,
@@ -59,7 +58,6 @@ module lmc_sched_cand
                          (queue_sched_ent[i].row_state == LMC_ROWST_CONFLICT);
       closed[i] = queue_sched_ent[i].valid && (queue_sched_ent[i].row_state == LMC_ROWST_CLOSED);
       qos_s0[i] = queue_sched_ent[i].qos_high;
-      capped_s0[i] = queue_sched_ent[i].valid && queue_sched_ent[i].past_cap;
       odd_port_s0[i] = !merged && layer[i][0];
     end
   end

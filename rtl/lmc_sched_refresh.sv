@@ -15,6 +15,7 @@ module lmc_sched_refresh
     input  logic                              quiesce_s0,
     input  logic                              maint_pending_s0,
     input  logic                              cmd_empty_s1,
+    input  logic         [LMC_LAYERS_MAX-1:0] ref_issued_s1,
     input  logic         [ LMC_BANKS_MAX-1:0] bank_all_open,
     input  logic         [ LMC_BANKS_MAX-1:0] bank_sched_pre_ok,
     input  logic         [ LMC_BANKS_MAX-1:0] bank_sched_refpb_ok,
@@ -52,6 +53,28 @@ module lmc_sched_refresh
       ref_live_s0[l]       = ref_sched_req[l];
       ref_live_s0[l].valid = ref_sched_req[l].valid && layer_active[l];
       forced[l]            = ref_live_s0[l].valid && ref_sched_req[l].forced;
+    end
+  end
+
+  // Space the polite refreshes of a layer by one refresh time. Back-to-back polite refreshes would move the bank
+  // pointer faster than requests to the new pointer bank reach the queue, and those requests would all wait out
+  // a refresh on one layer.
+  logic [LMC_LAYERS_MAX-1:0][9:0] polite_gap_q;
+  logic [                  9:0] polite_gap_load;
+
+  assign polite_gap_load = (serve_limit > 10'd2) ? serve_limit - 10'd2 : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      polite_gap_q <= '0;
+    end else begin
+      for (int l = 0; l < LMC_LAYERS_MAX; l++) begin
+        if (ref_issued_s1[l]) begin
+          polite_gap_q[l] <= polite_gap_load;
+        end else if (polite_gap_q[l] != '0) begin
+          polite_gap_q[l] <= polite_gap_q[l] - 10'd1;
+        end
+      end
     end
   end
 

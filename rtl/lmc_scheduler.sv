@@ -214,6 +214,21 @@ module lmc_scheduler
   logic         [               1:0] forced_chan_s0;
   logic         [               1:0] polite_chan_s0;
 
+  // Refresh commands in the issue register, per layer
+  logic [LMC_LAYERS_MAX-1:0] ref_issued_s1;
+
+  always_comb begin
+    ref_issued_s1 = '0;
+    for (int l = 0; l < LMC_LAYERS_MAX; l++) begin
+      for (int p = 0; p < 2; p++) begin
+        if (cmd_s1.row[p].valid && ((cmd_s1.row[p].op == LMC_ROW_REFPB) || (cmd_s1.row[p].op == LMC_ROW_REFAB)) &&
+            (cmd_s1.row[p].all_layers || merged || (cmd_s1.row[p].layer == LMC_LAYER_W'(l)))) begin
+          ref_issued_s1[l] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Count the request in the address-map register as queued for its bank
   logic [LMC_LAYERS_MAX-1:0] ref_map_s0;
   logic [LMC_LAYERS_MAX-1:0] ref_forced_q;
@@ -265,6 +280,7 @@ module lmc_scheduler
       .quiesce_s0         (quiesce_s0),
       .maint_pending_s0   (maint_pending_s0),
       .cmd_empty_s1       (cmd_empty_s1),
+      .ref_issued_s1      (ref_issued_s1),
       .bank_all_open      (bank_all_open),
       .bank_sched_pre_ok  (pre_ok_q),
       .bank_sched_refpb_ok(refpb_ok_q),
@@ -337,7 +353,6 @@ module lmc_scheduler
   logic [RD_ENTRIES-1:0]            rd_conflict;
   logic [RD_ENTRIES-1:0]            rd_urgent;
   logic [RD_ENTRIES-1:0]            rd_qos;
-  logic [RD_ENTRIES-1:0]            rd_capped;
   logic [RD_ENTRIES-1:0]            rd_odd_unused;
   logic [RD_ENTRIES-1:0]            rd_row_need;
   logic [RD_ENTRIES-1:0]            rd_col_need_unused;
@@ -350,7 +365,6 @@ module lmc_scheduler
   logic [WR_ENTRIES-1:0]            wr_conflict;
   logic [WR_ENTRIES-1:0]            wr_urgent;
   logic [WR_ENTRIES-1:0]            wr_qos;
-  logic [WR_ENTRIES-1:0]            wr_capped;
   logic [WR_ENTRIES-1:0]            wr_odd_unused;
   logic [WR_ENTRIES-1:0]            wr_row_need;
   logic [WR_ENTRIES-1:0]            wr_col_need_unused;
@@ -382,7 +396,6 @@ module lmc_scheduler
       .conflict_s0    (rd_conflict),
       .urgent_s0      (rd_urgent),
       .qos_s0         (rd_qos),
-      .capped_s0      (rd_capped),
       .odd_port_s0    (rd_odd_unused),
       .row_need_s0    (rd_row_need),
       .col_need_s0    (rd_col_need_unused),
@@ -418,7 +431,6 @@ module lmc_scheduler
       .conflict_s0    (wr_conflict),
       .urgent_s0      (wr_urgent),
       .qos_s0         (wr_qos),
-      .capped_s0      (wr_capped),
       .odd_port_s0    (wr_odd_unused),
       .row_need_s0    (wr_row_need),
       .col_need_s0    (wr_col_need_unused),
@@ -1088,10 +1100,10 @@ module lmc_scheduler
       .sched_cfg           (cfg.sched),
       .queue_sched_wr_count(queue_sched_wr_count),
       .rd_read_type_s0     (rd_read_type),
-      .rd_capped_s0        (rd_capped),
+      .rd_urgent_s0        (rd_urgent),
       .wr_read_type_s0     (wr_read_type),
       .wr_write_type_s0    (wr_write_type),
-      .wr_capped_s0        (wr_capped),
+      .wr_urgent_s0        (wr_urgent),
       .col_issue_s0        (col_issue_s0),
       .col_rd_sel_s0       (col_rd_sel),
       .col_wr_sel_s0       (col_wr_sel),

@@ -120,6 +120,8 @@ package tb_sched_ref_pkg;
     bit             forced_q       [    8];
     bit             join_q         [    8];
     bit             join_next      [    8];
+    longint         last_refresh   [    8];
+    longint         cycle;
     bit             rise           [    8];
     bit             map_hit        [    8];
     bit             fast_issue;
@@ -183,9 +185,11 @@ package tb_sched_ref_pkg;
       fast_q     = '{default: 0};
       snap_q.delete();
       foreach (forced_q[l]) begin
-        forced_q[l] = 0;
-        join_q[l]   = 0;
+        forced_q[l]     = 0;
+        join_q[l]       = 0;
+        last_refresh[l] = -1000;
       end
+      cycle = 0;
     endfunction
 
     function int key(ref_entry_t e);
@@ -557,7 +561,9 @@ package tb_sched_ref_pkg;
         serve[l]       = forced[l] && due_here &&
                          (serve_count[l] < (in.cfg.power.all_bank ? t.t_rfcab : t.t_rfcpb));
         close_phase[l] = forced[l] && !serve[l];
-        polite[l] = live[l] && !in.ref_req[l].forced && !queued && !in.quiesce;
+        // A polite refresh issues no earlier than one refresh time after the layer's previous refresh
+        polite[l] = live[l] && !in.ref_req[l].forced && !queued && !in.quiesce &&
+                    (cycle + 1 - last_refresh[l] >= longint'(in.cfg.power.all_bank ? t.t_rfcab : t.t_rfcpb));
       end
 
       candidates();
@@ -833,10 +839,10 @@ package tb_sched_ref_pkg;
           any_valid = 1;
           if (!ent[i].wq || ent[i].fill) begin
             read_pending = 1;
-            read_capped |= ent[i].past_cap;
+            read_capped |= urgent(ent[i]);
           end else begin
             write_pending = 1;
-            write_capped |= ent[i].past_cap;
+            write_capped |= urgent(ent[i]);
           end
         end
       end
@@ -855,7 +861,7 @@ package tb_sched_ref_pkg;
       end
       mode_change = !hold && (age_switch || mark_switch);
 
-      // Entries past the cap at an age switch are owed a column before the direction may change again
+      // Urgent entries at an age switch are owed a column before the direction may change again
       if (owed.size() != ent.size()) begin
         owed.delete();
         foreach (ent[i]) owed.push_back(0);
@@ -864,7 +870,7 @@ package tb_sched_ref_pkg;
         bit new_dir;
         new_dir = !mode_write ? (ent[i].wq && !ent[i].fill) : (!ent[i].wq || ent[i].fill);
         if (mode_change && age_switch) begin
-          owed[i] = ent[i].valid && ent[i].past_cap && new_dir;
+          owed[i] = ent[i].valid && urgent(ent[i]) && new_dir;
         end else begin
           owed[i] = owed[i] && in_dir(ent[i]) &&
               !(exp_pick.valid && exp_pick.entry == ent[i].index &&
@@ -948,7 +954,14 @@ package tb_sched_ref_pkg;
       for (int l = 0; l < 8; l++) begin
         forced_q[l] = forced[l];
         join_q[l]   = join_next[l];
+        for (int p = 0; p < 2; p++) begin
+          if (in.cmd.row[p].valid && in.cmd.row[p].op inside {LMC_ROW_REFPB, LMC_ROW_REFAB} &&
+              (in.cmd.row[p].all_layers || merged || in.cmd.row[p].layer == l)) begin
+            last_refresh[l] = cycle;
+          end
+        end
       end
+      cycle++;
     endfunction
   endclass
 

@@ -134,14 +134,9 @@ every suite and are reported as `KNOWN`, not counted as failures.
   serves only the snapshot of a forced refresh first, but the test still sees
   polite refreshes go to a bank with requests that arrived four or more cycles
   before, and the long waits occur with no refresh to the read's own bank.
-- `refresh_all_bank_mode` fails around all-bank refreshes: reads wait 210 and
-  writes 224 cycles against 192 with four independent layers, 302 and 347
+- `refresh_all_bank_mode` fails around all-bank refreshes: reads wait 220 and
+  writes 224 cycles against 192 with four independent layers, 286 and 342
   with four merged layers.
-- `sched_write_stream_age_cap` fails with the two-stage scheduler: the worst
-  read wait under a saturating write stream is 203 cycles against 192.
-- `commit_sched_fields` fails with the two-stage scheduler: no PDE is issued
-  in the idle gaps after a commit of `PD_ENABLE` with closed page and
-  all-bank refresh.
 - `scrub_under_traffic` fails on the address-map checker assertion
   `a_internal_needs_room` since the per-direction queue ready was merged.
 - `scrub_poison_pattern` fails: a host read logs a CE event on a line that the
