@@ -789,16 +789,20 @@ module tb_slot_engine;
     for (int lane = 0; lane < 4; lane++) slot_used.delete(4 * (cycle - 2) + lane);
   endtask
 
-  // Compare readiness with the model, counting commands up to the last cycle
+  // Readiness seen in the cycle before, which tells whether a command in this cycle's successor is admitted
+  logic [LMC_LAYERS_MAX-1:0] rd_ok_prev = '0;
+  logic [LMC_LAYERS_MAX-1:0] wr_ok_prev = '0;
+
+  // Compare readiness with the model two cycles ahead, counting commands up to this cycle
   task automatic check_admission();
     int in_flight = 0;
     if (rule_settle > 0) return;
-    if (cycle <= model.origin) begin
+    if (cycle < model.origin) begin
       if (slot_sched_rd_ok != 0 || slot_sched_wr_ok != 0) fail("readiness before the frames run");
       return;
     end
     foreach (reads_in_flight[index]) begin
-      if (reads_in_flight[index].issue <= cycle - 1 && reads_in_flight[index].done >= cycle) in_flight++;
+      if (reads_in_flight[index].issue <= cycle && reads_in_flight[index].done >= cycle + 1) in_flight++;
     end
     for (int direction = 0; direction < 2; direction++) begin
       for (int index = 0; index < 8; index++) begin
@@ -810,8 +814,8 @@ module tb_slot_engine;
           if (ok) fail($sformatf("%s ok for index %0d outside the stack", write ? "write" : "read", index));
           continue;
         end
-        legal = model.legal(cycle + 1, write, index);
-        rule  = model.rule(cycle + 1, write, index) && (write || in_flight <= READ_TRACK - 2);
+        legal = model.legal(cycle + 2, write, index);
+        rule  = model.rule(cycle + 2, write, index) && (write || in_flight <= READ_TRACK - 2);
         if (ok && !legal) begin
           fail($sformatf("%s ok for index %0d where the slots are not free or a gap breaks",
                          write ? "write" : "read", index));
@@ -832,10 +836,8 @@ module tb_slot_engine;
   endtask
 
   // Record the command of this cycle and pick the next one
-  task automatic book_and_plan();
+  task automatic book_current();
     lmc_col_cmd_t col = sched_all_cmd.col;
-    int           candidates_index [$];
-    int           candidates_dir [$];
 
     if (col.valid) begin
       slots_t         slot;
@@ -858,6 +860,12 @@ module tb_slot_engine;
       booked_slot  = slot;
       booked_cycle = cycle;
     end
+  endtask
+
+  // Plan the next command on the readiness seen in the cycle before, as stage 2 of the scheduler does
+  task automatic plan_next();
+    int candidates_index [$];
+    int candidates_dir [$];
 
     if (!traffic_on || cycle < model.origin) return;
     if (chance(switch_percent)) prefer_write = !prefer_write;
@@ -872,7 +880,7 @@ module tb_slot_engine;
     for (int direction = 0; direction < 2; direction++) begin
       for (int index = 0; index < model.indices(); index++) begin
         bit write = direction[0];
-        bit ok = write ? slot_sched_wr_ok[index] : slot_sched_rd_ok[index];
+        bit ok = write ? wr_ok_prev[index] : rd_ok_prev[index];
         if (forced_dir >= 0 && (forced_dir != direction || forced_index != index)) continue;
         if (ok && model.legal(cycle + 1, write, index)) begin
           candidates_index.push_back(index);
@@ -923,8 +931,11 @@ module tb_slot_engine;
       drive_inputs();
       @(negedge clk);
       check_outputs();
+      book_current();
       check_admission();
-      book_and_plan();
+      plan_next();
+      rd_ok_prev = slot_sched_rd_ok;
+      wr_ok_prev = slot_sched_wr_ok;
       if (rule_settle > 0) rule_settle--;
       cycle++;
       total_cycles++;
