@@ -83,12 +83,12 @@ Figures come from `make test` (the top-level tests named below, printed as
 
 | Target | Test | Measured | Requirement |
 |---|---|---|---|
-| Slot use, four independent layers, random 64-byte reads, 64 outstanding, refresh on | `perf_slot_use` | 89.8 % | at least 85 %, met |
+| Slot use, four independent layers, random 64-byte reads, 64 outstanding, refresh on | `perf_slot_use` | 88.6 % | at least 85 %, met |
 | Idle row-hit read latency beyond RL, four independent layers, full rate, from power-down | `perf_read_latency` | 9 cycles | at most 12, met |
 | Same, eight independent layers, full rate | `perf_read_latency` | 13 cycles | at most 12, missed |
 | Same, merged four and eight layers, full rate | `perf_read_latency` | 6 and 7 cycles | at most 12, met |
 | Same at half rate: independent 4 and 8, merged 4 and 8 (reported only) | `perf_read_latency` | 13, 21, 8, 10 cycles | reported |
-| Worst read wait under a saturating write stream, age cap 128 | `sched_write_stream_age_cap` | 168 cycles | age cap + 64 = 192, met |
+| Worst read wait under a saturating write stream, age cap 128 | `sched_write_stream_age_cap` | 160 cycles | age cap + 64 = 192, met |
 
 The timing-set switch and row-sparing targets are not measured yet at the top
 level. The sequencer's unit test measures its own switch overhead at 6 to 67
@@ -153,12 +153,9 @@ every suite and are reported as `KNOWN`, not counted as failures.
   leave no earlier than four cycles after the AR handshake. At half rate the
   independent organizations miss as the architecture predicts for eight
   layers.
-- Timing at 3.0 ns is not met (see the `make synth` table). The scheduler's
-  pick is combinational from the queue's entries to `sched_queue_pick` and
-  the command. A registered candidate snapshot checked against the commands
-  issued since was tried and backed out, because every readiness change then
-  reaches the pick a cycle late and the write-stream wait rose to 205 against
-  192. The queue at 16+16 still misses by 580 ps on the row state of the
+- Timing at 3.0 ns is not met (see the `make synth` table). The scheduler
+  now picks in two registered stages from look-ahead readiness, and its row
+  in the table predates that change. The queue at 16+16 still misses by 580 ps on the row state of the
   entry being enqueued, and at 64+64 by about 1 ns (popcounts over 64 entries,
   age-matrix update, first-free search). The slot engine misses by 261 ps from
   the read beat through decode to the completion, and the address map by
