@@ -84,7 +84,7 @@ module lmc_sched_refresh
       ref_serve_s0[l] = forced[l] && ref_due_s0[l] && (serve_count_q[l] < serve_limit);
       close[l] = forced[l] && !ref_serve_s0[l];
       polite[l]       = ref_live_s0[l].valid && !ref_sched_req[l].forced && !ref_queued_s0[l] &&
-                        !quiesce_s0;
+                        !quiesce_s0 && (polite_gap_q[l] == '0);
     end
   end
 
