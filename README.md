@@ -137,8 +137,6 @@ every suite and are reported as `KNOWN`, not counted as failures.
 - `refresh_all_bank_mode` fails around all-bank refreshes: reads wait 220 and
   writes 224 cycles against 192 with four independent layers, 286 and 342
   with four merged layers.
-- The slot-engine unit test is listed while its testbench moves to the
-  look-ahead readiness. Its rule checks against the model pass.
 - `scrub_under_traffic` fails on the address-map checker assertion
   `a_internal_needs_room` since the per-direction queue ready was merged.
 - `scrub_poison_pattern` fails: a host read logs a CE event on a line that the
