@@ -83,12 +83,12 @@ Figures come from `make test` (the top-level tests named below, printed as
 
 | Target | Test | Measured | Requirement |
 |---|---|---|---|
-| Slot use, four independent layers, random 64-byte reads, 64 outstanding, refresh on | `perf_slot_use` | 89.8 % | at least 85 %, met |
+| Slot use, four independent layers, random 64-byte reads, 64 outstanding, refresh on | `perf_slot_use` | 88.6 % | at least 85 %, met |
 | Idle row-hit read latency beyond RL, four independent layers, full rate, from power-down | `perf_read_latency` | 9 cycles | at most 12, met |
 | Same, eight independent layers, full rate | `perf_read_latency` | 13 cycles | at most 12, missed |
 | Same, merged four and eight layers, full rate | `perf_read_latency` | 6 and 7 cycles | at most 12, met |
 | Same at half rate: independent 4 and 8, merged 4 and 8 (reported only) | `perf_read_latency` | 13, 21, 8, 10 cycles | reported |
-| Worst read wait under a saturating write stream, age cap 128 | `sched_write_stream_age_cap` | 168 cycles | age cap + 64 = 192, met |
+| Worst read wait under a saturating write stream, age cap 128 | `sched_write_stream_age_cap` | 160 cycles | age cap + 64 = 192, met |
 
 The timing-set switch and row-sparing targets are not measured yet at the top
 level. The sequencer's unit test measures its own switch overhead at 6 to 67
@@ -128,21 +128,22 @@ slack at WC and +15 ps of hold slack at BC.
 Tests that fail today are listed in `dv/tests/known_failures.txt`. They run in
 every suite and are reported as `KNOWN`, not counted as failures.
 
-- `sched_refresh_age_cap` fails: a request to a bank near a refresh waits 136
-  cycles against the bound of `AGE_CAP` + 64 = 128. After a forced refresh the
-  polite REFPBs of a layer go out every two to three cycles, and each new
-  pointer bank's reads are still in the request pipeline, so they pile up on
-  one layer. A minimum gap between polite refreshes, or counting requests in
-  the address-map stage as queued, would fix it. Neither is specified yet.
-- `refresh_all_bank_mode` fails for the same reason around all-bank
-  refreshes (312 cycles against 192 seen with four merged layers).
+- `sched_refresh_age_cap` fails: a read to the bank at the refresh pointer
+  waits 141 cycles against the bound of `AGE_CAP` + 64 = 128. The scheduler
+  now counts the request in the address-map output register as queued and
+  serves only the snapshot of a forced refresh first, but the test still sees
+  polite refreshes go to a bank with requests that arrived four or more cycles
+  before, and the long waits occur with no refresh to the read's own bank.
+- `refresh_all_bank_mode` fails around all-bank refreshes: reads wait 220 and
+  writes 224 cycles against 192 with four independent layers, 286 and 342
+  with four merged layers.
+- `scrub_under_traffic` fails on the address-map checker assertion
+  `a_internal_needs_room` since the per-direction queue ready was merged.
 - `scrub_poison_pattern` fails: a host read logs a CE event on a line that the
   scrubber read while the line was being written, which the reference model
   does not allow. The poison word itself now logs nothing, as specified. The
   case was not analysed. The scrubber also logs the address produced by the
   active map, not the spare row.
-- An intermediate build also showed `scrub_under_traffic` logging such a CE
-  event. The test passes on the current design.
 - Read latency with eight independent layers at full rate is 13 cycles, one
   above the requirement (four independent layers give 9 against a budget of
   8). The architecture's budget assumes tXP is hidden, but PDX reaches the PHY
@@ -150,12 +151,9 @@ every suite and are reported as `KNOWN`, not counted as failures.
   leave no earlier than four cycles after the AR handshake. At half rate the
   independent organizations miss as the architecture predicts for eight
   layers.
-- Timing at 3.0 ns is not met (see the `make synth` table). The scheduler's
-  pick is combinational from the queue's entries to `sched_queue_pick` and
-  the command. A registered candidate snapshot checked against the commands
-  issued since was tried and backed out, because every readiness change then
-  reaches the pick a cycle late and the write-stream wait rose to 205 against
-  192. The queue at 16+16 still misses by 580 ps on the row state of the
+- Timing at 3.0 ns is not met (see the `make synth` table). The scheduler
+  now picks in two registered stages from look-ahead readiness, and its row
+  in the table predates that change. The queue at 16+16 still misses by 580 ps on the row state of the
   entry being enqueued, and at 64+64 by about 1 ns (popcounts over 64 entries,
   age-matrix update, first-free search). The slot engine misses by 261 ps from
   the read beat through decode to the completion, and the address map by
@@ -163,9 +161,7 @@ every suite and are reported as `KNOWN`, not counted as failures.
   the scheduler in some direct runs, and the flow run of the scheduler takes
   over 30 minutes. `lmc_top` has not been synthesized, and only
   `lmc_refresh_power` has been laid out.
-- Slot exclusivity relies on a scheduler rule (consecutive column commands
-  keep their direction and change layer) that no checker asserts yet. The
-  formal checks are bounded (72 and 24 cycles), not proofs.
+- The formal checks are bounded (72 and 24 cycles), not proofs.
 - Not yet covered by top-level tests, though built and covered by unit tests:
   the timing-set and rate switch, live row sparing, and two controllers on
   one APB bus. No coverage is collected yet.
@@ -173,8 +169,6 @@ every suite and are reported as `KNOWN`, not counted as failures.
   port, pipeline and queues rather than one exact empty signal.
 - The APB crossing resets its handshake flops with the AND of both resets, so
   their reset release is not synchronized to `pclk`.
-- The bank engine is one cycle more conservative than the specification for
-  write recovery and write-to-read, and applies tCCD across directions.
 - The queue is about 177,000 cells at full size, three times the plan's
   estimate, and the slot engine about 128,000.
 - The mutants run against unit tests only. CI takes longer than the
