@@ -167,3 +167,19 @@ priority, and a quiesce input. While any quiesce input is high the scheduler
 opens no row, lets issued bursts finish, closes every bank and then raises
 ``sched_all_quiesced``. Refresh requests come one per layer, or one for the
 merged rank, and a forced request blocks new activates to its bank.
+
+Register crossing
+=================
+
+``lmc_apb_cdc`` keeps the request level and the APB completion in ``pclk``
+flops and the core side of the handshake in ``clk`` flops. Every flop takes
+its reset from a signal that is released on an edge of its own clock. Two
+reset synchronizers carry each domain's reset into the other: the core reset
+into ``pclk`` (``core_apb_alive``) and the AND of both resets into ``clk``
+(``apb_core_up``). The ``pclk`` copy of the core's armed flag is reset by
+``preset_n`` and by ``core_apb_alive``, so a core reset clears it at once and
+its release follows ``pclk``. After either reset the core arms the crossing
+only once ``apb_core_up`` has risen and the synchronized request is low, so the
+request synchronizer has refilled from the ``pclk`` side by then. A request
+raised before a core reset is therefore never carried out after it, and a new
+transfer after an APB reset waits until the abandoned handshake is idle.

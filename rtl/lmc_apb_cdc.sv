@@ -30,7 +30,8 @@ module lmc_apb_cdc
     APB_DONE = 2'd2
   } lmc_apb_state_e;
 
-  logic           both_rst_n;
+  logic           apb_pair_rst_n;
+  logic           core_pair_rst_n;
 
   // pclk domain
   lmc_apb_state_e apb_state_q;
@@ -55,8 +56,12 @@ module lmc_apb_cdc
   logic           core_armed_q;
   logic           core_req_q;
 
-  // Flops that must forget the other side when either domain resets
-  assign both_rst_n = rst_n && preset_n;
+  // Reset of either side, as each clock domain sees it
+  // Only the two alive and up synchronizers take the other domain's reset
+  // directly. The armed synchronizer is reset from core_apb_alive, so its
+  // release follows pclk when the core leaves reset.
+  assign apb_pair_rst_n  = preset_n && core_apb_alive;
+  assign core_pair_rst_n = rst_n && preset_n;
 
   // Synchronizers
   lmc_sync #(
@@ -72,7 +77,7 @@ module lmc_apb_cdc
     .WIDTH (1)
   ) u_core_armed_sync (
     .clk   (pclk),
-    .rst_n (both_rst_n),
+    .rst_n (apb_pair_rst_n),
     .d     (core_armed_q),
     .q     (core_apb_armed)
   );
@@ -99,7 +104,7 @@ module lmc_apb_cdc
     .WIDTH (1)
   ) u_apb_up_sync (
     .clk   (clk),
-    .rst_n (both_rst_n),
+    .rst_n (core_pair_rst_n),
     .d     (1'b1),
     .q     (apb_core_up)
   );

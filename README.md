@@ -174,8 +174,6 @@ every suite and are reported as `KNOWN`, not counted as failures.
   one APB bus. No coverage is collected yet.
 - The address-map commit waits for four consecutive idle cycles of the host
   port, pipeline and queues rather than one exact empty signal.
-- The APB crossing resets its handshake flops with the AND of both resets, so
-  their reset release is not synchronized to `pclk`.
 - The bank engine is one cycle more conservative than the specification for
   write recovery and write-to-read, and applies tCCD across directions.
 - The queue is about 177,000 cells at full size, three times the plan's
