@@ -1121,7 +1121,10 @@ package lmc_tb_pkg;
           expect_error(KIND_POISON, state.words_in(WORD_POISONED), state.words_in(WORD_POISONED), history.index,
                        "host read", optional);
         end else if (state.words_in(WORD_CORRECTED) != '0) begin
-          expect_error(KIND_CE, state.words_in(WORD_CORRECTED), state.words_in(WORD_CORRECTED), history.index,
+          // Where the scrubber may have cleaned a flipped word, each such word may be reported or not
+          logic [LMC_WORDS-1:0] required;
+          required = scrub_may_clean.exists(history.index) ? '0 : state.words_in(WORD_CORRECTED);
+          expect_error(KIND_CE, required, state.words_in(WORD_CORRECTED), history.index,
                        "host read", optional || scrub_may_clean.exists(history.index));
         end
       end

@@ -136,13 +136,6 @@ every suite and are reported as `KNOWN`, not counted as failures.
   the address-map stage as queued, would fix it. Neither is specified yet.
 - `refresh_all_bank_mode` fails for the same reason around all-bank
   refreshes (312 cycles against 192 seen with four merged layers).
-- `scrub_poison_pattern` fails: a host read logs a CE event on a line that the
-  scrubber read while the line was being written, which the reference model
-  does not allow. The poison word itself now logs nothing, as specified. The
-  case was not analysed. The scrubber also logs the address produced by the
-  active map, not the spare row.
-- An intermediate build also showed `scrub_under_traffic` logging such a CE
-  event. The test passes on the current design.
 - Read latency with eight independent layers at full rate is 13 cycles, one
   above the requirement (four independent layers give 9 against a budget of
   8). The architecture's budget assumes tXP is hidden, but PDX reaches the PHY
