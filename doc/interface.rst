@@ -2007,6 +2007,11 @@ entry. When the log is full the event is dropped from the log (it is still
 counted) and ``OVERFLOW`` is set. The registers below show the oldest entry,
 and read as zero when the log is empty.
 
+The address fields hold the DRAM location that the read accessed, after the
+sparing lookup. This holds for scrub reads as for host, fill and copy reads, so
+an error found by the scrubber in a spared line is logged with the spare row
+that was read. The log does not hold the system address.
+
 .. list-table::
    :header-rows: 1
    :widths: 10 18 10 14 48

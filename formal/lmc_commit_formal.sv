@@ -12,6 +12,7 @@ module lmc_commit_formal
   input logic                 host_seq_idle,
   input logic                 map_seq_idle,
   input logic                 queue_seq_empty,
+  input logic                 scrub_seq_idle,
   input logic                 sched_all_quiesced,
   input logic                 sched_seq_ready,
   input lmc_cmd_issue_t       sched_all_cmd,
@@ -51,6 +52,7 @@ module lmc_commit_formal
     .host_seq_idle         (host_seq_idle),
     .map_seq_idle          (map_seq_idle),
     .queue_seq_empty       (queue_seq_empty),
+    .scrub_seq_idle        (scrub_seq_idle),
     .seq_host_hold         (seq_host_hold),
     .seq_sched_quiesce     (seq_sched_quiesce),
     .sched_all_quiesced    (sched_all_quiesced),
@@ -122,7 +124,8 @@ module lmc_commit_formal
 
       // Address map: host held and every stage empty in the apply cycle
       assert (!(seq_regs_commit_apply && regs_seq_commit.map_change)
-              || (seq_host_hold && host_seq_idle && map_seq_idle && queue_seq_empty && !seq_map_copy_valid));
+              || (seq_host_hold && host_seq_idle && map_seq_idle && queue_seq_empty && scrub_seq_idle
+                  && !seq_map_copy_valid));
 
       // Timing set: after initialization, inside self-refresh, quiesced and
       // blocked, with the PHY at the new rate

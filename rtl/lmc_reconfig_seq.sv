@@ -15,6 +15,7 @@ module lmc_reconfig_seq
   input logic                 host_seq_idle,
   input logic                 map_seq_idle,
   input logic                 queue_seq_empty,
+  input logic                 scrub_seq_idle,
   output logic                seq_host_hold,
   output logic                seq_sched_quiesce,
   input logic                 sched_all_quiesced,
@@ -51,12 +52,6 @@ module lmc_reconfig_seq
     SEQ_END      = 4'd10
   } lmc_seq_state_e;
 
-  // Consecutive idle cycles an address-map commit waits for
-  // A scrub line between its completion and its write-back, or a request
-  // moving between two pipeline registers, can leave every idle flag high for
-  // a cycle or two, so one idle cycle is not enough.
-  localparam int unsigned IDLE_STREAK = 4;
-
   // Cycles a quiesce request is held before power state and quiesced count
   localparam int unsigned QUIESCE_SETTLE = 3;
 
@@ -70,7 +65,6 @@ module lmc_reconfig_seq
   logic                       commit_latch;
   logic                       abort_q;
   logic                       abort_set;
-  logic [2:0]                 streak_q;
   logic [1:0]                 settle_q;
   logic [MRW_INDEX_W-1:0]     mrw_index_q;
   logic                       mrw_index_en;
@@ -113,8 +107,11 @@ module lmc_reconfig_seq
     .queue_all_fwd        (queue_all_fwd)
   );
 
-  // Safe-point inputs
-  assign idle_all    = host_seq_idle && map_seq_idle && queue_seq_empty && copy_seq_quiet;
+  // Safe point of an address-map commit
+  // Each flag is a register of its unit, so together they are exact in the
+  // cycle they are read. hold_q keeps the host port closed in that cycle.
+  assign idle_all    = hold_q && host_seq_idle && map_seq_idle && queue_seq_empty && scrub_seq_idle
+                       && copy_seq_quiet;
   assign active_half = cfg.timing[cfg.timing_sel].half_rate;
   assign rate_change = cfg.timing[new_set_q].half_rate != rate_half_q;
   assign mrw_entry   = cfg.mrw[new_set_q][mrw_index_q];
@@ -167,7 +164,7 @@ module lmc_reconfig_seq
         end
       end
       SEQ_HOLD: begin
-        if (streak_q == 3'(IDLE_STREAK) && idle_all) begin
+        if (idle_all) begin
           if (regs_seq_commit.switch_set) begin
             state_d = init_all_done ? SEQ_QUIESCE : SEQ_HOLD;
           end else begin
@@ -282,17 +279,6 @@ module lmc_reconfig_seq
       abort_q <= 1'b1;
     end else if (state_q == SEQ_END) begin
       abort_q <= 1'b0;
-    end
-  end
-
-  // Count consecutive idle cycles while the host is held
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      streak_q <= '0;
-    end else if (state_q != SEQ_HOLD || !idle_all) begin
-      streak_q <= '0;
-    end else if (streak_q != 3'(IDLE_STREAK)) begin
-      streak_q <= streak_q + 1'b1;
     end
   end
 

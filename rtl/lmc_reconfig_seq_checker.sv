@@ -15,6 +15,7 @@ module lmc_reconfig_seq_checker
   input logic                                  host_seq_idle,
   input logic                                  map_seq_idle,
   input logic                                  queue_seq_empty,
+  input logic                                  scrub_seq_idle,
   input logic                                  seq_host_hold,
   input logic                                  seq_sched_quiesce,
   input lmc_row_cmd_t                          seq_sched_cmd,
@@ -48,7 +49,7 @@ module lmc_reconfig_seq_checker
   a_apply_pulse: assert property (seq_regs_commit_apply |=> !seq_regs_commit_apply);
   a_apply_map: assert property (seq_regs_commit_apply && regs_seq_commit.map_change
                                 |-> seq_host_hold && host_seq_idle && map_seq_idle
-                                    && queue_seq_empty && !seq_map_copy_valid);
+                                    && queue_seq_empty && scrub_seq_idle && !seq_map_copy_valid);
   a_apply_switch: assert property (seq_regs_commit_apply && regs_seq_commit.switch_set
                                    |-> init_all_done && bank_pwr_selfrefresh && selfrefresh_q && seq_sched_quiesce
                                        && seq_pwr_block && !phy_rate_req

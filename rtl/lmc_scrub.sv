@@ -11,8 +11,10 @@ module lmc_scrub
   output logic           scrub_map_valid,
   input logic            map_scrub_ready,
   input lmc_rd_cpl_t     slot_all_cpl,
+  input lmc_dram_addr_t  slot_scrub_addr,
   input lmc_rd_fwd_t     queue_all_fwd,
-  output lmc_err_event_t scrub_regs_err
+  output lmc_err_event_t scrub_regs_err,
+  output logic           scrub_seq_idle
 );
 
   typedef enum logic [1:0] {
@@ -42,7 +44,6 @@ module lmc_scrub
   logic [LMC_LINE_BITS-1:0]  wb_data_q;
   lmc_err_event_t            err_q;
   lmc_err_event_t            err_d;
-  lmc_dram_addr_t            line_addr;
 
   // A block is in range when no bit at or above the capacity is set
   function automatic logic in_range(input logic [LMC_BLOCK_W-1:0]     block,
@@ -51,23 +52,6 @@ module lmc_scrub
     limit = (LMC_BLOCK_W + 1)'(1) << capacity_log2;
     return (capacity_log2 > LMC_BLOCK_SEL_W'(LMC_BLOCK_W)) || ({1'b0, block} < limit);
   endfunction
-
-  // One DRAM address bit, taken from the block bit its select names
-  function automatic logic map_bit(input logic [LMC_BLOCK_W-1:0]     block,
-                                   input logic [LMC_BLOCK_SEL_W-1:0] sel);
-    return (sel < LMC_BLOCK_SEL_W'(LMC_BLOCK_W)) ? block[sel] : 1'b0;
-  endfunction
-
-  // Map the current line for the error log
-  // The address is the one the active map gives, before the sparing lookup,
-  // because the completion does not carry the address that was accessed.
-  always_comb begin
-    for (int i = 0; i < LMC_LAYER_W; i++) line_addr.layer[i] = map_bit(block_q, cfg.map.layer_sel[i]);
-    for (int i = 0; i < LMC_BG_W; i++) line_addr.bank_group[i] = map_bit(block_q, cfg.map.bank_group_sel[i]);
-    for (int i = 0; i < LMC_BA_W; i++) line_addr.bank[i] = map_bit(block_q, cfg.map.bank_sel[i]);
-    for (int i = 0; i < LMC_ROW_W; i++) line_addr.row[i] = map_bit(block_q, cfg.map.row_sel[i]);
-    for (int i = 0; i < LMC_COL_W; i++) line_addr.col[i] = map_bit(block_q, cfg.map.col_sel[i]);
-  end
 
   // Take the answer to the one outstanding scrub read
   assign cpl_take  = state_q == SCRUB_WAIT && slot_all_cpl.valid && slot_all_cpl.tag.kind == LMC_RET_SCRUB;
@@ -116,6 +100,11 @@ module lmc_scrub
       state_q <= state_d;
     end
   end
+
+  // Report no line in flight to the sequencer
+  // A line counts from its read request until its write-back has left for the
+  // request pipeline, so an address-map commit never falls between the two.
+  assign scrub_seq_idle = state_q == SCRUB_IDLE;
 
   // Interval timer, restarted by every read
   always_comb begin
@@ -195,7 +184,7 @@ module lmc_scrub
   always_comb begin
     err_d = '0;
     if (cpl_take && !slot_all_cpl.phy_error) begin
-      err_d.addr = line_addr;
+      err_d.addr = slot_scrub_addr;
       if (ue_words != '0) begin
         err_d.valid = 1'b1;
         err_d.kind  = LMC_ERR_SCRUB_UE;

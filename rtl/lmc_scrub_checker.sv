@@ -11,8 +11,10 @@ module lmc_scrub_checker
   input logic            scrub_map_valid,
   input logic            map_scrub_ready,
   input lmc_rd_cpl_t     slot_all_cpl,
+  input lmc_dram_addr_t  slot_scrub_addr,
   input lmc_rd_fwd_t     queue_all_fwd,
   input lmc_err_event_t  scrub_regs_err,
+  input logic            scrub_seq_idle,
   input logic [1:0]      state_q
 );
 
@@ -69,8 +71,13 @@ module lmc_scrub_checker
                                |-> scrub_regs_err.kind inside {LMC_ERR_SCRUB_CE, LMC_ERR_SCRUB_UE}
                                    && scrub_regs_err.words != '0);
   a_err_pulse: assert property (scrub_regs_err.valid |=> !scrub_regs_err.valid);
+  a_err_addr: assert property (scrub_regs_err.valid |-> scrub_regs_err.addr == $past(slot_scrub_addr));
 
-  a_known: assert property (!$isunknown({scrub_map_valid, scrub_regs_err.valid}));
+  // Idle flag for the commit point
+  a_idle_request: assert property (scrub_map_valid |-> !scrub_seq_idle);
+  a_idle_wait: assert property (state_q == SCRUB_WAIT |-> !scrub_seq_idle);
+
+  a_known: assert property (!$isunknown({scrub_map_valid, scrub_regs_err.valid, scrub_seq_idle}));
 
 endmodule
 

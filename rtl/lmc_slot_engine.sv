@@ -18,6 +18,7 @@ module lmc_slot_engine
   input lmc_beat_t [LMC_LANES-1:0]               phy_slot_rd_beat,
   output logic                                   slot_phy_frame_start,
   output lmc_rd_cpl_t                            slot_all_cpl,
+  output lmc_dram_addr_t                         slot_scrub_addr,
   output lmc_err_event_t                         slot_regs_err,
   output logic [LMC_LAYERS_MAX-1:0][2:0]         slot_regs_data_slots,
   output logic [2:0]                             slot_regs_total_slots
@@ -325,6 +326,7 @@ module lmc_slot_engine
     .capture_beats         (capture_beats_q),
     .read_room             (read_room),
     .slot_all_cpl          (slot_all_cpl),
+    .slot_scrub_addr       (slot_scrub_addr),
     .slot_regs_err         (slot_regs_err),
     .read_expect           (read_expect),
     .read_expect_beat      (read_expect_beat),

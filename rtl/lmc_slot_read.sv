@@ -21,6 +21,7 @@ module lmc_slot_read
   input  logic [2:0]                              capture_beats,
   output logic                                    read_room,
   output lmc_rd_cpl_t                             slot_all_cpl,
+  output lmc_dram_addr_t                          slot_scrub_addr,
   output lmc_err_event_t                          slot_regs_err,
   output logic [LMC_LANES-1:0]                    read_expect,
   output logic [LMC_LANES-1:0][1:0]               read_expect_beat,
@@ -335,6 +336,9 @@ module lmc_slot_read
     slot_all_cpl.poisoned      = line_poisoned;
     slot_all_cpl.phy_error     = |line_missing;
   end
+
+  // Give the scrubber the address the burst read
+  assign slot_scrub_addr = record_addr_q[done_id];
 
   // Classify the completed line for the error log
   //

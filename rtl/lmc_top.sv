@@ -263,6 +263,7 @@ module lmc_top
   lmc_beat_t [LMC_LANES-1:0]                 phy_slot_rd_beat;
   logic                                      slot_phy_frame_start;
   lmc_rd_cpl_t                               slot_all_cpl;
+  lmc_dram_addr_t                            slot_scrub_addr;
   lmc_err_event_t                            slot_regs_err;
   logic [LMC_LAYERS_MAX-1:0][2:0]            slot_regs_data_slots;
   logic [2:0]                                slot_regs_total_slots;
@@ -273,6 +274,7 @@ module lmc_top
   logic [LMC_LAYERS_MAX-1:0][4:0]            pwr_regs_debt;
   logic [1:0]                                pwr_regs_state;
   lmc_err_event_t                            scrub_regs_err;
+  logic                                      scrub_seq_idle;
   logic [3:0]                                init_regs_state;
   logic                                      seq_regs_spare_done;
 
@@ -548,6 +550,7 @@ module lmc_top
     .phy_slot_rd_beat      (phy_slot_rd_beat),
     .slot_phy_frame_start  (slot_phy_frame_start),
     .slot_all_cpl          (slot_all_cpl),
+    .slot_scrub_addr       (slot_scrub_addr),
     .slot_regs_err         (slot_regs_err),
     .slot_regs_data_slots  (slot_regs_data_slots),
     .slot_regs_total_slots (slot_regs_total_slots)
@@ -591,8 +594,10 @@ module lmc_top
     .scrub_map_valid (scrub_map_valid),
     .map_scrub_ready (map_scrub_ready),
     .slot_all_cpl    (slot_all_cpl),
+    .slot_scrub_addr (slot_scrub_addr),
     .queue_all_fwd   (queue_all_fwd),
-    .scrub_regs_err  (scrub_regs_err)
+    .scrub_regs_err  (scrub_regs_err),
+    .scrub_seq_idle  (scrub_seq_idle)
   );
 
   // Reconfiguration sequencer
@@ -609,6 +614,7 @@ module lmc_top
     .host_seq_idle         (host_seq_idle),
     .map_seq_idle          (map_seq_idle),
     .queue_seq_empty       (queue_seq_empty),
+    .scrub_seq_idle        (scrub_seq_idle),
     .seq_host_hold         (seq_host_hold),
     .seq_sched_quiesce     (seq_sched_quiesce),
     .sched_all_quiesced    (sched_all_quiesced),

@@ -52,6 +52,7 @@ module tb_reconfig_seq;
   logic                 host_seq_idle;
   logic                 map_seq_idle;
   logic                 queue_seq_empty;
+  logic                 scrub_seq_idle;
   logic                 seq_host_hold;
   logic                 seq_sched_quiesce;
   logic                 sched_all_quiesced;
@@ -86,6 +87,7 @@ module tb_reconfig_seq;
     .host_seq_idle         (host_seq_idle),
     .map_seq_idle          (map_seq_idle),
     .queue_seq_empty       (queue_seq_empty),
+    .scrub_seq_idle        (scrub_seq_idle),
     .seq_host_hold         (seq_host_hold),
     .seq_sched_quiesce     (seq_sched_quiesce),
     .sched_all_quiesced    (sched_all_quiesced),
@@ -249,6 +251,7 @@ module tb_reconfig_seq;
   int     host_pending_q;
   bit     hold_seen_q;
   bit     scrub_pending_q;
+  int     scrub_line_q;
   bit     stage_valid_q;
   item_t  stage_item;
   item_t  queue_items[$];
@@ -278,6 +281,7 @@ module tb_reconfig_seq;
   assign map_seq_idle       = !stage_valid_q && !host_take && !scrub_take && !copy_take;
   assign host_seq_idle      = host_pending_q == 0;
   assign queue_seq_empty    = queue_size_q == 0;
+  assign scrub_seq_idle     = !scrub_pending_q && scrub_line_q == 0;
 
   // Restart request of a host write to a column at or past the copy head
   always_comb begin
@@ -361,6 +365,7 @@ module tb_reconfig_seq;
     sched_all_quiesced  <= 1'b0;
     host_pending_q      <= 0;
     scrub_pending_q     <= 1'b0;
+    scrub_line_q        <= 0;
     stage_valid_q       <= 1'b0;
     queue_items.delete();
     queue_size_q        <= 0;
@@ -406,6 +411,7 @@ module tb_reconfig_seq;
         check(host_pending_q == 0 && !stage_valid_q && queue_size_q == 0
               && !host_take && !scrub_take && !copy_take,
               "address map applied with a request in the pipeline or queues");
+        check(!scrub_pending_q && scrub_line_q == 0, "address map applied with a scrub line open");
         check(seq_host_hold, "address map applied without the host hold");
         map_version = shadow_map_version;
       end
@@ -566,10 +572,17 @@ module tb_reconfig_seq;
     end else begin
       host_pending_q <= host_pending_q + (chance(knob_host_rate) && !block_host() ? 1 : 0);
     end
+    // A scrub line stays open from its read until its write-back leaves the scrubber
     if (scrub_take) begin
       scrub_pending_q <= 1'b0;
-    end else if (!scrub_pending_q && (scrub_force || chance_mille(knob_scrub_rate))) begin
-      scrub_pending_q <= 1'b1;
+      scrub_line_q    <= 1 + $urandom_range(30);
+    end else begin
+      if (scrub_line_q != 0) begin
+        scrub_line_q <= scrub_line_q - 1;
+      end
+      if (!scrub_pending_q && (scrub_force || (scrub_line_q == 0 && chance_mille(knob_scrub_rate)))) begin
+        scrub_pending_q <= 1'b1;
+      end
     end
     scrub_force = 1'b0;
     copy_stall_q <= chance(knob_copy_stall);

@@ -20,8 +20,10 @@ module tb_scrub;
   logic           scrub_map_valid;
   logic           map_scrub_ready;
   lmc_rd_cpl_t    slot_all_cpl;
+  lmc_dram_addr_t slot_scrub_addr;
   lmc_rd_fwd_t    queue_all_fwd;
   lmc_err_event_t scrub_regs_err;
+  logic           scrub_seq_idle;
 
   lmc_scrub dut (
     .clk             (clk),
@@ -32,8 +34,10 @@ module tb_scrub;
     .scrub_map_valid (scrub_map_valid),
     .map_scrub_ready (map_scrub_ready),
     .slot_all_cpl    (slot_all_cpl),
+    .slot_scrub_addr (slot_scrub_addr),
     .queue_all_fwd   (queue_all_fwd),
-    .scrub_regs_err  (scrub_regs_err)
+    .scrub_regs_err  (scrub_regs_err),
+    .scrub_seq_idle  (scrub_seq_idle)
   );
 
   int checks = 0;
@@ -107,6 +111,8 @@ module tb_scrub;
   int                       writebacks = 0;
   int                       events = 0;
   int                       wraps = 0;
+  int                       idle_cycles = 0;
+  int                       spared_events = 0;
 
   assign map_scrub_ready = !stall_q;
 
@@ -123,8 +129,9 @@ module tb_scrub;
   task automatic env_reset();
     outstanding.delete();
     stall_q       <= 1'b0;
-    slot_all_cpl  <= '0;
-    queue_all_fwd <= '0;
+    slot_all_cpl    <= '0;
+    slot_scrub_addr <= '0;
+    queue_all_fwd   <= '0;
     expect_block  = '0;
     launched      = 1'b0;
     last_launch   = -1000000;
@@ -136,6 +143,12 @@ module tb_scrub;
 
   // Check requests against the walk, the interval and the expected write-back
   task automatic step_requests();
+    // Idle only with no read waiting, outstanding or owing its write-back
+    if (scrub_map_valid || outstanding.size() != 0 || wb_expected) begin
+      check(!scrub_seq_idle, "scrubber idle with a line in flight");
+    end
+    idle_cycles += scrub_seq_idle;
+
     if (scrub_map_valid && !req_seen_q) begin
       req_seen_q = 1'b1;
       if (scrub_map_req.kind == LMC_REQ_SCRUB_RD) begin
@@ -176,10 +189,12 @@ module tb_scrub;
 
   // Answer the outstanding read and predict what the scrubber must do
   task automatic step_answers();
-    lmc_rd_cpl_t cpl;
-    lmc_rd_fwd_t fwd;
-    cpl = '0;
-    fwd = '0;
+    lmc_rd_cpl_t    cpl;
+    lmc_rd_fwd_t    fwd;
+    lmc_dram_addr_t accessed;
+    cpl      = '0;
+    fwd      = '0;
+    accessed = lmc_dram_addr_t'($bits(lmc_dram_addr_t)'($urandom()));
     if (outstanding.size() != 0 && outstanding[0].due <= cycle) begin
       if (outstanding[0].forward) begin
         fwd.valid     = 1'b1;
@@ -188,6 +203,11 @@ module tb_scrub;
         expect_block  = next_block(expect_block);
         lines++;
       end else begin
+        // The slot engine reports the address read, which is a spare row when the line is spared
+        accessed = reference_map(outstanding[0].block);
+        if (chance(30)) begin
+          accessed.row = LMC_ROW_W'($urandom());
+        end
         cpl.valid    = 1'b1;
         cpl.tag.kind = LMC_RET_SCRUB;
         cpl.data     = random_line();
@@ -210,7 +230,8 @@ module tb_scrub;
                        && (cpl.corrected != '0 || (cpl.uncorrectable & ~cpl.poisoned) != '0);
         err_expect   = '0;
         err_expect.valid = err_expected;
-        err_expect.addr  = reference_map(outstanding[0].block);
+        err_expect.addr  = accessed;
+        spared_events   += err_expected && accessed != reference_map(outstanding[0].block);
         if ((cpl.uncorrectable & ~cpl.poisoned) != '0) begin
           err_expect.kind  = LMC_ERR_SCRUB_UE;
           err_expect.words = cpl.uncorrectable & ~cpl.poisoned;
@@ -228,8 +249,9 @@ module tb_scrub;
       fwd.valid    = chance(50);
       fwd.tag.kind = LMC_RET_FILL;
     end
-    slot_all_cpl  <= cpl;
-    queue_all_fwd <= fwd;
+    slot_all_cpl    <= cpl;
+    slot_scrub_addr <= accessed;
+    queue_all_fwd   <= fwd;
   endtask
 
   // Error events follow their line by one cycle
@@ -361,7 +383,10 @@ module tb_scrub;
     init_all_done = 1'b1;
     run_lines("after reset", 20);
 
-    $display("[%0d] %0d lines, %0d write-backs, %0d events, %0d checks", cycle, lines, writebacks, events, checks);
+    check(idle_cycles > 0, "scrubber never reported idle");
+    check(spared_events > 0, "no event from a spared line was checked");
+    $display("[%0d] %0d lines, %0d write-backs, %0d events (%0d from spare rows), %0d idle cycles, %0d checks",
+             cycle, lines, writebacks, events, spared_events, idle_cycles, checks);
     $display("TEST PASSED");
     $finish;
   end

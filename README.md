@@ -165,8 +165,6 @@ every suite and are reported as `KNOWN`, not counted as failures.
 - Not yet covered by top-level tests, though built and covered by unit tests:
   the timing-set and rate switch, live row sparing, and two controllers on
   one APB bus. No coverage is collected yet.
-- The address-map commit waits for four consecutive idle cycles of the host
-  port, pipeline and queues rather than one exact empty signal.
 - The bank engine is one cycle more conservative than the specification for
   write recovery and write-to-read, and applies tCCD across directions.
 - The queue is about 177,000 cells at full size, three times the plan's
