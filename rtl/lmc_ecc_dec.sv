@@ -22,10 +22,26 @@ module lmc_ecc_dec
 
   localparam logic [LMC_WORD_BITS-1:0][LMC_CHECK_BITS-1:0] DATA_COLUMNS = data_columns();
 
+  localparam int unsigned SYNDROMES = 2 ** LMC_CHECK_BITS;
+
+  // Syndromes of a single flipped bit, in a data or a check bit
+  function automatic logic [SYNDROMES-1:0] single_syndromes();
+    logic [SYNDROMES-1:0] single;
+    single = '0;
+    for (int unsigned bit_index = 0; bit_index < LMC_WORD_BITS; bit_index++) begin
+      single[lmc_ecc_column(bit_index)] = 1'b1;
+    end
+    for (int unsigned check_index = 0; check_index < LMC_CHECK_BITS; check_index++) begin
+      single[1 << check_index] = 1'b1;
+    end
+    return single;
+  endfunction
+
+  localparam logic [SYNDROMES-1:0] SINGLE_SYNDROMES = single_syndromes();
+
   logic [LMC_CHECK_BITS-1:0] check_expected;
   logic [LMC_CHECK_BITS-1:0] syndrome;
   logic [LMC_WORD_BITS-1:0]  flip;
-  logic                      check_bit_error;
 
   // Recompute the check bits
   lmc_ecc_enc u_recompute (
@@ -44,10 +60,11 @@ module lmc_ecc_dec
   end
 
   // Classify the word
-  assign check_bit_error = (syndrome != '0) && ((syndrome & (syndrome - 1'b1)) == '0);
-  assign data_corrected  = data ^ flip;
-  assign corrected       = (|flip) || check_bit_error;
-  assign uncorrectable   = (syndrome != '0) && !corrected;
-  assign poisoned        = (syndrome == LMC_ECC_POISON);
+  // The flags index a constant table by the syndrome instead of ORing the 64
+  // column matches, which keeps them off the end of the read return path.
+  assign data_corrected = data ^ flip;
+  assign corrected      = SINGLE_SYNDROMES[syndrome];
+  assign uncorrectable  = (syndrome != '0) && !SINGLE_SYNDROMES[syndrome];
+  assign poisoned       = (syndrome == LMC_ECC_POISON);
 
 endmodule
