@@ -22,6 +22,7 @@ module lmc_reconfig_seq
   output lmc_row_cmd_t        seq_sched_cmd,
   input logic                 sched_seq_ready,
   input lmc_cmd_issue_t       sched_all_cmd,
+  input lmc_ref_req_t [LMC_LAYERS_MAX-1:0] ref_sched_req,
   input logic                 bank_pwr_selfrefresh,
   output logic                seq_pwr_block,
   output logic                phy_rate_req,
@@ -68,6 +69,10 @@ module lmc_reconfig_seq
   logic [1:0]                 settle_q;
   logic [MRW_INDEX_W-1:0]     mrw_index_q;
   logic                       mrw_index_en;
+  logic                       mrw_go;
+  logic [LMC_LAYERS_MAX-1:0]  exit_refresh_q;
+  logic [LMC_LAYERS_MAX-1:0]  refresh_forced;
+  logic [LMC_LAYERS_MAX-1:0]  refresh_issued;
   logic                       hold_q;
   logic                       quiesce_q;
   logic                       powerdown_q;
@@ -236,11 +241,11 @@ module lmc_reconfig_seq
       end
       SEQ_SRX: begin
         if (cmd_accept) begin
-          state_d = abort_q ? SEQ_END : SEQ_MRW;
+          state_d = SEQ_MRW;
         end
       end
       SEQ_MRW: begin
-        if ((!mrw_entry.enable || cmd_accept) && mrw_index_q == MRW_LAST) begin
+        if (mrw_go && (abort_q || (mrw_index_en && mrw_index_q == MRW_LAST))) begin
           state_d = SEQ_END;
         end
       end
@@ -294,7 +299,43 @@ module lmc_reconfig_seq
   end
 
   // Walk the new set's mode-register table
-  assign mrw_index_en = (state_q == SEQ_MRW) && (!mrw_entry.enable || cmd_accept);
+  assign mrw_index_en = (state_q == SEQ_MRW) && mrw_go && !abort_q && (!mrw_entry.enable || cmd_accept);
+
+  // Refreshes owed at self-refresh exit
+  // A layer whose refresh was forced at SRE must get that refresh before any
+  // other command after tXS. The table walk, or the end of an abandoned
+  // switch, waits for it with the quiesce still up, so neither an MRW nor
+  // host traffic can overtake it.
+  always_comb begin
+    refresh_issued = '0;
+    for (int port = 0; port < 2; port++) begin
+      if (sched_all_cmd.row[port].valid
+          && (sched_all_cmd.row[port].op == LMC_ROW_REFPB || sched_all_cmd.row[port].op == LMC_ROW_REFAB)) begin
+        if (sched_all_cmd.row[port].all_layers) begin
+          refresh_issued = '1;
+        end else begin
+          refresh_issued[sched_all_cmd.row[port].layer] = 1'b1;
+        end
+      end
+    end
+    for (int layer = 0; layer < LMC_LAYERS_MAX; layer++) begin
+      refresh_forced[layer] = ref_sched_req[layer].valid && ref_sched_req[layer].forced;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exit_refresh_q <= '0;
+    end else if (state_q == SEQ_SRX && cmd_accept) begin
+      exit_refresh_q <= refresh_forced;
+    end else if (state_q == SEQ_END) begin
+      exit_refresh_q <= '0;
+    end else if ((exit_refresh_q & refresh_issued) != '0) begin
+      exit_refresh_q <= exit_refresh_q & ~refresh_issued;
+    end
+  end
+
+  assign mrw_go = exit_refresh_q == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -363,7 +404,7 @@ module lmc_reconfig_seq
         seq_sched_cmd.op    = LMC_ROW_SRX;
       end
       SEQ_MRW: begin
-        seq_sched_cmd.valid   = mrw_entry.enable;
+        seq_sched_cmd.valid   = mrw_entry.enable && mrw_go && !abort_q;
         seq_sched_cmd.op      = LMC_ROW_MRW;
         seq_sched_cmd.mr_addr = mrw_entry.addr;
         seq_sched_cmd.mr_data = mrw_entry.data;
@@ -384,6 +425,6 @@ module lmc_reconfig_seq
 
   // Fields the sequencer does not look at
   logic unused_inputs;
-  assign unused_inputs = ^{cfg, sched_all_cmd};
+  assign unused_inputs = ^{cfg, sched_all_cmd, ref_sched_req};
 
 endmodule

@@ -621,6 +621,7 @@ module lmc_top
     .seq_sched_cmd         (seq_sched_cmd),
     .sched_seq_ready       (sched_seq_ready),
     .sched_all_cmd         (sched_all_cmd),
+    .ref_sched_req         (ref_sched_req),
     .bank_pwr_selfrefresh  (bank_pwr_selfrefresh),
     .seq_pwr_block         (seq_pwr_block),
     .phy_rate_req          (phy_rate_req),

@@ -59,6 +59,7 @@ module tb_reconfig_seq;
   lmc_row_cmd_t         seq_sched_cmd;
   logic                 sched_seq_ready;
   lmc_cmd_issue_t       sched_all_cmd;
+  lmc_ref_req_t [LMC_LAYERS_MAX-1:0] ref_sched_req;
   logic                 bank_pwr_selfrefresh;
   logic                 seq_pwr_block;
   logic                 phy_rate_req;
@@ -94,6 +95,7 @@ module tb_reconfig_seq;
     .seq_sched_cmd         (seq_sched_cmd),
     .sched_seq_ready       (sched_seq_ready),
     .sched_all_cmd         (sched_all_cmd),
+    .ref_sched_req         (ref_sched_req),
     .bank_pwr_selfrefresh  (bank_pwr_selfrefresh),
     .seq_pwr_block         (seq_pwr_block),
     .phy_rate_req          (phy_rate_req),
@@ -215,6 +217,25 @@ module tb_reconfig_seq;
   bit           block_seen_q;       // the power model sees the block one cycle late
   bit           power_owned_sr;
   bit           sched_issue_active; // bursts may issue (queue drains)
+
+  // Refresh model: layers forced at SRE keep their request through self-refresh
+  logic [LMC_LAYERS_MAX-1:0] forced_q;
+  logic [LMC_LAYERS_MAX-1:0] exit_owed;
+  int                        exit_refreshes = 0;
+  bit                        refresh_take;
+  int unsigned               refresh_layer;
+
+  always_comb begin
+    for (int layer = 0; layer < LMC_LAYERS_MAX; layer++) begin
+      ref_sched_req[layer]        = '0;
+      ref_sched_req[layer].valid  = forced_q[layer];
+      ref_sched_req[layer].forced = forced_q[layer];
+    end
+    refresh_layer = 0;
+    for (int layer = LMC_LAYERS_MAX - 1; layer >= 0; layer--) begin
+      if (forced_q[layer]) refresh_layer = layer;
+    end
+  end
 
   function automatic bit command_legal(input lmc_row_cmd_t command, input longint now);
     lmc_timing_t timing;
@@ -349,6 +370,8 @@ module tb_reconfig_seq;
     shadow_map_version  = 0;
     shadow_sel          = 1'b0;
     issue_q             <= '0;
+    forced_q            <= '0;
+    exit_owed           = '0;
     issue_from_seq_q    <= 1'b0;
     stack_sr            <= 1'b0;
     stack_pd            <= 1'b0;
@@ -458,14 +481,25 @@ module tb_reconfig_seq;
   // Scheduler: accept, issue, track the stack and quiesce
   task automatic step_sched();
     lmc_row_cmd_t next_issue;
-    next_issue = '0;
+    lmc_timing_t  timing;
+    timing       = cfg_q.timing[cfg_q.timing_sel];
+    next_issue   = '0;
+    refresh_take = forced_q != '0 && !stack_sr && !stack_pd && !issue_q.valid
+                   && (cycle + 1 - last_srx) >= longint'(timing.t_xs) && chance(50);
     if (seq_take) begin
       next_issue = seq_sched_cmd;
     end else if (power_take) begin
       next_issue = power_cmd_q;
+    end else if (refresh_take) begin
+      next_issue.valid = 1'b1;
+      next_issue.op    = LMC_ROW_REFPB;
+      next_issue.layer = LMC_LAYER_W'(refresh_layer);
     end
     issue_q          <= next_issue;
     issue_from_seq_q <= seq_take;
+    if (!seq_sched_quiesce && exit_owed != '0) begin
+      check(1'b0, "switch ended before a refresh that was forced at SRE");
+    end
     stall_q <= chance(knob_ready_stall);
 
     // Commands on the pins this cycle
@@ -475,6 +509,9 @@ module tb_reconfig_seq;
           check(!stack_sr && !stack_pd, "SRE while not active");
           stack_sr <= 1'b1;
           last_sre = cycle;
+          if (chance(50)) begin
+            forced_q <= LMC_LAYERS_MAX'($urandom());
+          end
         end
         LMC_ROW_SRX: begin
           check(stack_sr, "SRX outside self-refresh");
@@ -483,6 +520,13 @@ module tb_reconfig_seq;
           stack_sr <= 1'b0;
           last_srx = cycle;
           power_owned_sr = 1'b0;
+          exit_owed = issue_from_seq_q ? forced_q : '0;
+        end
+        LMC_ROW_REFPB: begin
+          check(forced_q[issue_q.layer], "refresh of a layer with no request");
+          forced_q[issue_q.layer] <= 1'b0;
+          exit_refreshes += exit_owed[issue_q.layer];
+          exit_owed[issue_q.layer] = 1'b0;
         end
         LMC_ROW_PDE: begin
           stack_pd <= 1'b1;
@@ -493,6 +537,7 @@ module tb_reconfig_seq;
         end
         LMC_ROW_MRW: begin
           last_mrw = cycle;
+          check(exit_owed == '0, "MRW before a refresh that was forced at SRE");
         end
         default: begin
         end
@@ -1188,8 +1233,9 @@ module tb_reconfig_seq;
     check(!seq_map_copy_valid && !seq_map_copy_window.active, "copy still running after reset");
     run_copy("copy after reset", 0, 50000);
 
-    $display("[%0d] %0d commits, %0d switches, %0d copies, %0d checks", cycle, commits_applied,
-             switches_done, copies_done, checks);
+    check(exit_refreshes > 0, "no switch left self-refresh with a forced refresh owed");
+    $display("[%0d] %0d commits, %0d switches, %0d copies, %0d refreshes owed at exit, %0d checks", cycle,
+             commits_applied, switches_done, copies_done, exit_refreshes, checks);
     $display("TEST PASSED");
     $finish;
   end
