@@ -2407,7 +2407,8 @@ progress.
    frame cycle 0 of a new frame (``phy_frame_start`` high).
 #. SRX is presented once tCKESR has passed since SRE and ``phy_rate_ack`` is
    low.
-#. After tXS the controller writes every enabled entry of the new set's
+#. After tXS, and once every layer whose refresh was forced at SRE has had
+   that refresh, the controller writes every enabled entry of the new set's
    mode-register table, in index order and tMRD apart.
 #. Normal scheduling resumes. ``STATUS.SWITCH_BUSY`` clears and
    ``INT_STATUS.COMMIT_DONE`` is set.
