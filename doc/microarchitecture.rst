@@ -152,7 +152,12 @@ cycle ``k+WL``. For a read or fill issued in cycle ``k`` the queue drives the
 return tag in cycle ``k+1``. The PHY interface registers the read lanes, and
 the slot engine drives ``slot_all_cpl`` combinationally in the cycle the last
 beat of a burst sits in that register, so decode adds no cycle. Each consumer
-takes completions of its own tag kind.
+takes completions of its own tag kind. The path from the read-lane register of
+``lmc_phy_if`` through decode to the host port's R register, and to the
+capture registers of the other consumers, is a single register-to-register
+path across three units. The tag and valid of ``slot_all_cpl`` come from
+registers of the slot engine and arrive early, while the data and the error
+flags arrive after decode.
 
 ``queue_all_fwd`` carries reads answered without DRAM: forwards from the write
 queue and scrub reads dropped because a write holds their line. Host forwards

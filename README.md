@@ -108,7 +108,7 @@ registered bank copy, and have not been re-timed since. Slack is in ps.
 
 | Unit | Entries | Cells | Worst slack | Register to register | Worst path |
 |---|---|---|---|---|---|
-| `lmc_slot_engine` | | 127,776 | -261 | +1,482 | read beat input to `slot_all_cpl` |
+| `lmc_slot_engine` | | 128,850 | -253 | +1,590 | read beat input to `slot_all_cpl` data, 19 levels |
 | `lmc_cmd_queue` | 64+64 | 176,772 | -888 | +609 | `map_queue_req` to `queue_sched_wr_ent` |
 | `lmc_scheduler` | 16+16 | 44,672 | -1,844 | +308 | entry inputs to `sched_queue_pick`, 49 levels |
 | `lmc_addr_map` | | 29,303 | -847 | +1,516 | `cfg` to `map_host_rd_ready`, 27 levels |
@@ -150,9 +150,14 @@ every suite and are reported as `KNOWN`, not counted as failures.
   reaches the pick a cycle late and the write-stream wait rose to 205 against
   192. The queue at 16+16 still misses by 580 ps on the row state of the
   entry being enqueued, and at 64+64 by about 1 ns (popcounts over 64 entries,
-  age-matrix update, first-free search). The slot engine misses by 261 ps from
+  age-matrix update, first-free search). The slot engine misses by 253 ps from
   the read beat through decode to the completion, and the address map by
-  847 ps from `cfg` to its ready outputs. The yosys-abc mapping step crashed on
+  847 ps from `cfg` to its ready outputs. The slot engine's miss is an effect
+  of the uniform port budgets. That path runs from the read-lane register of
+  `lmc_phy_if` to the R register of the host port within one cycle, and the
+  two units use 853 ps and at most 1,052 ps of it (the host port's worst
+  input from `slot_all_cpl` is the tag into its per-ID table). It needs a
+  per-interface budget in the constraints, which they do not have yet. The yosys-abc mapping step crashed on
   the scheduler in some direct runs, and the flow run of the scheduler takes
   over 30 minutes. `lmc_top` has not been synthesized, and only
   `lmc_refresh_power` has been laid out.
@@ -168,7 +173,7 @@ every suite and are reported as `KNOWN`, not counted as failures.
 - The bank engine is one cycle more conservative than the specification for
   write recovery and write-to-read, and applies tCCD across directions.
 - The queue is about 177,000 cells at full size, three times the plan's
-  estimate, and the slot engine about 128,000.
+  estimate, and the slot engine about 129,000.
 - The mutants run against unit tests only. CI takes longer than the
   ten-minute aim, mostly in the scheduler and slot-engine unit tests and the
   testbench builds. Two survivors (M05, M27) change the reset value of a flag
