@@ -220,6 +220,7 @@ module tb_slot_engine;
     logic [7:0]            uncorrectable;
     logic [7:0]            poisoned;
     bit                    phy_error;
+    lmc_dram_addr_t        addr;
     int                    issue;
   } expected_cpl_t;
 
@@ -250,6 +251,7 @@ module tb_slot_engine;
   lmc_beat_t [LMC_LANES-1:0]               phy_slot_rd_beat;
   logic                                    slot_phy_frame_start;
   lmc_rd_cpl_t                             slot_all_cpl;
+  lmc_dram_addr_t                          slot_scrub_addr;
   lmc_err_event_t                          slot_regs_err;
   logic [LMC_LAYERS_MAX-1:0][2:0]          slot_regs_data_slots;
   logic [2:0]                              slot_regs_total_slots;
@@ -270,6 +272,7 @@ module tb_slot_engine;
     .phy_slot_rd_beat      (phy_slot_rd_beat),
     .slot_phy_frame_start  (slot_phy_frame_start),
     .slot_all_cpl          (slot_all_cpl),
+    .slot_scrub_addr       (slot_scrub_addr),
     .slot_regs_err         (slot_regs_err),
     .slot_regs_data_slots  (slot_regs_data_slots),
     .slot_regs_total_slots (slot_regs_total_slots)
@@ -573,6 +576,7 @@ module tb_slot_engine;
       fail("model expects two completions in one cycle");
     end
     done.poisoned = poison_words;
+    done.addr     = addr;
     expected_done[done_cycle] = done;
     reads_in_flight.push_back('{issue: cycle, done: done_cycle});
 
@@ -720,6 +724,10 @@ module tb_slot_engine;
                          expected.issue, slot_all_cpl.corrected, expected.corrected,
                          slot_all_cpl.uncorrectable, expected.uncorrectable,
                          slot_all_cpl.phy_error, expected.phy_error));
+        end
+        if (slot_scrub_addr !== expected.addr) begin
+          fail($sformatf("read %0d completed with address %h, expected %h", expected.issue, slot_scrub_addr,
+                         expected.addr));
         end
         for (int word = 0; word < 8; word++) begin
           if (expected.data_known[word]
