@@ -2203,7 +2203,44 @@ Bit flips that the stack model makes in stored data take their place in memory
 order when they are made. To keep the expected result exact, flip bits only in
 lines that have no access in flight. A word with one flipped bit may be
 cleaned by a scrub write-back at any time, so until the word is written the
-reference model must accept it as either flipped or clean.
+reference model must accept it as either flipped or clean. This applies to the
+error reports as well as to the data. A CE or SCRUB_CE event of a read must
+mark every flipped word of its line that no write-back can have cleaned, and
+may mark or leave out each word that one can have cleaned. When every
+corrected word of the line is of the second kind, the event may be missing.
+The data returned is the same in both cases.
+
+Scrub write-back and newer writes
+---------------------------------
+
+A scrub write-back never changes a byte that a write placed after the scrub
+read has written. It only rewrites corrected words with the value that the
+scrub read returned, and that value is still the current one when the
+write-back takes its place. This follows from five properties of the design:
+
+#. The scrubber has at most one line in flight. It sends the write-back only
+   after the read has completed.
+#. A scrub read that meets an unissued write entry of its line is dropped, and
+   no write-back follows. Every write placed before the scrub read has
+   therefore issued its WR command before the scrub read can issue its RD, and
+   the read returns the line with those writes applied.
+#. The queue keeps the DRAM address of the scrub read in flight. Every write
+   that enters the queue after the scrub read to that address marks it. This
+   includes host writes, both halves of a mirror write, and copy writes. At
+   most one request enters the queue per cycle, so no write is missed. The
+   write-back is dropped when the address is marked, or when its own DRAM
+   address differs from the one the read used.
+#. An address-map commit waits until the scrubber has no line in flight. A
+   swap of a sparing entry between the read and the write-back sends the
+   write-back to the spare row, so its address differs and it is dropped. A
+   write-back to a row whose copy is running is dropped at the sparing stage.
+#. A write-back that enters the queue takes its place ahead of every later
+   write. A later write merges into its entry byte by byte, or takes a newer
+   entry that waits until the write-back has issued.
+
+So when a write-back is written, no write has taken a place between the scrub
+read and the write-back, and the words it carries equal the line's current
+data with the flipped bit corrected.
 
 Rules settled by the ordering models
 ------------------------------------
