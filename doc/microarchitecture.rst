@@ -47,7 +47,7 @@ Units
      - Shadow commit at safe points, timing-set and rate switch, live row
        sparing copy engine
    * - ``lmc_phy_if``
-     - PHY boundary, read capture register, initialization and training
+     - PHY command boundary, initialization and training
    * - ``lmc_regs``, ``lmc_apb_cdc``
      - Registers, counters, error log and interrupts, and the APB crossing
 
@@ -149,15 +149,28 @@ Data path
 For a write issued in cycle ``k`` the queue drives ``queue_slot_wline`` in
 cycle ``k+1`` and the slot engine places beat ``i`` in the burst's slots from
 cycle ``k+WL``. For a read or fill issued in cycle ``k`` the queue drives the
-return tag in cycle ``k+1``. The PHY interface registers the read lanes, and
-the slot engine drives ``slot_all_cpl`` combinationally in the cycle the last
-beat of a burst sits in that register, so decode adds no cycle. Each consumer
-takes completions of its own tag kind. The path from the read-lane register of
-``lmc_phy_if`` through decode to the host port's R register, and to the
-capture registers of the other consumers, is a single register-to-register
-path across three units. The tag and valid of ``slot_all_cpl`` come from
-registers of the slot engine and arrive early, while the data and the error
-flags arrive after decode.
+return tag in cycle ``k+1``.
+
+The PHY interface passes the read lanes to the slot engine unregistered. The
+slot engine decodes every lane at the pins and registers the decoded beats
+with their expected owner, so the capture register holds corrected data and
+error flags. Let the last beat of a burst be at the pins in cycle ``c``.
+
+* In cycle ``c`` the slot engine drives ``slot_host_early_cpl`` with the whole
+  line, taking the last beat from the pins, beats of cycle ``c-1`` from the
+  capture register and older beats from the held beats. The host port loads
+  its R register from it when the bypass conditions hold, so RVALID follows
+  the last beat by one cycle.
+* In cycle ``c+1`` the slot engine drives ``slot_all_cpl`` with the same line
+  from its own registers, for every consumer. The host port drops it when it
+  bypassed the line in cycle ``c``, and otherwise writes it to the read data
+  buffer. The error event of the line is logged from this completion.
+
+The only path that starts at the read pins and ends in another unit is the
+early completion into the R register of the host port. It carries the ECC
+decode of one beat and the line multiplexer. The completion bus starts at
+registers, so the consumers of ``slot_all_cpl`` see no decode. The tag and
+valid of both completions come from registers of the slot engine.
 
 ``queue_all_fwd`` carries reads answered without DRAM: forwards from the write
 queue and scrub reads dropped because a write holds their line. Host forwards

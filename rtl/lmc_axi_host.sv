@@ -66,6 +66,7 @@ module lmc_axi_host
   input lmc_rd_fwd_t                    queue_all_fwd,
   output logic                          host_queue_fwd_ready,
   input lmc_rd_cpl_t                    slot_all_cpl,
+  input lmc_rd_cpl_t                    slot_host_early_cpl,
   output logic                          host_pwr_wake,
   output logic                          host_seq_idle,
   output logic                          host_regs_decerr
@@ -169,6 +170,7 @@ module lmc_axi_host
     .clk                        (clk),
     .rst_n                      (rst_n),
     .slot_all_cpl               (slot_all_cpl),
+    .slot_host_early_cpl        (slot_host_early_cpl),
     .queue_all_fwd              (queue_all_fwd),
     .host_queue_fwd_ready       (host_queue_fwd_ready),
     .data_tags_complete         (data_tags_complete),

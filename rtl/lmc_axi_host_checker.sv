@@ -43,6 +43,7 @@ module lmc_axi_host_checker
   input logic                          host_map_wr_valid,
   input logic                          map_host_wr_ready,
   input lmc_rd_cpl_t                   slot_all_cpl,
+  input lmc_rd_cpl_t                   slot_host_early_cpl,
   input lmc_rd_fwd_t                   queue_all_fwd,
   input logic                          host_queue_fwd_ready,
   input logic                          split_tags_alloc,
@@ -132,10 +133,22 @@ module lmc_axi_host_checker
   logic                                  retire_fire;
   logic [LMC_TAG_IDX_W-1:0]              retire_tag;
   logic                                  cpl_host;
+  logic                                  early_host;
+  logic                                  bypass_last_q;
 
   assign retire_fire = select_fire || data_tags_bypass_fire;
   assign retire_tag  = data_tags_bypass_fire ? data_tags_bypass_tag : tags_data_pick_tag;
-  assign cpl_host    = slot_all_cpl.valid && (slot_all_cpl.tag.kind == LMC_RET_HOST);
+  assign cpl_host    = slot_all_cpl.valid && (slot_all_cpl.tag.kind == LMC_RET_HOST) && !bypass_last_q;
+  assign early_host  = slot_host_early_cpl.valid && (slot_host_early_cpl.tag.kind == LMC_RET_HOST);
+
+  // Remember a bypass from the early completion, whose line completes again in the next cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bypass_last_q <= 1'b0;
+    end else begin
+      bypass_last_q <= data_tags_bypass_fire && !cpl_host;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -180,6 +193,14 @@ module lmc_axi_host_checker
 
   a_cpl_expected : assert property (@(posedge clk) disable iff (!rst_n)
     cpl_host |-> allocated[slot_all_cpl.tag.index] && !completed[slot_all_cpl.tag.index]);
+
+  a_early_expected : assert property (@(posedge clk) disable iff (!rst_n)
+    early_host |-> allocated[slot_host_early_cpl.tag.index] && !completed[slot_host_early_cpl.tag.index]);
+
+  a_bypass_source : assert property (@(posedge clk) disable iff (!rst_n)
+    data_tags_bypass_fire |-> (cpl_host && (data_tags_bypass_tag == slot_all_cpl.tag.index))
+                              || (!cpl_host && early_host
+                                  && (data_tags_bypass_tag == slot_host_early_cpl.tag.index)));
 
   a_fwd_expected : assert property (@(posedge clk) disable iff (!rst_n)
     queue_all_fwd.valid && (queue_all_fwd.tag.kind == LMC_RET_HOST)
@@ -262,6 +283,7 @@ bind lmc_axi_host lmc_axi_host_checker u_checker (
   .host_map_wr_valid       (host_map_wr_valid),
   .map_host_wr_ready       (map_host_wr_ready),
   .slot_all_cpl            (slot_all_cpl),
+  .slot_host_early_cpl     (slot_host_early_cpl),
   .queue_all_fwd           (queue_all_fwd),
   .host_queue_fwd_ready    (host_queue_fwd_ready),
   .split_tags_alloc        (split_tags_alloc),

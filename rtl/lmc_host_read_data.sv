@@ -8,6 +8,7 @@ module lmc_host_read_data
   // Corrected words are counted by the slot engine, not here
   /* verilator lint_off UNUSEDSIGNAL */
   input  lmc_rd_cpl_t                   slot_all_cpl,
+  input  lmc_rd_cpl_t                   slot_host_early_cpl,
   /* verilator lint_on UNUSEDSIGNAL */
   // Per-word poison is for copies, the response already covers the host
   /* verilator lint_off UNUSEDSIGNAL */
@@ -59,14 +60,23 @@ module lmc_host_read_data
   } fill_line_t;
 
   // Take completions of host reads
+  // A line that went to the R register from the early completion arrives
+  // again on slot_all_cpl in the next cycle and is dropped there. A line that
+  // did not may still bypass from slot_all_cpl, ahead of the next early line.
+  logic      early_host_s0;
+  lmc_resp_e early_resp_s0;
+  logic      early_taken_q;
   logic      cpl_host_s0;
   lmc_resp_e cpl_resp_s0;
   logic      fwd_host_s0;
 
-  assign cpl_host_s0 = slot_all_cpl.valid && (slot_all_cpl.tag.kind == LMC_RET_HOST);
-  assign cpl_resp_s0 = ((|slot_all_cpl.uncorrectable) || slot_all_cpl.phy_error)
-                       ? LMC_RESP_SLVERR : LMC_RESP_OKAY;
-  assign fwd_host_s0 = queue_all_fwd.valid && (queue_all_fwd.tag.kind == LMC_RET_HOST);
+  assign early_host_s0 = slot_host_early_cpl.valid && (slot_host_early_cpl.tag.kind == LMC_RET_HOST);
+  assign early_resp_s0 = ((|slot_host_early_cpl.uncorrectable) || slot_host_early_cpl.phy_error)
+                         ? LMC_RESP_SLVERR : LMC_RESP_OKAY;
+  assign cpl_host_s0   = slot_all_cpl.valid && (slot_all_cpl.tag.kind == LMC_RET_HOST) && !early_taken_q;
+  assign cpl_resp_s0   = ((|slot_all_cpl.uncorrectable) || slot_all_cpl.phy_error)
+                         ? LMC_RESP_SLVERR : LMC_RESP_OKAY;
+  assign fwd_host_s0   = queue_all_fwd.valid && (queue_all_fwd.tag.kind == LMC_RET_HOST);
 
   // Count R stage lines from registers only, to keep the pick path short
   logic                  read_valid_s1;
@@ -82,10 +92,23 @@ module lmc_host_read_data
   assign data_tags_select_enable = 32'(r_occupancy) < R_ENTRIES;
 
   // Bypass an idle return path straight into the R register
-  assign data_tags_bypass_tag  = slot_all_cpl.tag.index;
-  assign data_tags_bypass_fire = cpl_host_s0 && tags_data_bypass_head && !tags_data_pick_valid
-                                 && !read_valid_s1 && (skid_count_q == '0)
+  logic      bypass_early_s0;
+  lmc_resp_e bypass_resp_s0;
+
+  assign bypass_early_s0       = !cpl_host_s0;
+  assign bypass_resp_s0        = bypass_early_s0 ? early_resp_s0 : cpl_resp_s0;
+  assign data_tags_bypass_tag  = bypass_early_s0 ? slot_host_early_cpl.tag.index : slot_all_cpl.tag.index;
+  assign data_tags_bypass_fire = (cpl_host_s0 || early_host_s0) && tags_data_bypass_head
+                                 && !tags_data_pick_valid && !read_valid_s1 && (skid_count_q == '0)
                                  && (!axi_rvalid || r_finishing);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_taken_q <= 1'b0;
+    end else begin
+      early_taken_q <= data_tags_bypass_fire && bypass_early_s0;
+    end
+  end
 
   // Capture completions in front of the buffer write port
   logic       cpl_capture_valid_q;
@@ -196,8 +219,8 @@ module lmc_host_read_data
       insert_line.id       = tags_data_bypass_id;
       insert_line.last_beat = tags_data_bypass_last_beat;
       insert_line.burst_end = tags_data_bypass_burst_end;
-      insert_line.resp     = cpl_resp_s0;
-      insert_line.data     = slot_all_cpl.data;
+      insert_line.resp     = bypass_resp_s0;
+      insert_line.data     = bypass_early_s0 ? slot_host_early_cpl.data : slot_all_cpl.data;
     end
   end
 

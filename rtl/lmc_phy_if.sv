@@ -340,35 +340,14 @@ module lmc_phy_if
   logic unused_inputs;
   assign unused_inputs = ^{cfg, sched_all_cmd.col_src, sched_all_cmd.col_entry};
 
-  // Capture the read lanes
+  // Pass the read lanes on
+  // The slot engine decodes them at the pins and registers the decoded beats,
+  // so that the last beat of a burst reaches the R register in its own cycle.
   for (genvar lane = 0; lane < LMC_LANES; lane++) begin : g_rd_lane
-    logic                      rd_capture;
-    logic                      rd_valid_q;
-    logic [LMC_BEAT_BITS-1:0]  rd_data_q;
-    logic [LMC_BEAT_CHECK-1:0] rd_check_q;
-
-    assign rd_capture = phy_rd_valid[lane] & init_started_q;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        rd_valid_q <= 1'b0;
-      end else begin
-        rd_valid_q <= rd_capture;
-      end
-    end
-
-    // Load data only with its valid, to save power on idle lanes
-    always_ff @(posedge clk) begin
-      if (rd_capture) begin
-        rd_data_q  <= phy_rd_data[lane];
-        rd_check_q <= phy_rd_check[lane];
-      end
-    end
-
-    assign phy_slot_rd_beat[lane].valid = rd_valid_q;
+    assign phy_slot_rd_beat[lane].valid = phy_rd_valid[lane] & init_started_q;
     assign phy_slot_rd_beat[lane].mask  = '0;
-    assign phy_slot_rd_beat[lane].check = rd_check_q;
-    assign phy_slot_rd_beat[lane].data  = rd_data_q;
+    assign phy_slot_rd_beat[lane].check = phy_rd_check[lane];
+    assign phy_slot_rd_beat[lane].data  = phy_rd_data[lane];
   end
 
 endmodule

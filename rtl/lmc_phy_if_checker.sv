@@ -72,11 +72,11 @@ module lmc_phy_if_checker
   a_retrain_quiesced: assert property (phy_retrain_ack |-> init_sched_quiesce);
   a_retrain_quiet: assert property (phy_retrain_ack |-> phy_row_valid == '0 && !phy_col_valid);
 
-  // Read lanes are captured one cycle late and unchanged
+  // Read lanes pass unchanged once initialization has started
   for (genvar lane = 0; lane < LMC_LANES; lane++) begin : g_lane
-    a_rd_valid: assert property (phy_slot_rd_beat[lane].valid == $past(phy_rd_valid[lane] && init_started_q));
+    a_rd_valid: assert property (phy_slot_rd_beat[lane].valid == (phy_rd_valid[lane] && init_started_q));
     a_rd_data: assert property (phy_slot_rd_beat[lane].valid
-                                |-> phy_slot_rd_beat[lane].data == $past(phy_rd_data[lane]));
+                                |-> phy_slot_rd_beat[lane].data == phy_rd_data[lane]);
   end
 
   // Known outputs out of reset

@@ -18,6 +18,7 @@ module lmc_slot_engine
   input lmc_beat_t [LMC_LANES-1:0]               phy_slot_rd_beat,
   output logic                                   slot_phy_frame_start,
   output lmc_rd_cpl_t                            slot_all_cpl,
+  output lmc_rd_cpl_t                            slot_host_early_cpl,
   output lmc_dram_addr_t                         slot_scrub_addr,
   output lmc_err_event_t                         slot_regs_err,
   output logic [LMC_LAYERS_MAX-1:0][2:0]         slot_regs_data_slots,
@@ -289,17 +290,20 @@ module lmc_slot_engine
   // at half rate.
   logic [LMC_LANES-1:0][LMC_LAYER_W-1:0] capture_owner_q;
   logic [LMC_LANES-1:0]                  capture_write_q;
+  logic [LMC_LANES-1:0]                  capture_read_q;
   logic [2:0]                            capture_beats_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       capture_owner_q <= '0;
       capture_write_q <= '0;
+      capture_read_q  <= '0;
       capture_beats_q <= '0;
     end else begin
       capture_owner_q <= lane_owner;
       for (int unsigned lane = 0; lane < LMC_LANES; lane++) begin
         capture_write_q[lane] <= slot_phy_wr_beat[lane].valid;
+        capture_read_q[lane]  <= phy_slot_rd_beat[lane].valid;
       end
       capture_beats_q <= frame_running_q ? beats : 3'd0;
     end
@@ -326,6 +330,7 @@ module lmc_slot_engine
     .capture_beats         (capture_beats_q),
     .read_room             (read_room),
     .slot_all_cpl          (slot_all_cpl),
+    .slot_host_early_cpl   (slot_host_early_cpl),
     .slot_scrub_addr       (slot_scrub_addr),
     .slot_regs_err         (slot_regs_err),
     .read_expect           (read_expect),
@@ -342,7 +347,7 @@ module lmc_slot_engine
     data_slots = '0;
     for (int unsigned lane = 0; lane < LMC_LANES; lane++) begin
       if ((lane < 32'(capture_beats_q))
-          && (capture_write_q[lane] || phy_slot_rd_beat[lane].valid)) begin
+          && (capture_write_q[lane] || capture_read_q[lane])) begin
         data_slots[capture_owner_q[lane]] = data_slots[capture_owner_q[lane]] + 3'd1;
       end
     end

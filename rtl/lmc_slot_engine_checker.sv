@@ -14,6 +14,7 @@ module lmc_slot_engine_checker
   input lmc_beat_t [LMC_LANES-1:0]             slot_phy_wr_beat,
   input logic                                  slot_phy_frame_start,
   input lmc_rd_cpl_t                           slot_all_cpl,
+  input lmc_rd_cpl_t                           slot_host_early_cpl,
   input logic [LMC_LANES-1:0][1:0]             write_beat_index,
   input logic [LMC_LANES-1:0][LMC_LAYER_W-1:0] write_beat_layer,
   input logic [LMC_LANES-1:0]                  read_expect,
@@ -179,6 +180,24 @@ module lmc_slot_engine_checker
   a_tag_follows_read : assert property (@(posedge clk) disable iff (!rst_n)
     (col.valid && !col.write) |=> queue_slot_rtag_valid);
 
+  // The early completion is the next cycle's completion, field for field
+  lmc_rd_cpl_t early_cpl_q;
+  logic        early_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_cpl_q  <= '0;
+      early_seen_q <= 1'b0;
+    end else begin
+      early_cpl_q  <= slot_host_early_cpl;
+      early_seen_q <= 1'b1;
+    end
+  end
+
+  a_early_matches : assert property (@(posedge clk) disable iff (!rst_n)
+    early_seen_q |-> (slot_all_cpl.valid == early_cpl_q.valid)
+                     && (!slot_all_cpl.valid || (slot_all_cpl == early_cpl_q)));
+
 endmodule
 
 bind lmc_slot_engine lmc_slot_engine_checker u_checker (
@@ -193,6 +212,7 @@ bind lmc_slot_engine lmc_slot_engine_checker u_checker (
   .slot_phy_wr_beat      (slot_phy_wr_beat),
   .slot_phy_frame_start  (slot_phy_frame_start),
   .slot_all_cpl          (slot_all_cpl),
+  .slot_host_early_cpl   (slot_host_early_cpl),
   .write_beat_index      (write_beat_index),
   .write_beat_layer      (write_beat_layer),
   .read_expect           (read_expect),

@@ -21,6 +21,7 @@ module lmc_slot_read
   input  logic [2:0]                              capture_beats,
   output logic                                    read_room,
   output lmc_rd_cpl_t                             slot_all_cpl,
+  output lmc_rd_cpl_t                             slot_host_early_cpl,
   output lmc_dram_addr_t                          slot_scrub_addr,
   output lmc_err_event_t                          slot_regs_err,
   output logic [LMC_LANES-1:0]                    read_expect,
@@ -52,6 +53,38 @@ module lmc_slot_read
     logic [LMC_BEAT_WORDS-1:0]      poisoned;
     logic [LMC_BEAT_BITS-1:0]       data;
   } lane_beat_t;
+
+  // Treat a missing beat as two uncorrectable zero words
+  function automatic lane_beat_t lane_mark(input logic missing,
+                                           input logic [LMC_BEAT_WORDS-1:0] corrected,
+                                           input logic [LMC_BEAT_WORDS-1:0] uncorrectable,
+                                           input logic [LMC_BEAT_WORDS-1:0] poisoned,
+                                           input logic [LMC_BEAT_BITS-1:0] data);
+    lane_beat_t beat;
+    beat.missing       = missing;
+    beat.corrected     = missing ? '0 : corrected;
+    beat.uncorrectable = missing ? '1 : uncorrectable;
+    beat.poisoned      = missing ? '0 : poisoned;
+    beat.data          = missing ? '0 : data;
+    return beat;
+  endfunction
+
+  // Assemble a completed line from its four beats
+  function automatic lmc_rd_cpl_t line_cpl(input logic valid, input lmc_ret_tag_t tag,
+                                           input lane_beat_t [LMC_BEATS-1:0] line);
+    lmc_rd_cpl_t cpl;
+    cpl       = '0;
+    cpl.valid = valid;
+    cpl.tag   = tag;
+    for (int unsigned beat = 0; beat < LMC_BEATS; beat++) begin
+      cpl.corrected[2*beat+:2]     = line[beat].corrected;
+      cpl.uncorrectable[2*beat+:2] = line[beat].uncorrectable;
+      cpl.poisoned[2*beat+:2]      = line[beat].poisoned;
+      cpl.phy_error                = cpl.phy_error | line[beat].missing;
+      cpl.data[beat*LMC_BEAT_BITS+:LMC_BEAT_BITS] = line[beat].data;
+    end
+    return cpl;
+  endfunction
 
   logic [2:0] beats;
 
@@ -209,27 +242,14 @@ module lmc_slot_read
     end
   end
 
-  // Follow the pins into the capture register
-  expect_t [LMC_LANES-1:0] capture_expect_q;
+  // Decode every lane at the pins
+  lane_beat_t [LMC_LANES-1:0] pins_beat;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      capture_expect_q <= '0;
-    end else begin
-      capture_expect_q <= pins_expect;
-    end
-  end
-
-  // Decode every lane
-  lane_beat_t [LMC_LANES-1:0] lane_beat;
-  logic [LMC_LANES-1:0]       lane_spurious;
-
-  for (genvar lane = 0; lane < LMC_LANES; lane++) begin : g_lane
+  for (genvar lane = 0; lane < LMC_LANES; lane++) begin : g_pins_lane
     logic [LMC_BEAT_WORDS-1:0][LMC_WORD_BITS-1:0] word_data;
     logic [LMC_BEAT_WORDS-1:0]                    word_corrected;
     logic [LMC_BEAT_WORDS-1:0]                    word_uncorrectable;
     logic [LMC_BEAT_WORDS-1:0]                    word_poisoned;
-    logic                                         lane_missing;
 
     for (genvar word = 0; word < LMC_BEAT_WORDS; word++) begin : g_word
       lmc_ecc_dec u_dec (
@@ -242,16 +262,48 @@ module lmc_slot_read
       );
     end
 
-    // Treat a missing beat as two uncorrectable zero words
-    assign lane_missing = capture_expect_q[lane].expect_beat && !phy_slot_rd_beat[lane].valid;
-    assign lane_beat[lane].missing       = lane_missing;
-    assign lane_beat[lane].corrected     = lane_missing ? '0 : word_corrected;
-    assign lane_beat[lane].uncorrectable = lane_missing ? '1 : word_uncorrectable;
-    assign lane_beat[lane].poisoned      = lane_missing ? '0 : word_poisoned;
-    assign lane_beat[lane].data          = lane_missing ? '0 : word_data;
+    assign pins_beat[lane] = lane_mark(pins_expect[lane].expect_beat && !phy_slot_rd_beat[lane].valid,
+                                       word_corrected, word_uncorrectable, word_poisoned, word_data);
+  end
 
-    assign lane_spurious[lane] = (lane < 32'(capture_beats)) && !capture_expect_q[lane].expect_beat
-                               && phy_slot_rd_beat[lane].valid;
+  // Capture the decoded lanes
+  expect_t [LMC_LANES-1:0]    capture_expect_q;
+  logic [LMC_LANES-1:0]       capture_valid_q;
+  lane_beat_t [LMC_LANES-1:0] capture_decoded_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_expect_q <= '0;
+      capture_valid_q  <= '0;
+    end else begin
+      capture_expect_q <= pins_expect;
+      for (int unsigned lane = 0; lane < LMC_LANES; lane++) begin
+        capture_valid_q[lane] <= phy_slot_rd_beat[lane].valid;
+      end
+    end
+  end
+
+  // Load data only with its valid, to save power on idle lanes
+  always_ff @(posedge clk) begin
+    for (int unsigned lane = 0; lane < LMC_LANES; lane++) begin
+      if (phy_slot_rd_beat[lane].valid) begin
+        capture_decoded_q[lane] <= pins_beat[lane];
+      end
+    end
+  end
+
+  lane_beat_t [LMC_LANES-1:0] lane_beat;
+  logic [LMC_LANES-1:0]       lane_spurious;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LMC_LANES; lane++) begin
+      lane_beat[lane] = lane_mark(capture_expect_q[lane].expect_beat && !capture_valid_q[lane],
+                                  capture_decoded_q[lane].corrected,
+                                  capture_decoded_q[lane].uncorrectable,
+                                  capture_decoded_q[lane].poisoned, capture_decoded_q[lane].data);
+      lane_spurious[lane] = (lane < 32'(capture_beats)) && !capture_expect_q[lane].expect_beat
+                          && capture_valid_q[lane];
+    end
   end
 
   always_comb begin
@@ -320,22 +372,76 @@ module lmc_slot_read
   logic [LMC_WORDS-1:0] line_uncorrectable;
   logic [LMC_WORDS-1:0] line_poisoned;
 
+  assign slot_all_cpl = line_cpl(read_done, record_tag_q[done_id], line_beat);
+
   always_comb begin
-    slot_all_cpl       = '0;
-    slot_all_cpl.valid = read_done;
-    slot_all_cpl.tag   = record_tag_q[done_id];
     for (int unsigned beat = 0; beat < LMC_BEATS; beat++) begin
       line_missing[2*beat+:2]       = {2{line_beat[beat].missing}};
       line_corrected[2*beat+:2]     = line_beat[beat].corrected;
       line_uncorrectable[2*beat+:2] = line_beat[beat].uncorrectable;
       line_poisoned[2*beat+:2]      = line_beat[beat].poisoned;
-      slot_all_cpl.data[beat*LMC_BEAT_BITS+:LMC_BEAT_BITS] = line_beat[beat].data;
     end
-    slot_all_cpl.corrected     = line_corrected;
-    slot_all_cpl.uncorrectable = line_uncorrectable;
-    slot_all_cpl.poisoned      = line_poisoned;
-    slot_all_cpl.phy_error     = |line_missing;
   end
+
+  // Complete the burst whose last beat is at the pins
+  //
+  // The host port loads its R register from this line, so that RVALID follows
+  // the last beat by one cycle. Beats of the cycle before are still in the
+  // capture register and not yet held. The same line completes again on
+  // slot_all_cpl in the next cycle, for every consumer.
+  logic [TRACK_W-1:0]         early_id;
+  logic [LMC_LAYER_W-1:0]     early_layer;
+  logic                       early_done;
+  lane_beat_t [LMC_BEATS-1:0] early_beat;
+
+  always_comb begin
+    early_id    = '0;
+    early_layer = '0;
+    early_done  = 1'b0;
+    for (int unsigned lane = 0; lane < LMC_LANES; lane++) begin
+      if (pins_expect[lane].expect_beat && (pins_expect[lane].beat == 2'd3)) begin
+        early_done  = 1'b1;
+        early_id    = early_id | pins_expect[lane].id;
+        early_layer = early_layer | (merged ? '0 : pins_expect[lane].layer);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned beat = 0; beat < LMC_BEATS; beat++) begin
+      logic       found_pins;
+      logic       found_capture;
+      lane_beat_t from_pins;
+      lane_beat_t from_capture;
+      found_pins    = 1'b0;
+      found_capture = 1'b0;
+      from_pins     = '0;
+      from_capture  = '0;
+      for (int unsigned lane = 0; lane < LMC_LANES; lane++) begin
+        if (pins_expect[lane].expect_beat && (pins_expect[lane].beat == 2'(beat))
+            && (pins_expect[lane].id == early_id)) begin
+          found_pins = 1'b1;
+          from_pins  = from_pins | pins_beat[lane];
+        end
+        if (capture_expect_q[lane].expect_beat && (capture_expect_q[lane].beat == 2'(beat))
+            && (capture_expect_q[lane].id == early_id)) begin
+          found_capture = 1'b1;
+          from_capture  = from_capture | lane_beat[lane];
+        end
+      end
+      if (found_pins) begin
+        early_beat[beat] = from_pins;
+      end else if (found_capture) begin
+        early_beat[beat] = from_capture;
+      end else if (beat < HELD_BEATS) begin
+        early_beat[beat] = held_q[early_layer][beat];
+      end else begin
+        early_beat[beat] = '0;
+      end
+    end
+  end
+
+  assign slot_host_early_cpl = line_cpl(early_done, record_tag_q[early_id], early_beat);
 
   // Give the scrubber the address the burst read
   assign slot_scrub_addr = record_addr_q[done_id];

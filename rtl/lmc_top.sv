@@ -263,6 +263,7 @@ module lmc_top
   lmc_beat_t [LMC_LANES-1:0]                 phy_slot_rd_beat;
   logic                                      slot_phy_frame_start;
   lmc_rd_cpl_t                               slot_all_cpl;
+  lmc_rd_cpl_t                               slot_host_early_cpl;
   lmc_dram_addr_t                            slot_scrub_addr;
   lmc_err_event_t                            slot_regs_err;
   logic [LMC_LAYERS_MAX-1:0][2:0]            slot_regs_data_slots;
@@ -396,6 +397,7 @@ module lmc_top
     .queue_all_fwd        (queue_all_fwd),
     .host_queue_fwd_ready (host_queue_fwd_ready),
     .slot_all_cpl         (slot_all_cpl),
+    .slot_host_early_cpl  (slot_host_early_cpl),
     .host_pwr_wake        (host_pwr_wake),
     .host_seq_idle        (host_seq_idle),
     .host_regs_decerr     (host_regs_decerr)
@@ -550,6 +552,7 @@ module lmc_top
     .phy_slot_rd_beat      (phy_slot_rd_beat),
     .slot_phy_frame_start  (slot_phy_frame_start),
     .slot_all_cpl          (slot_all_cpl),
+    .slot_host_early_cpl   (slot_host_early_cpl),
     .slot_scrub_addr       (slot_scrub_addr),
     .slot_regs_err         (slot_regs_err),
     .slot_regs_data_slots  (slot_regs_data_slots),

@@ -251,6 +251,7 @@ module tb_slot_engine;
   lmc_beat_t [LMC_LANES-1:0]               phy_slot_rd_beat;
   logic                                    slot_phy_frame_start;
   lmc_rd_cpl_t                             slot_all_cpl;
+  lmc_rd_cpl_t                             slot_host_early_cpl;
   lmc_dram_addr_t                          slot_scrub_addr;
   lmc_err_event_t                          slot_regs_err;
   logic [LMC_LAYERS_MAX-1:0][2:0]          slot_regs_data_slots;
@@ -272,6 +273,7 @@ module tb_slot_engine;
     .phy_slot_rd_beat      (phy_slot_rd_beat),
     .slot_phy_frame_start  (slot_phy_frame_start),
     .slot_all_cpl          (slot_all_cpl),
+    .slot_host_early_cpl   (slot_host_early_cpl),
     .slot_scrub_addr       (slot_scrub_addr),
     .slot_regs_err         (slot_regs_err),
     .slot_regs_data_slots  (slot_regs_data_slots),
@@ -336,6 +338,7 @@ module tb_slot_engine;
   int              stat_writes;
   int              stat_write_beats;
   int              stat_completions;
+  int              stat_early;
   int              stat_events;
   int              stat_spurious;
   int              stat_missing;
@@ -402,6 +405,7 @@ module tb_slot_engine;
     stat_writes      = 0;
     stat_write_beats = 0;
     stat_completions = 0;
+    stat_early       = 0;
     stat_events      = 0;
     stat_spurious    = 0;
     stat_missing     = 0;
@@ -499,7 +503,7 @@ module tb_slot_engine;
     // Build each beat as the stack returns it
     for (int beat = 0; beat < 4; beat++) begin
       lmc_beat_t value;
-      int        capture;
+      int        pins;
       int        lane;
       value.valid = 1'b1;
       value.mask  = '0;
@@ -552,9 +556,9 @@ module tb_slot_engine;
         missing_words[2*beat+:2] = 2'b11;
         stat_missing++;
       end
-      capture = model.cycle_of(slot[beat]) + 1;
-      lane    = int'(slot[beat] % model.beats);
-      drive_read[4 * capture + lane] = value;
+      pins = model.cycle_of(slot[beat]);
+      lane = int'(slot[beat] % model.beats);
+      drive_read[4 * pins + lane] = value;
     end
 
     // Place a valid with no owner in the slot before the burst
@@ -562,11 +566,11 @@ module tb_slot_engine;
       longint early = slot[0] - (model.merged ? 1 : model.layers);
       if (early >= model.slot_of(cycle + 1, 0) && model.dir_of(early) != DIR_READ) begin
         lmc_beat_t value = '0;
-        int        capture = model.cycle_of(early) + 1;
+        int        pins = model.cycle_of(early);
         value.valid = 1'b1;
         value.data  = {2{next_random()}};
-        drive_read[4 * capture + int'(early % model.beats)] = value;
-        expect_spurious(early, capture);
+        drive_read[4 * pins + int'(early % model.beats)] = value;
+        expect_spurious(early, pins + 1);
         spurious_before_next_read = 0;
       end
     end
@@ -621,7 +625,7 @@ module tb_slot_engine;
 
   // Drive a valid in a lane whose slot no read expects
   task automatic inject_spurious(int lane);
-    longint slot = model.slot_of(cycle - 1, lane);
+    longint slot = model.slot_of(cycle, lane);
     if (phy_slot_rd_beat[lane].valid) return;
     if (lane < model.beats && model.dir_of(slot) == DIR_READ) return;
     phy_slot_rd_beat[lane].valid = 1'b1;
@@ -629,7 +633,7 @@ module tb_slot_engine;
     phy_slot_rd_beat[lane].check = 16'(next_random());
     // Lanes 2 and 3 are ignored at half rate
     if (lane < model.beats) begin
-      expect_spurious(slot, cycle);
+      expect_spurious(slot, cycle + 1);
     end
   endtask
 
@@ -678,6 +682,26 @@ module tb_slot_engine;
     end
   endtask
 
+  // Compare one completed line with the model
+  task automatic check_line(input lmc_rd_cpl_t cpl, input expected_cpl_t expected, input string what);
+    if (cpl.tag !== expected.tag) begin
+      fail($sformatf("%s completion tag %h, expected %h", what, cpl.tag, expected.tag));
+    end
+    if (cpl.corrected !== expected.corrected
+        || cpl.uncorrectable !== expected.uncorrectable
+        || cpl.poisoned !== expected.poisoned
+        || cpl.phy_error !== expected.phy_error) begin
+      fail($sformatf("%s read %0d flags corrected %b/%b uncorrectable %b/%b phy %b/%b", what,
+                     expected.issue, cpl.corrected, expected.corrected,
+                     cpl.uncorrectable, expected.uncorrectable, cpl.phy_error, expected.phy_error));
+    end
+    for (int word = 0; word < 8; word++) begin
+      if (expected.data_known[word] && cpl.data[64*word+:64] !== expected.data[64*word+:64]) begin
+        fail($sformatf("%s read %0d word %0d data differs", what, expected.issue, word));
+      end
+    end
+  endtask
+
   task automatic check_outputs();
     // Frame marker
     if (slot_phy_frame_start !== (cycle >= model.origin && model.frame_start(cycle))) begin
@@ -706,34 +730,27 @@ module tb_slot_engine;
     end
     for (int lane = 0; lane < 4; lane++) expected_write.delete(4 * cycle + lane);
 
-    // Read completions
+    // Read completions, early at the last beat and on the completion bus a cycle later
+    if (expected_done.exists(cycle + 1)) begin
+      if (!slot_host_early_cpl.valid) begin
+        fail($sformatf("read issued in cycle %0d had no early completion", expected_done[cycle + 1].issue));
+      end else begin
+        stat_early++;
+        check_line(slot_host_early_cpl, expected_done[cycle + 1], "early");
+      end
+    end else if (slot_host_early_cpl.valid) begin
+      fail("early completion with no read due");
+    end
     if (expected_done.exists(cycle)) begin
       expected_cpl_t expected = expected_done[cycle];
       if (!slot_all_cpl.valid) begin
         fail($sformatf("read issued in cycle %0d did not complete", expected.issue));
       end else begin
         stat_completions++;
-        if (slot_all_cpl.tag !== expected.tag) begin
-          fail($sformatf("completion tag %h, expected %h", slot_all_cpl.tag, expected.tag));
-        end
-        if (slot_all_cpl.corrected !== expected.corrected
-            || slot_all_cpl.uncorrectable !== expected.uncorrectable
-            || slot_all_cpl.poisoned !== expected.poisoned
-            || slot_all_cpl.phy_error !== expected.phy_error) begin
-          fail($sformatf("read %0d flags corrected %b/%b uncorrectable %b/%b phy %b/%b",
-                         expected.issue, slot_all_cpl.corrected, expected.corrected,
-                         slot_all_cpl.uncorrectable, expected.uncorrectable,
-                         slot_all_cpl.phy_error, expected.phy_error));
-        end
+        check_line(slot_all_cpl, expected, "bus");
         if (slot_scrub_addr !== expected.addr) begin
           fail($sformatf("read %0d completed with address %h, expected %h", expected.issue, slot_scrub_addr,
                          expected.addr));
-        end
-        for (int word = 0; word < 8; word++) begin
-          if (expected.data_known[word]
-              && slot_all_cpl.data[64*word+:64] !== expected.data[64*word+:64]) begin
-            fail($sformatf("read %0d word %0d data differs", expected.issue, word));
-          end
         end
       end
       expected_done.delete(cycle);
@@ -767,11 +784,11 @@ module tb_slot_engine;
       end
     end
 
-    // Captured read beats count towards the slots of the previous cycle
-    if (cycle > model.origin) begin
+    // Read beats count towards the slots of their own cycle
+    if (cycle >= model.origin) begin
       for (int lane = 0; lane < model.beats; lane++) begin
         if (phy_slot_rd_beat[lane].valid) begin
-          slot_used[4 * (cycle - 1) + lane] = 1;
+          slot_used[4 * cycle + lane] = 1;
         end
       end
     end
@@ -955,8 +972,8 @@ module tb_slot_engine;
 
   task automatic report_run(string name);
     $display("[tb_slot_engine] %s: %s", name, describe());
-    $display("    %0d reads, %0d writes, %0d write beats, %0d completions, %0d events",
-             stat_reads, stat_writes, stat_write_beats, stat_completions, stat_events);
+    $display("    %0d reads, %0d writes, %0d write beats, %0d completions (%0d early), %0d events",
+             stat_reads, stat_writes, stat_write_beats, stat_completions, stat_early, stat_events);
     $display("    %0d spurious and %0d missing beats injected, %0d rule checks", stat_spurious,
              stat_missing, stat_rule_checks);
     if (stat_legal > 0) begin
