@@ -84,10 +84,10 @@ Figures come from `make test` (the top-level tests named below, printed as
 | Target | Test | Measured | Requirement |
 |---|---|---|---|
 | Slot use, four independent layers, random 64-byte reads, 64 outstanding, refresh on | `perf_slot_use` | 89.8 % | at least 85 %, met |
-| Idle row-hit read latency beyond RL, four independent layers, full rate, from power-down | `perf_read_latency` | 9 cycles | at most 12, met |
-| Same, eight independent layers, full rate | `perf_read_latency` | 13 cycles | at most 12, missed |
-| Same, merged four and eight layers, full rate | `perf_read_latency` | 6 and 7 cycles | at most 12, met |
-| Same at half rate: independent 4 and 8, merged 4 and 8 (reported only) | `perf_read_latency` | 13, 21, 8, 10 cycles | reported |
+| Idle row-hit read latency beyond RL, four independent layers, full rate, from power-down | `perf_read_latency` | 8 cycles | at most 12, met |
+| Same, eight independent layers, full rate | `perf_read_latency` | 12 cycles | at most 12, met |
+| Same, merged four and eight layers, full rate | `perf_read_latency` | 5 and 6 cycles | at most 12, met |
+| Same at half rate: independent 4 and 8, merged 4 and 8 (reported only) | `perf_read_latency` | 12, 19, 7, 9 cycles | reported |
 | Worst read wait under a saturating write stream, age cap 128 | `sched_write_stream_age_cap` | 168 cycles | age cap + 64 = 192, met |
 
 The timing-set switch and row-sparing targets are not measured yet at the top
@@ -136,13 +136,9 @@ every suite and are reported as `KNOWN`, not counted as failures.
   the address-map stage as queued, would fix it. Neither is specified yet.
 - `refresh_all_bank_mode` fails for the same reason around all-bank
   refreshes (312 cycles against 192 seen with four merged layers).
-- Read latency with eight independent layers at full rate is 13 cycles, one
-  above the requirement (four independent layers give 9 against a budget of
-  8). The architecture's budget assumes tXP is hidden, but PDX reaches the PHY
-  one cycle after ARVALID at the earliest and tXP is 3 cycles, so the RD can
-  leave no earlier than four cycles after the AR handshake. At half rate the
-  independent organizations miss as the architecture predicts for eight
-  layers.
+- Read latency with eight independent layers at half rate is 19 cycles beyond
+  RL, because the burst's spread alone is 12 to 15 cycles. The target applies
+  at full rate, where all four configurations meet it.
 - Timing at 3.0 ns is not met (see the `make synth` table). The scheduler's
   pick is combinational from the queue's entries to `sched_queue_pick` and
   the command. A registered candidate snapshot checked against the commands
@@ -150,14 +146,12 @@ every suite and are reported as `KNOWN`, not counted as failures.
   reaches the pick a cycle late and the write-stream wait rose to 205 against
   192. The queue at 16+16 still misses by 580 ps on the row state of the
   entry being enqueued, and at 64+64 by about 1 ns (popcounts over 64 entries,
-  age-matrix update, first-free search). The slot engine misses by 253 ps from
-  the read beat through decode to the completion, and the address map by
-  847 ps from `cfg` to its ready outputs. The slot engine's miss is an effect
-  of the uniform port budgets. That path runs from the read-lane register of
-  `lmc_phy_if` to the R register of the host port within one cycle, and the
-  two units use 853 ps and at most 1,052 ps of it (the host port's worst
-  input from `slot_all_cpl` is the tag into its per-ID table). It needs a
-  per-interface budget in the constraints, which they do not have yet. The yosys-abc mapping step crashed on
+  age-matrix update, first-free search). The address map misses by 847 ps
+  from `cfg` to its ready outputs. The slot engine row predates the move of
+  the SECDED decode in front of its capture register. Its one remaining path
+  between units, from the read pins through decode to the R register of the
+  host port (`slot_host_early_cpl`), is meant to be timed whole at the top and
+  needs a per-interface budget in the constraints. The yosys-abc mapping step crashed on
   the scheduler in some direct runs, and the flow run of the scheduler takes
   over 30 minutes. `lmc_top` has not been synthesized, and only
   `lmc_refresh_power` has been laid out.
