@@ -66,6 +66,7 @@ module tb_axi_host;
   lmc_rd_fwd_t                     queue_all_fwd;
   logic                            host_queue_fwd_ready;
   lmc_rd_cpl_t                     slot_all_cpl;
+  lmc_rd_cpl_t                     slot_host_early_cpl;
   logic                            host_pwr_wake;
   logic                            host_seq_idle;
   logic                            host_regs_decerr;
@@ -123,6 +124,7 @@ module tb_axi_host;
     .queue_all_fwd        (queue_all_fwd),
     .host_queue_fwd_ready (host_queue_fwd_ready),
     .slot_all_cpl         (slot_all_cpl),
+    .slot_host_early_cpl  (slot_host_early_cpl),
     .host_pwr_wake        (host_pwr_wake),
     .host_seq_idle        (host_seq_idle),
     .host_regs_decerr     (host_regs_decerr)
@@ -598,11 +600,11 @@ module tb_axi_host;
         owner.acked++;
       end
 
-      // Completions seen on the buses this cycle
-      if (slot_all_cpl.valid && slot_all_cpl.tag.kind == LMC_RET_HOST) begin
-        complete(int'(slot_all_cpl.tag.index), slot_all_cpl.data,
-                 (|slot_all_cpl.uncorrectable || slot_all_cpl.phy_error) ? LMC_RESP_SLVERR
-                                                                          : LMC_RESP_OKAY);
+      // Completions seen on the buses this cycle, a line counting from its early copy
+      if (slot_host_early_cpl.valid && slot_host_early_cpl.tag.kind == LMC_RET_HOST) begin
+        complete(int'(slot_host_early_cpl.tag.index), slot_host_early_cpl.data,
+                 (|slot_host_early_cpl.uncorrectable || slot_host_early_cpl.phy_error) ? LMC_RESP_SLVERR
+                                                                                        : LMC_RESP_OKAY);
         cpl_cycle = cycle;
         count_cpl++;
       end
@@ -701,7 +703,8 @@ module tb_axi_host;
       void'(ack_due.pop_front());
     end
 
-    // Completions: the slot engine never waits, forwards hold until taken
+    // Completions: the slot engine never waits, and repeats each early line on its bus a cycle later.
+    // Forwards hold until taken
     cpl_next = '0;
     begin
       int unsigned start;
@@ -728,7 +731,8 @@ module tb_axi_host;
         cpl_next.data      = random_line();
       end
     end
-    slot_all_cpl <= cpl_next;
+    slot_host_early_cpl <= cpl_next;
+    slot_all_cpl        <= slot_host_early_cpl;
 
     if (!(queue_all_fwd.valid && queue_all_fwd.tag.kind == LMC_RET_HOST && !host_queue_fwd_ready)) begin
       fwd_next = '0;
@@ -758,8 +762,9 @@ module tb_axi_host;
       axi_arvalid   <= 1'b0;
       axi_awvalid   <= 1'b0;
       axi_wvalid    <= 1'b0;
-      slot_all_cpl  <= '0;
-      queue_all_fwd <= '0;
+      slot_all_cpl        <= '0;
+      slot_host_early_cpl <= '0;
+      queue_all_fwd       <= '0;
     end
   end
 

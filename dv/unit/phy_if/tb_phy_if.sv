@@ -160,11 +160,7 @@ module tb_phy_if;
   int          inits_done = 0;
 
   // Previous-cycle lanes for the capture check
-  logic [LMC_LANES-1:0]                    rd_valid_q;
-  logic [LMC_LANES-1:0][LMC_BEAT_BITS-1:0]  rd_data_q;
-  logic [LMC_LANES-1:0][LMC_BEAT_CHECK-1:0] rd_check_q;
   bit                                      started_q;
-  bit                                      started_d1;
 
   assign sched_init_ready = init_sched_cmd.valid && !stall_q && !init_issue_q.valid;
 
@@ -219,9 +215,7 @@ module tb_phy_if;
     training_seen  = 1'b0;
     refresh_seen   = 1'b0;
     last_mrw_cycle = -1000;
-    rd_valid_q     <= '0;
     started_q      = 1'b0;
-    started_d1     = 1'b0;
     expect_mrw.delete();
     for (int entry = 0; entry < LMC_MR_ENTRIES; entry++) begin
       if (cfg.mrw[cfg.timing_sel][entry].enable) expect_mrw.push_back(cfg.mrw[cfg.timing_sel][entry]);
@@ -315,19 +309,16 @@ module tb_phy_if;
       slot_phy_wr_beat[lane].mask      <= LMC_BEAT_WORDS'($urandom());
     end
     slot_phy_frame_start <= chance(50);
-    rd_valid_q <= phy_rd_valid;
-    rd_data_q  <= phy_rd_data;
-    rd_check_q <= phy_rd_check;
   endtask
 
   // Checks on the pins, written from the interface rules
   task automatic step_check();
-    // Read capture is one cycle late and unchanged, once initialization has started
+    // Read lanes pass through unchanged, once initialization has started
     for (int lane = 0; lane < LMC_LANES; lane++) begin
-      check(phy_slot_rd_beat[lane].valid == (rd_valid_q[lane] && started_d1), "read valid not captured");
+      check(phy_slot_rd_beat[lane].valid == (phy_rd_valid[lane] && started_q), "read valid not passed through");
       if (phy_slot_rd_beat[lane].valid) begin
-        check(phy_slot_rd_beat[lane].data == rd_data_q[lane] && phy_slot_rd_beat[lane].check == rd_check_q[lane],
-              "read lane data not captured");
+        check(phy_slot_rd_beat[lane].data == phy_rd_data[lane] && phy_slot_rd_beat[lane].check == phy_rd_check[lane],
+              "read lane data not passed through");
       end
       check(phy_wr_valid[lane] == (slot_phy_wr_beat[lane].valid && init_regs_state > 4'd1),
             "write valid not passed through");
@@ -423,7 +414,6 @@ module tb_phy_if;
     end else begin
       cycle <= cycle + 1;
       step_check();
-      started_d1 = started_q;
       if (regs_init_start) begin
         started_q = 1'b1;
       end
