@@ -108,13 +108,13 @@ registered bank copy, and have not been re-timed since. Slack is in ps.
 
 | Unit | Entries | Cells | Worst slack | Register to register | Worst path |
 |---|---|---|---|---|---|
-| `lmc_slot_engine` | | 128,850 | -253 | +1,590 | read beat input to `slot_all_cpl` data, 19 levels |
+| `lmc_slot_engine` | | 146,729 | -504 | +1,647 | `cfg` to `slot_host_early_cpl`, 27 levels; read pins to `slot_host_early_cpl` -298, 20 levels |
 | `lmc_cmd_queue` | 64+64 | 176,772 | -888 | +609 | `map_queue_req` to `queue_sched_wr_ent` |
 | `lmc_scheduler` | 16+16 | 44,672 | -1,844 | +308 | entry inputs to `sched_queue_pick`, 49 levels |
 | `lmc_addr_map` | | 29,303 | -847 | +1,516 | `cfg` to `map_host_rd_ready`, 27 levels |
 | `lmc_bank_timing` | | 80,852 | +898 | +2,105 | |
-| `lmc_axi_host` | | 59,380 | +473 | +1,764 | |
-| `lmc_reconfig_seq` | | 17,125 | +104 | +2,400 | |
+| `lmc_axi_host` | | 60,378 | +475 | +1,784 | |
+| `lmc_reconfig_seq` | | 17,220 | +140 | +2,403 | |
 | `lmc_regs` | | 16,349 | +999 | +1,991 | |
 | `lmc_scrub` | | 5,201 | +1,145 | +2,167 | |
 | `lmc_phy_if` | | 3,421 | +215 | +2,548 | |
@@ -147,11 +147,15 @@ every suite and are reported as `KNOWN`, not counted as failures.
   192. The queue at 16+16 still misses by 580 ps on the row state of the
   entry being enqueued, and at 64+64 by about 1 ns (popcounts over 64 entries,
   age-matrix update, first-free search). The address map misses by 847 ps
-  from `cfg` to its ready outputs. The slot engine row predates the move of
-  the SECDED decode in front of its capture register. Its one remaining path
-  between units, from the read pins through decode to the R register of the
-  host port (`slot_host_early_cpl`), is meant to be timed whole at the top and
-  needs a per-interface budget in the constraints. The yosys-abc mapping step crashed on
+  from `cfg` to its ready outputs. The slot engine fails only on paths from
+  one input to one output. Its completion bus starts at registers, and the
+  early completion (`slot_host_early_cpl`) runs from the read pins through
+  decode to the R register of the host port, which is timed whole at the top.
+  After the 1,200 ps input budget of the PHY the slot engine needs about
+  900 ps of it. The early tag starts at registers, and the host port needs
+  about 1,000 ps from it to its per-ID table. The constraints do not yet
+  split these paths by interface, and `lmc_top` has not been timed, so
+  whether they meet 3.0 ns is not shown. The yosys-abc mapping step crashed on
   the scheduler in some direct runs, and the flow run of the scheduler takes
   over 30 minutes. `lmc_top` has not been synthesized, and only
   `lmc_refresh_power` has been laid out.
