@@ -47,7 +47,7 @@ Units
      - Shadow commit at safe points, timing-set and rate switch, live row
        sparing copy engine
    * - ``lmc_phy_if``
-     - PHY boundary, read capture register, initialization and training
+     - PHY command boundary, initialization and training
    * - ``lmc_regs``, ``lmc_apb_cdc``
      - Registers, counters, error log and interrupts, and the APB crossing
 
@@ -183,10 +183,28 @@ Data path
 For a write issued in cycle ``k`` the queue drives ``queue_slot_wline`` in
 cycle ``k+1`` and the slot engine places beat ``i`` in the burst's slots from
 cycle ``k+WL``. For a read or fill issued in cycle ``k`` the queue drives the
-return tag in cycle ``k+1``. The PHY interface registers the read lanes, and
-the slot engine drives ``slot_all_cpl`` combinationally in the cycle the last
-beat of a burst sits in that register, so decode adds no cycle. Each consumer
-takes completions of its own tag kind.
+return tag in cycle ``k+1``.
+
+The PHY interface passes the read lanes to the slot engine unregistered. The
+slot engine decodes every lane at the pins and registers the decoded beats
+with their expected owner, so the capture register holds corrected data and
+error flags. Let the last beat of a burst be at the pins in cycle ``c``.
+
+* In cycle ``c`` the slot engine drives ``slot_host_early_cpl`` with the whole
+  line, taking the last beat from the pins, beats of cycle ``c-1`` from the
+  capture register and older beats from the held beats. The host port loads
+  its R register from it when the bypass conditions hold, so RVALID follows
+  the last beat by one cycle.
+* In cycle ``c+1`` the slot engine drives ``slot_all_cpl`` with the same line
+  from its own registers, for every consumer. The host port drops it when it
+  bypassed the line in cycle ``c``, and otherwise writes it to the read data
+  buffer. The error event of the line is logged from this completion.
+
+The only path that starts at the read pins and ends in another unit is the
+early completion into the R register of the host port. It carries the ECC
+decode of one beat and the line multiplexer. The completion bus starts at
+registers, so the consumers of ``slot_all_cpl`` see no decode. The tag and
+valid of both completions come from registers of the slot engine.
 
 ``queue_all_fwd`` carries reads answered without DRAM: forwards from the write
 queue and scrub reads dropped because a write holds their line. Host forwards
@@ -217,3 +235,16 @@ Each layer has a counter that is loaded with the refresh time whenever a
 refresh of the layer is in the issue register. A polite refresh of the layer
 waits for it to reach zero, so the bank pointer never moves faster than
 requests to the next bank can reach the address-map register.
+Register crossing
+``lmc_apb_cdc`` keeps the request level and the APB completion in ``pclk``
+flops and the core side of the handshake in ``clk`` flops. Every flop takes
+its reset from a signal that is released on an edge of its own clock. Two
+reset synchronizers carry each domain's reset into the other: the core reset
+into ``pclk`` (``core_apb_alive``) and the AND of both resets into ``clk``
+(``apb_core_up``). The ``pclk`` copy of the core's armed flag is reset by
+``preset_n`` and by ``core_apb_alive``, so a core reset clears it at once and
+its release follows ``pclk``. After either reset the core arms the crossing
+only once ``apb_core_up`` has risen and the synchronized request is low, so the
+request synchronizer has refilled from the ``pclk`` side by then. A request
+raised before a core reset is therefore never carried out after it, and a new
+transfer after an APB reset waits until the abandoned handshake is idle.

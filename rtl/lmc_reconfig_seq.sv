@@ -15,12 +15,14 @@ module lmc_reconfig_seq
   input logic                 host_seq_idle,
   input logic                 map_seq_idle,
   input logic                 queue_seq_empty,
+  input logic                 scrub_seq_idle,
   output logic                seq_host_hold,
   output logic                seq_sched_quiesce,
   input logic                 sched_all_quiesced,
   output lmc_row_cmd_t        seq_sched_cmd,
   input logic                 sched_seq_ready,
   input lmc_cmd_issue_t       sched_all_cmd,
+  input lmc_ref_req_t [LMC_LAYERS_MAX-1:0] ref_sched_req,
   input logic                 bank_pwr_selfrefresh,
   output logic                seq_pwr_block,
   output logic                phy_rate_req,
@@ -51,12 +53,6 @@ module lmc_reconfig_seq
     SEQ_END      = 4'd10
   } lmc_seq_state_e;
 
-  // Consecutive idle cycles an address-map commit waits for
-  // A scrub line between its completion and its write-back, or a request
-  // moving between two pipeline registers, can leave every idle flag high for
-  // a cycle or two, so one idle cycle is not enough.
-  localparam int unsigned IDLE_STREAK = 4;
-
   // Cycles a quiesce request is held before power state and quiesced count
   localparam int unsigned QUIESCE_SETTLE = 3;
 
@@ -70,10 +66,13 @@ module lmc_reconfig_seq
   logic                       commit_latch;
   logic                       abort_q;
   logic                       abort_set;
-  logic [2:0]                 streak_q;
   logic [1:0]                 settle_q;
   logic [MRW_INDEX_W-1:0]     mrw_index_q;
   logic                       mrw_index_en;
+  logic                       mrw_go;
+  logic [LMC_LAYERS_MAX-1:0]  exit_refresh_q;
+  logic [LMC_LAYERS_MAX-1:0]  refresh_forced;
+  logic [LMC_LAYERS_MAX-1:0]  refresh_issued;
   logic                       hold_q;
   logic                       quiesce_q;
   logic                       powerdown_q;
@@ -113,8 +112,11 @@ module lmc_reconfig_seq
     .queue_all_fwd        (queue_all_fwd)
   );
 
-  // Safe-point inputs
-  assign idle_all    = host_seq_idle && map_seq_idle && queue_seq_empty && copy_seq_quiet;
+  // Safe point of an address-map commit
+  // Each flag is a register of its unit, so together they are exact in the
+  // cycle they are read. hold_q keeps the host port closed in that cycle.
+  assign idle_all    = hold_q && host_seq_idle && map_seq_idle && queue_seq_empty && scrub_seq_idle
+                       && copy_seq_quiet;
   assign active_half = cfg.timing[cfg.timing_sel].half_rate;
   assign rate_change = cfg.timing[new_set_q].half_rate != rate_half_q;
   assign mrw_entry   = cfg.mrw[new_set_q][mrw_index_q];
@@ -167,7 +169,7 @@ module lmc_reconfig_seq
         end
       end
       SEQ_HOLD: begin
-        if (streak_q == 3'(IDLE_STREAK) && idle_all) begin
+        if (idle_all) begin
           if (regs_seq_commit.switch_set) begin
             state_d = init_all_done ? SEQ_QUIESCE : SEQ_HOLD;
           end else begin
@@ -239,11 +241,11 @@ module lmc_reconfig_seq
       end
       SEQ_SRX: begin
         if (cmd_accept) begin
-          state_d = abort_q ? SEQ_END : SEQ_MRW;
+          state_d = SEQ_MRW;
         end
       end
       SEQ_MRW: begin
-        if ((!mrw_entry.enable || cmd_accept) && mrw_index_q == MRW_LAST) begin
+        if (mrw_go && (abort_q || (mrw_index_en && mrw_index_q == MRW_LAST))) begin
           state_d = SEQ_END;
         end
       end
@@ -285,17 +287,6 @@ module lmc_reconfig_seq
     end
   end
 
-  // Count consecutive idle cycles while the host is held
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      streak_q <= '0;
-    end else if (state_q != SEQ_HOLD || !idle_all) begin
-      streak_q <= '0;
-    end else if (streak_q != 3'(IDLE_STREAK)) begin
-      streak_q <= streak_q + 1'b1;
-    end
-  end
-
   // Count cycles since quiesce was requested
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -308,7 +299,43 @@ module lmc_reconfig_seq
   end
 
   // Walk the new set's mode-register table
-  assign mrw_index_en = (state_q == SEQ_MRW) && (!mrw_entry.enable || cmd_accept);
+  assign mrw_index_en = (state_q == SEQ_MRW) && mrw_go && !abort_q && (!mrw_entry.enable || cmd_accept);
+
+  // Refreshes owed at self-refresh exit
+  // A layer whose refresh was forced at SRE must get that refresh before any
+  // other command after tXS. The table walk, or the end of an abandoned
+  // switch, waits for it with the quiesce still up, so neither an MRW nor
+  // host traffic can overtake it.
+  always_comb begin
+    refresh_issued = '0;
+    for (int port = 0; port < 2; port++) begin
+      if (sched_all_cmd.row[port].valid
+          && (sched_all_cmd.row[port].op == LMC_ROW_REFPB || sched_all_cmd.row[port].op == LMC_ROW_REFAB)) begin
+        if (sched_all_cmd.row[port].all_layers) begin
+          refresh_issued = '1;
+        end else begin
+          refresh_issued[sched_all_cmd.row[port].layer] = 1'b1;
+        end
+      end
+    end
+    for (int layer = 0; layer < LMC_LAYERS_MAX; layer++) begin
+      refresh_forced[layer] = ref_sched_req[layer].valid && ref_sched_req[layer].forced;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exit_refresh_q <= '0;
+    end else if (state_q == SEQ_SRX && cmd_accept) begin
+      exit_refresh_q <= refresh_forced;
+    end else if (state_q == SEQ_END) begin
+      exit_refresh_q <= '0;
+    end else if ((exit_refresh_q & refresh_issued) != '0) begin
+      exit_refresh_q <= exit_refresh_q & ~refresh_issued;
+    end
+  end
+
+  assign mrw_go = exit_refresh_q == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -377,7 +404,7 @@ module lmc_reconfig_seq
         seq_sched_cmd.op    = LMC_ROW_SRX;
       end
       SEQ_MRW: begin
-        seq_sched_cmd.valid   = mrw_entry.enable;
+        seq_sched_cmd.valid   = mrw_entry.enable && mrw_go && !abort_q;
         seq_sched_cmd.op      = LMC_ROW_MRW;
         seq_sched_cmd.mr_addr = mrw_entry.addr;
         seq_sched_cmd.mr_data = mrw_entry.data;
@@ -398,6 +425,6 @@ module lmc_reconfig_seq
 
   // Fields the sequencer does not look at
   logic unused_inputs;
-  assign unused_inputs = ^{cfg, sched_all_cmd};
+  assign unused_inputs = ^{cfg, sched_all_cmd, ref_sched_req};
 
 endmodule

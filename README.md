@@ -89,6 +89,12 @@ Figures come from `make test` (the top-level tests named below, printed as
 | Same, merged four and eight layers, full rate | `perf_read_latency` | 6 and 7 cycles | at most 12, met |
 | Same at half rate: independent 4 and 8, merged 4 and 8 (reported only) | `perf_read_latency` | 13, 21, 8, 10 cycles | reported |
 | Worst read wait under a saturating write stream, age cap 128 | `sched_write_stream_age_cap` | 160 cycles | age cap + 64 = 192, met |
+| Slot use, four independent layers, random 64-byte reads, 64 outstanding, refresh on | `perf_slot_use` | 89.8 % | at least 85 %, met |
+| Idle row-hit read latency beyond RL, four independent layers, full rate, from power-down | `perf_read_latency` | 8 cycles | at most 12, met |
+| Same, eight independent layers, full rate | `perf_read_latency` | 12 cycles | at most 12, met |
+| Same, merged four and eight layers, full rate | `perf_read_latency` | 5 and 6 cycles | at most 12, met |
+| Same at half rate: independent 4 and 8, merged 4 and 8 (reported only) | `perf_read_latency` | 12, 19, 7, 9 cycles | reported |
+| Worst read wait under a saturating write stream, age cap 128 | `sched_write_stream_age_cap` | 168 cycles | age cap + 64 = 192, met |
 
 The timing-set switch and row-sparing targets are not measured yet at the top
 level. The sequencer's unit test measures its own switch overhead at 6 to 67
@@ -108,13 +114,13 @@ registered bank copy, and have not been re-timed since. Slack is in ps.
 
 | Unit | Entries | Cells | Worst slack | Register to register | Worst path |
 |---|---|---|---|---|---|
-| `lmc_slot_engine` | | 127,776 | -261 | +1,482 | read beat input to `slot_all_cpl` |
+| `lmc_slot_engine` | | 146,729 | -504 | +1,647 | `cfg` to `slot_host_early_cpl`, 27 levels; read pins to `slot_host_early_cpl` -298, 20 levels |
 | `lmc_cmd_queue` | 64+64 | 176,772 | -888 | +609 | `map_queue_req` to `queue_sched_wr_ent` |
 | `lmc_scheduler` | 16+16 | 44,672 | -1,844 | +308 | entry inputs to `sched_queue_pick`, 49 levels |
 | `lmc_addr_map` | | 29,303 | -847 | +1,516 | `cfg` to `map_host_rd_ready`, 27 levels |
 | `lmc_bank_timing` | | 80,852 | +898 | +2,105 | |
-| `lmc_axi_host` | | 59,380 | +473 | +1,764 | |
-| `lmc_reconfig_seq` | | 17,125 | +104 | +2,400 | |
+| `lmc_axi_host` | | 60,378 | +475 | +1,784 | |
+| `lmc_reconfig_seq` | | 17,220 | +140 | +2,403 | |
 | `lmc_regs` | | 16,349 | +999 | +1,991 | |
 | `lmc_scrub` | | 5,201 | +1,145 | +2,167 | |
 | `lmc_phy_if` | | 3,421 | +215 | +2,548 | |
@@ -154,10 +160,34 @@ every suite and are reported as `KNOWN`, not counted as failures.
 - Timing at 3.0 ns is not met (see the `make synth` table). The scheduler
   now picks in two registered stages from look-ahead readiness, and its row
   in the table predates that change. The queue at 16+16 still misses by 580 ps on the row state of the
+- `sched_refresh_age_cap` fails: a request to a bank near a refresh waits 136
+  cycles against the bound of `AGE_CAP` + 64 = 128. After a forced refresh the
+  polite REFPBs of a layer go out every two to three cycles, and each new
+  pointer bank's reads are still in the request pipeline, so they pile up on
+  one layer. A minimum gap between polite refreshes, or counting requests in
+  the address-map stage as queued, would fix it. Neither is specified yet.
+- `refresh_all_bank_mode` fails for the same reason around all-bank
+  refreshes (312 cycles against 192 seen with four merged layers).
+- Read latency with eight independent layers at half rate is 19 cycles beyond
+  RL, because the burst's spread alone is 12 to 15 cycles. The target applies
+  at full rate, where all four configurations meet it.
+- Timing at 3.0 ns is not met (see the `make synth` table). The scheduler's
+  pick is combinational from the queue's entries to `sched_queue_pick` and
+  the command. A registered candidate snapshot checked against the commands
+  issued since was tried and backed out, because every readiness change then
+  reaches the pick a cycle late and the write-stream wait rose to 205 against
+  192. The queue at 16+16 still misses by 580 ps on the row state of the
   entry being enqueued, and at 64+64 by about 1 ns (popcounts over 64 entries,
-  age-matrix update, first-free search). The slot engine misses by 261 ps from
-  the read beat through decode to the completion, and the address map by
-  847 ps from `cfg` to its ready outputs. The yosys-abc mapping step crashed on
+  age-matrix update, first-free search). The address map misses by 847 ps
+  from `cfg` to its ready outputs. The slot engine fails only on paths from
+  one input to one output. Its completion bus starts at registers, and the
+  early completion (`slot_host_early_cpl`) runs from the read pins through
+  decode to the R register of the host port, which is timed whole at the top.
+  After the 1,200 ps input budget of the PHY the slot engine needs about
+  900 ps of it. The early tag starts at registers, and the host port needs
+  about 1,000 ps from it to its per-ID table. The constraints do not yet
+  split these paths by interface, and `lmc_top` has not been timed, so
+  whether they meet 3.0 ns is not shown. The yosys-abc mapping step crashed on
   the scheduler in some direct runs, and the flow run of the scheduler takes
   over 30 minutes. `lmc_top` has not been synthesized, and only
   `lmc_refresh_power` has been laid out.
@@ -169,8 +199,10 @@ every suite and are reported as `KNOWN`, not counted as failures.
   port, pipeline and queues rather than one exact empty signal.
 - The APB crossing resets its handshake flops with the AND of both resets, so
   their reset release is not synchronized to `pclk`.
+- The bank engine is one cycle more conservative than the specification for
+  write recovery and write-to-read, and applies tCCD across directions.
 - The queue is about 177,000 cells at full size, three times the plan's
-  estimate, and the slot engine about 128,000.
+  estimate, and the slot engine about 129,000.
 - The mutants run against unit tests only. CI takes longer than the
   ten-minute aim, mostly in the scheduler and slot-engine unit tests and the
   testbench builds. Two survivors (M05, M27) change the reset value of a flag
