@@ -79,6 +79,7 @@ module lmc_commit_formal
   logic            init_done_q;
   lmc_commit_req_t commit_q;
   logic [1:0]      half_rate_q;
+  logic            switch_running_q;
 
   always_ff @(posedge clk) begin
     first_q     <= 1'b0;
@@ -86,6 +87,8 @@ module lmc_commit_formal
     init_done_q <= init_all_done;
     commit_q    <= regs_seq_commit;
     half_rate_q <= {cfg.timing[1].half_rate, cfg.timing[0].half_rate};
+    switch_running_q <= rst_n && (regs_seq_commit.valid ? regs_seq_commit.switch_set
+                        : (switch_running_q && seq_regs_busy));
   end
 
   // Reset in the first cycle only
@@ -104,7 +107,7 @@ module lmc_commit_formal
       if (apply_q) begin
         assume (!regs_seq_commit.valid);
       end
-      if (commit_q.valid || seq_regs_busy) begin
+      if (commit_q.valid || switch_running_q) begin
         assume ({cfg.timing[1].half_rate, cfg.timing[0].half_rate} == half_rate_q);
       end
       if (init_done_q) begin
