@@ -22,7 +22,7 @@ export CCACHE_NOHASHDIR := 1
 
 all: lint test elab
 
-ci: lint test elab mutants
+ci: lint test elab mutants formal
 
 # Lint every shipped build: full size and the reduced layout size
 lint:

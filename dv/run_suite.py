@@ -7,6 +7,7 @@ import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -15,6 +16,7 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILD = ROOT / os.environ.get("BUILD", "build")
 JOBS = int(os.environ.get("JOBS", os.cpu_count() or 2))
 RESULTS = BUILD / "results"
+FORMAL_TIMEOUT = int(os.environ.get("FORMAL_TIMEOUT", 600))
 BUILD_REL = os.path.relpath(BUILD, ROOT)
 
 # Parameter sets of the shipped builds
@@ -52,11 +54,14 @@ def run(cmd, log_path, timeout):
     log_path.parent.mkdir(parents=True, exist_ok=True)
     start = time.monotonic()
     with open(log_path, "w") as handle:
+        # Start each check in its own process group so that a time-out also ends its solvers
+        proc = subprocess.Popen(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                shell=isinstance(cmd, str), env=CLEAN_ENV, start_new_session=True)
         try:
-            proc = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                  timeout=timeout, shell=isinstance(cmd, str), env=CLEAN_ENV)
-            code = proc.returncode
+            code = proc.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
             handle.write(f"\nTIMEOUT after {timeout} s\n")
             code = -1
     return code, time.monotonic() - start
@@ -139,12 +144,29 @@ def check_test():
     return checks
 
 
+def formal_kind(sby):
+    # Name what a run can conclude from its mode, engine and depth
+    text = sby.read_text()
+    mode = re.search(r"^mode\s+(\S+)", text, re.M)
+    depth = re.search(r"^depth\s+(\d+)", text, re.M)
+    engine = re.search(r"^\[engines\]\s*\n\s*(.+)$", text, re.M)
+    mode = mode.group(1) if mode else "unknown"
+    engine = engine.group(1).strip() if engine else "unknown"
+    if mode == "prove":
+        return f"proof, {engine}"
+    if mode == "bmc":
+        return f"bounded, depth {depth.group(1) if depth else 'unknown'}"
+    return f"{mode}, depth {depth.group(1) if depth else 'unknown'}"
+
+
 def check_formal():
     tool("sby")
     checks = []
     for sby in sorted((ROOT / "formal").glob("*.sby")):
+        log(f"formal_{sby.stem}: {formal_kind(sby)}")
         checks.append((f"formal_{sby.stem}",
-                       ["sby", "-f", "-d", str(BUILD / "formal" / sby.stem), str(sby)], 1800, "DONE (PASS", None))
+                       ["sby", "-f", "-d", str(BUILD / "formal" / sby.stem), str(sby)], FORMAL_TIMEOUT,
+                       "DONE (PASS, rc=0)", None))
     return checks
 
 
