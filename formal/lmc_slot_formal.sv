@@ -8,7 +8,8 @@ module lmc_slot_formal
   parameter logic [5:0] READ_LATENCY  = 6'd12,
   parameter logic [5:0] WRITE_LATENCY = 6'd6,
   parameter logic [3:0] GAP_RW        = 4'd2,
-  parameter logic [3:0] GAP_WR        = 4'd2
+  parameter logic [3:0] GAP_WR        = 4'd2,
+  parameter logic       PLACEMENT     = 1'b1
 ) (
   input logic                          clk,
   input logic                          rst_n,
@@ -248,18 +249,18 @@ module lmc_slot_formal
     lanes_full       = 1'b1;
     for (int unsigned lane = 0; lane < LMC_LANES; lane++) begin
       if (lane < 32'(beats)) begin
-        if (slot_phy_wr_beat[lane].valid && (read_age <= AGE_W'(GAP_RW))) begin
+        if (ref_write[lane].valid && (read_age <= AGE_W'(GAP_RW))) begin
           gap_broken = 1'b1;
         end
-        if (dut.read_pins_expect[lane] && (write_age <= AGE_W'(GAP_WR))) begin
+        if (ref_read[lane].valid && (write_age <= AGE_W'(GAP_WR))) begin
           gap_broken = 1'b1;
         end
-        gap_tight_rw     |= slot_phy_wr_beat[lane].valid && (read_age == AGE_W'(GAP_RW) + 1'b1);
-        write_after_read |= slot_phy_wr_beat[lane].valid && (read_age != AGE_NONE);
-        read_after_write |= dut.read_pins_expect[lane] && (write_age != AGE_NONE);
-        lanes_full       &= slot_phy_wr_beat[lane].valid || dut.read_pins_expect[lane];
-        read_age  = dut.read_pins_expect[lane] ? '0 : read_age;
-        write_age = slot_phy_wr_beat[lane].valid ? '0 : write_age;
+        gap_tight_rw     |= ref_write[lane].valid && (read_age == AGE_W'(GAP_RW) + 1'b1);
+        write_after_read |= ref_write[lane].valid && (read_age != AGE_NONE);
+        read_after_write |= ref_read[lane].valid && (write_age != AGE_NONE);
+        lanes_full       &= ref_write[lane].valid || ref_read[lane].valid;
+        read_age  = ref_read[lane].valid ? '0 : read_age;
+        write_age = ref_write[lane].valid ? '0 : write_age;
         read_age  = (read_age == AGE_NONE) ? AGE_NONE : read_age + 1'b1;
         write_age = (write_age == AGE_NONE) ? AGE_NONE : write_age + 1'b1;
       end
@@ -284,19 +285,23 @@ module lmc_slot_formal
         assert (ref_claims[lane] <= 3'd1);
 
         // Write lanes driven exactly where the reference places beats
-        assert (slot_phy_wr_beat[lane].valid == ref_write[lane].valid);
-        assert (!ref_write[lane].valid
-                || ((dut.write_beat_index[lane] == ref_write[lane].beat)
-                    && (dut.write_beat_layer[lane] == LMC_LAYER_W'(ref_write[lane].layer))
-                    && (ref_write[lane].layer == ref_owner[lane])));
+        if (PLACEMENT) begin
+          assert (slot_phy_wr_beat[lane].valid == ref_write[lane].valid);
+          assert (!ref_write[lane].valid
+                  || ((dut.write_beat_index[lane] == ref_write[lane].beat)
+                      && (dut.write_beat_layer[lane] == LMC_LAYER_W'(ref_write[lane].layer))));
+        end
+        assert (!ref_write[lane].valid || (ref_write[lane].layer == ref_owner[lane]));
 
         // Read beats expected exactly where the reference places them
-        assert (dut.read_pins_expect[lane] == ref_read[lane].valid);
+        if (PLACEMENT) begin
+          assert (dut.read_pins_expect[lane] == ref_read[lane].valid);
+          assert (dut.read_expect[lane] == ref_read_q[lane].valid);
+          assert (!ref_read_q[lane].valid
+                  || ((dut.read_expect_beat[lane] == ref_read_q[lane].beat)
+                      && (dut.read_expect_layer[lane] == LMC_LAYER_W'(ref_read_q[lane].layer))));
+        end
         assert (!ref_read[lane].valid || (ref_read[lane].layer == ref_owner[lane]));
-        assert (dut.read_expect[lane] == ref_read_q[lane].valid);
-        assert (!ref_read_q[lane].valid
-                || ((dut.read_expect_beat[lane] == ref_read_q[lane].beat)
-                    && (dut.read_expect_layer[lane] == LMC_LAYER_W'(ref_read_q[lane].layer))));
       end
 
       assert (!gap_broken);

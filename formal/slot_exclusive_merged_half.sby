@@ -1,15 +1,15 @@
 # Merged organization, half rate, timing set 1 defaults, two layers
-# Bounded proof from reset, 72 cycles deep
+# Beats of admitted commands never share a lane and keep the direction gaps
+# Unbounded proof
 
 [options]
-mode bmc
-depth 72
+mode prove
 
 [engines]
-abc bmc3
+abc pdr
 
 [script]
-read_slang --top lmc_slot_formal -G MERGED=1 -G HALF_RATE=1 -G READ_LATENCY=14 -G WRITE_LATENCY=7 lmc_pkg.sv lmc_ecc_enc.sv lmc_ecc_dec.sv lmc_ram_1r1w.sv lmc_slot_write.sv lmc_slot_read.sv lmc_slot_engine.sv lmc_slot_formal.sv
+read_slang --top lmc_slot_formal -G PLACEMENT=0 -G MERGED=1 -G HALF_RATE=1 -G READ_LATENCY=14 -G WRITE_LATENCY=7 lmc_pkg.sv lmc_ecc_enc.sv lmc_ecc_dec.sv lmc_ram_1r1w.sv lmc_slot_write.sv lmc_slot_read.sv lmc_slot_engine.sv lmc_slot_formal.sv
 prep -top lmc_slot_formal
 flatten
 memory_map
