@@ -25,7 +25,15 @@ module lmc_regs_checker
   input logic                 spare_busy_q,
   input logic [7:0]           int_status_q,
   input logic [7:0]           int_enable_q,
-  input logic [3:0]           log_count
+  input logic [3:0]           log_count,
+  input logic                 commit_go,
+  input logic                 map_changed,
+  input logic                 policy_changed,
+  input logic                 select_changed,
+  input lmc_map_cfg_t         shadow_map,
+  input logic                 shadow_timing_sel,
+  input lmc_sched_cfg_t       shadow_sched,
+  input lmc_scrub_cfg_t       shadow_scrub
 );
 
   lmc_timing_t active_timing;
@@ -90,9 +98,36 @@ module lmc_regs_checker
   a_known: assert property (!$isunknown({regs_cdc_ack, regs_seq_commit, regs_init_start, regs_map_spare_wr.valid,
                                          regs_seq_spare_start.valid, irq}));
 
+  // Shadow commit, also proved by the formal commit harness
+  logic apply;
+
+  assign apply = seq_regs_commit_apply && regs_seq_commit.valid;
+
+  a_apply_map_shadow: assert property (apply && map_changed |=> regs_all_cfg.map == $past(shadow_map));
+  a_apply_map_kept: assert property (apply && !map_changed |=> $stable(regs_all_cfg.map));
+  a_apply_policy_shadow: assert property (apply && policy_changed
+                                          |=> regs_all_cfg.sched == $past(shadow_sched)
+                                              && regs_all_cfg.scrub == $past(shadow_scrub));
+  a_apply_policy_kept: assert property (apply && !policy_changed
+                                        |=> $stable(regs_all_cfg.sched) && $stable(regs_all_cfg.scrub));
+  a_apply_select_shadow: assert property (apply && select_changed
+                                          |=> regs_all_cfg.timing_sel == $past(shadow_timing_sel));
+  a_apply_select_kept: assert property (apply && !select_changed |=> $stable(regs_all_cfg.timing_sel));
+  a_set_inactive: assert property ($past(init_started) && !$stable(regs_all_cfg.timing)
+                                   |-> $past(commit_go)
+                                       && $stable(regs_all_cfg.timing[$past(regs_all_cfg.timing_sel)]));
+  a_set_locked: assert property ($past(regs_seq_commit.valid) |-> $stable(regs_all_cfg.timing));
+
 endmodule
 
 bind lmc_regs lmc_regs_checker u_checker (
-  .log_count (u_err_log.count_q),
+  .log_count         (u_err_log.count_q),
+  .map_changed       (u_config.map_changed_q),
+  .policy_changed    (u_config.policy_changed_q),
+  .select_changed    (u_config.timing_sel_changed_q),
+  .shadow_map        (u_config.shadow_map_q),
+  .shadow_timing_sel (u_config.shadow_timing_sel_q),
+  .shadow_sched      (u_config.shadow_policy_q.sched),
+  .shadow_scrub      (u_config.shadow_policy_q.scrub),
   .*
 );
