@@ -1,0 +1,26 @@
+# Column rule of the scheduler at two layers of two banks, 2+2 entries
+# Unbounded proof
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang --top lmc_sched_formal lmc_pkg.sv lmc_bank_pkg.sv lmc_sched_cand.sv lmc_sched_match.sv lmc_sched_mode.sv lmc_sched_page.sv lmc_sched_pick.sv lmc_sched_refresh.sv lmc_scheduler.sv lmc_sched_formal.sv
+prep -top lmc_sched_formal
+flatten
+opt -full
+
+[files]
+rtl/lmc_pkg.sv
+rtl/lmc_bank_pkg.sv
+rtl/lmc_sched_cand.sv
+rtl/lmc_sched_match.sv
+rtl/lmc_sched_mode.sv
+rtl/lmc_sched_page.sv
+rtl/lmc_sched_pick.sv
+rtl/lmc_sched_refresh.sv
+rtl/lmc_scheduler.sv
+formal/lmc_sched_formal.sv
