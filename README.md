@@ -70,9 +70,10 @@ objects are shared through ccache when it is installed.
 | `make test` | unit testbenches and the top-level tests of `dv/tests/list.txt` |
 | `make elab` | Yosys elaboration of the whole design, rejecting latches, loops and bad drivers |
 | `make mutants` | the deliberate faults of `dv/mutants/table.tsv` against their tests |
+| `make formal` | the SymbiYosys proofs, bounded checks and cover runs of `formal/` |
 
 Outside CI, `make model` runs the Murphi ordering models (Debian package
-`rumur`), `make formal` the SymbiYosys checks, `make synth` the per-unit
+`rumur`), `make synth` the per-unit
 synthesis and timing at the ASAP7 slow corner, and `make pnr` the layout of a
 unit to global route (`LMC_UNITS` and `LMC_PNR_STOP` choose what runs).
 
@@ -95,12 +96,6 @@ level. The sequencer's unit test measures its own switch overhead at 6 to 67
 cycles beyond tCKESR and tXS against its own models of the neighbouring
 units.
 
-`make formal` runs bounded checks from reset: slot exclusivity of the slot
-engine at two layers in both organizations and both rates (72 cycles deep) and
-queue conservation at two read and two write entries (24 cycles deep), each
-with a cover run that reaches every cover point. No check is an unbounded
-proof yet. The commit point has its own proof and cover run.
-
 `make synth` gives these figures at the slow corner (WC) with a 3.0 ns clock
 and 40 % of the period as input and output delay. The queue and scheduler rows
 were measured before the queue's enqueue-view change and the scheduler's
@@ -122,6 +117,40 @@ registered bank copy, and have not been re-timed since. Slack is in ps.
 
 `make pnr` took `lmc_refresh_power` to global route with +144 ps of setup
 slack at WC and +15 ps of hold slack at BC.
+
+## Formal verification
+
+`make formal` runs every SymbiYosys file in `formal/` at two layers of two
+banks and prints one result line per run. A proof is an unbounded result of
+abc pdr or of k-induction with smtbmc. A bounded check starts from reset and
+holds only up to its depth. Each harness also has a cover run that must reach
+every cover point. A run that fails, ends undecided or passes the time limit
+(`FORMAL_TIMEOUT`, 600 s) counts as failed. The times below were measured
+with `JOBS=2 make formal`, which took 8 minutes 48 seconds for all 20 runs.
+
+| Property | Runs | Engine | Result | Time |
+|---|---|---|---|---|
+| Slot exclusivity: bursts admitted by the slot engine never share a lane, every beat lies in a slot of its own layer, and the direction gaps hold | `slot_exclusive`, `_half`, `_merged`, `_merged_half` | abc pdr | proved | 13 to 26 s each |
+| Column rule of the scheduler at 2+2 entries: a column command goes only to a layer admitted in the cycle before, and back-to-back column commands keep their direction and change layer (merged, never back to back at half rate) | `sched_column_rule` | abc pdr | proved | 62 s |
+| The slot engine drives write lanes and expects read beats exactly where the reference placement puts them | `slot_placement`, `_half`, `_merged`, `_merged_half` | abc bmc3 | bounded, 72 cycles | 146 to 200 s each |
+| Queue conservation at 2+2 entries: every accepted read is in exactly one place until it issues or is forwarded, a write is never lost or issued twice, occupancy counts match | `queue_conservation` | abc bmc3 | bounded, 24 cycles | 99 s |
+| Commit point of the sequencer: an apply lasts one cycle, only while a commit is pending and only at the safe point of its groups | `commit` | abc pdr | proved | 4 s |
+| Shadow commit of the register block: the map, policy and select groups change only at the edge after an apply or `INIT.START`, each changed group takes its shadow there and the others keep their value, and a timing set changes only at `COMMIT.GO` while inactive | `commit_config` | smtbmc yices, k-induction | proved | 4 s |
+
+The slot harnesses take the scheduler's column rule as an assumption, and
+`sched_column_rule` proves that rule on `lmc_scheduler` with free queue,
+bank and slot inputs. Those inputs are constrained only by the queue's
+contract that an entry keeps its address while it stays valid and that the
+age matrix orders every pair of valid entries. The commit point is proved in
+two harnesses that rely on each other. The sequencer harness assumes that a
+pending commit is held until its apply and that the timing sets keep their
+rates while a commit is pending or a switch runs, which `commit_config`
+proves. `commit_config` assumes that the sequencer applies only while a
+commit is pending and never in two cycles in a row, which `commit` proves.
+
+The same properties run as concurrent assertions in every Verilator test
+that contains the unit, in `lmc_slot_engine_checker`,
+`lmc_cmd_queue_checker`, `lmc_reconfig_seq_checker` and `lmc_regs_checker`.
 
 ## Known issues
 
@@ -166,9 +195,14 @@ every suite and are reported as `KNOWN`, not counted as failures.
 - The queue accepts a request only while both queues keep a free entry, so the
   read and write queues are never full at the same time. This was seen in the
   queue's formal harness and not analysed further.
-- Slot exclusivity relies on a scheduler rule (consecutive column commands
-  keep their direction and change layer) that no checker asserts yet. The
-  formal checks are bounded (72 and 24 cycles), not proofs.
+- The slot engine's lane placement and queue conservation are bounded
+  checks (72 and 24 cycles), not proofs. The placement needs invariants that
+  tie the engine's beat calendars to the command history. abc pdr was
+  stopped undecided after 13 minutes on the full slot harness and after 20
+  minutes on the queue harness.
+- The scheduler's column rule is not yet a concurrent assertion in the
+  scheduler checker. The slot engine checker asserts the admission half of it
+  (`a_issue_admitted`).
 - Not yet covered by top-level tests, though built and covered by unit tests:
   the timing-set and rate switch, live row sparing, and two controllers on
   one APB bus. No coverage is collected yet.
