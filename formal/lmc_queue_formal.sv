@@ -13,6 +13,7 @@ module lmc_queue_formal
   input logic                                    map_queue_valid,
   input logic                                    host_queue_fwd_ready,
   input lmc_pick_t                               sched_queue_pick,
+  input logic [WR_ENTRIES-1:0]                   sched_queue_wr_closed,
   input lmc_rd_cpl_t                             slot_all_cpl,
   input lmc_ret_tag_t                            watch_tag,
   input logic                                    watch_start
@@ -23,7 +24,11 @@ module lmc_queue_formal
   localparam int unsigned FILL_TAGS = 4;
   localparam int unsigned COUNT_W = 4;
 
+  logic                                           queue_map_rd_ready;
+  logic                                           queue_map_wr_ready;
   logic                                           queue_map_ready;
+  logic [6:0]                                     queue_sched_rd_count;
+  logic [RD_IDX_W-1:0]                            queue_sched_rd_free;
   logic                                           queue_host_wr_ack;
   lmc_rd_fwd_t                                    queue_all_fwd;
   lmc_sched_ent_t [RD_ENTRIES-1:0]                queue_sched_rd_ent;
@@ -51,7 +56,8 @@ module lmc_queue_formal
     .cfg                  (cfg),
     .map_queue_req        (map_queue_req),
     .map_queue_valid      (map_queue_valid),
-    .queue_map_ready      (queue_map_ready),
+    .queue_map_rd_ready   (queue_map_rd_ready),
+    .queue_map_wr_ready   (queue_map_wr_ready),
     .queue_host_wr_ack    (queue_host_wr_ack),
     .queue_all_fwd        (queue_all_fwd),
     .host_queue_fwd_ready (host_queue_fwd_ready),
@@ -61,7 +67,10 @@ module lmc_queue_formal
     .queue_sched_wr_due   (queue_sched_wr_due),
     .queue_sched_rd_older (queue_sched_rd_older),
     .queue_sched_wr_older (queue_sched_wr_older),
+    .queue_sched_rd_count (queue_sched_rd_count),
     .queue_sched_wr_count (queue_sched_wr_count),
+    .queue_sched_rd_free  (queue_sched_rd_free),
+    .sched_queue_wr_closed(sched_queue_wr_closed),
     .sched_queue_pick     (sched_queue_pick),
     .sched_all_cmd        (sched_all_cmd),
     .bank_all_open        ('0),
@@ -87,6 +96,7 @@ module lmc_queue_formal
                       || (map_queue_req.kind == LMC_REQ_COPY_RD);
   assign req_write    = (map_queue_req.kind == LMC_REQ_HOST_WR) || (map_queue_req.kind == LMC_REQ_SCRUB_WB)
                       || (map_queue_req.kind == LMC_REQ_COPY_WR);
+  assign queue_map_ready = req_read ? queue_map_rd_ready : queue_map_wr_ready;
   assign accept       = map_queue_valid && queue_map_ready;
   assign accept_read  = accept && req_read;
   assign accept_write = accept && req_write;
@@ -116,8 +126,8 @@ module lmc_queue_formal
   // Configuration and request rules
   //
   // The address space is cut to 16 lines so that requests meet often. Read
-  // tags carry the kind of their request, and a request waits unchanged
-  // until it is accepted.
+  // tags carry the kind of their request, only host and copy writes carry a
+  // mirror half, and a request waits unchanged until it is accepted.
   logic         merged_q;
   lmc_req_t     req_q;
   logic         waiting_q;
@@ -138,6 +148,8 @@ module lmc_queue_formal
     assume (map_queue_req.addr.col[LMC_COL_W-1:1] == '0);
     assume (map_queue_req.mirror_row[LMC_ROW_W-1:1] == '0);
     assume (req_read || req_write);
+    assume (!map_queue_req.mirror
+            || (map_queue_req.kind == LMC_REQ_HOST_WR) || (map_queue_req.kind == LMC_REQ_COPY_WR));
     assume (!(map_queue_req.kind == LMC_REQ_HOST_RD) || (map_queue_req.tag.kind == LMC_RET_HOST));
     assume (!(map_queue_req.kind == LMC_REQ_SCRUB_RD) || (map_queue_req.tag.kind == LMC_RET_SCRUB));
     assume (!(map_queue_req.kind == LMC_REQ_COPY_RD) || (map_queue_req.tag.kind == LMC_RET_COPY));
@@ -153,9 +165,10 @@ module lmc_queue_formal
 
   // Scheduler rules
   //
-  // A pick names a schedulable entry of its queue, never one that the
-  // request in the enqueue stage hits, and a write entry that still needs
-  // its fill only through a fill pick.
+  // A pick names a schedulable entry of its queue, a write or fill pick only
+  // an entry of the closed set, and a write entry that still needs its fill
+  // only through a fill pick. A fast pick names the free read entry in a
+  // cycle in which a read moves into two empty queues.
   logic [WR_IDX_W-1:0] pick_wr_index;
   logic [RD_IDX_W-1:0] pick_rd_index;
 
@@ -167,17 +180,23 @@ module lmc_queue_formal
       unique case (sched_queue_pick.src)
         LMC_SRC_READ: begin
           assume (sched_queue_pick.entry < LMC_WR_IDX_W'(RD_ENTRIES));
-          assume (queue_sched_rd_ent[pick_rd_index].valid);
+          if (sched_queue_pick.fast) begin
+            assume (accept_read && (queue_sched_rd_count == '0) && (queue_sched_wr_count == '0)
+                    && (pick_rd_index == queue_sched_rd_free));
+          end else begin
+            assume (queue_sched_rd_ent[pick_rd_index].valid);
+          end
         end
         LMC_SRC_WRITE: begin
           assume (sched_queue_pick.entry < LMC_WR_IDX_W'(WR_ENTRIES));
+          assume (!sched_queue_pick.fast && sched_queue_wr_closed[pick_wr_index]);
           assume (queue_sched_wr_ent[pick_wr_index].valid && !queue_sched_wr_ent[pick_wr_index].fill
-                  && !dut.wr_needs_fill[pick_wr_index] && !dut.enq_hit[pick_wr_index]);
+                  && !dut.wr_needs_fill[pick_wr_index]);
         end
         LMC_SRC_FILL: begin
           assume (sched_queue_pick.entry < LMC_WR_IDX_W'(WR_ENTRIES));
-          assume (queue_sched_wr_ent[pick_wr_index].valid && queue_sched_wr_ent[pick_wr_index].fill
-                  && !dut.enq_hit[pick_wr_index]);
+          assume (!sched_queue_pick.fast && sched_queue_wr_closed[pick_wr_index]);
+          assume (queue_sched_wr_ent[pick_wr_index].valid && queue_sched_wr_ent[pick_wr_index].fill);
         end
         default: begin
           assume (1'b0);
@@ -307,27 +326,19 @@ module lmc_queue_formal
     end
   end
 
-  // Occupancy seen in the previous cycle
-  logic [6:0] live_count_q;
+  // Allocated entries per queue
   logic [6:0] rd_count;
   logic [6:0] wr_count;
-  logic [6:0] live_count;
 
   always_comb begin
-    rd_count   = '0;
-    wr_count   = '0;
-    live_count = '0;
+    rd_count = '0;
+    wr_count = '0;
     for (int unsigned entry = 0; entry < RD_ENTRIES; entry++) begin
       rd_count = rd_count + 7'(dut.rd_alloc[entry]);
     end
     for (int unsigned entry = 0; entry < WR_ENTRIES; entry++) begin
-      wr_count   = wr_count + 7'(dut.wr_alloc[entry]);
-      live_count = live_count + 7'(dut.wr_alloc[entry] && !dut.wr_issued[entry]);
+      wr_count = wr_count + 7'(dut.wr_alloc[entry]);
     end
-  end
-
-  always_ff @(posedge clk) begin
-    live_count_q <= rst_n ? live_count : '0;
   end
 
   // Conservation properties
@@ -338,8 +349,10 @@ module lmc_queue_formal
       assert (watch_places == watch_pending_q);
       assert (watch_pending_q <= COUNT_W'(1));
 
-      // The enqueue stage takes one request at a time and loses none
-      assert (!(accept && dut.mirror_valid_q));
+      // The enqueue stage takes one request at a time and loses none, and no
+      // write passes a waiting mirror half
+      assert (!(accept && dut.mirror_go));
+      assert (!(accept_write && dut.mirror_valid_q));
       assert (!accept_read || dut.rd_alloc_valid);
       assert (!accept_write || dut.enq_wr_merge || dut.wr_alloc_valid || dut.enq_wr_drop);
 
@@ -361,7 +374,8 @@ module lmc_queue_formal
       // Occupancy counters match the valid bits
       assert (queue_regs_rd_count == rd_count);
       assert (queue_regs_wr_count == wr_count);
-      assert (queue_sched_wr_count == live_count_q);
+      assert (queue_sched_rd_count == rd_count);
+      assert (queue_sched_wr_count == wr_count);
       assert (!queue_seq_empty || ((rd_count == '0) && (wr_count == '0) && !dut.mirror_valid_q));
 
       // Interesting states are reachable
@@ -372,6 +386,8 @@ module lmc_queue_formal
       cover (forward_out && (queue_all_fwd.tag.kind == LMC_RET_SCRUB));
       cover (watch_write_q && dut.fill_done_valid && (dut.fill_done_index == watch_entry_q));
       cover (dut.mirror_go);
+      cover (sched_queue_pick.valid && sched_queue_pick.fast);
+      cover (accept_write && (rd_count == 7'(RD_ENTRIES)));
       cover (rd_count == 7'(RD_ENTRIES));
       cover (wr_count == 7'(WR_ENTRIES));
     end
