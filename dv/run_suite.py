@@ -162,7 +162,9 @@ def formal_kind(sby):
 def check_formal():
     tool("sby")
     checks = []
-    for sby in sorted((ROOT / "formal").glob("*.sby")):
+    # Start the bounded runs first, since they take longest
+    runs = sorted((ROOT / "formal").glob("*.sby"), key=lambda sby: (not formal_kind(sby).startswith("bounded"), sby.name))
+    for sby in runs:
         log(f"formal_{sby.stem}: {formal_kind(sby)}")
         checks.append((f"formal_{sby.stem}",
                        ["sby", "-f", "-d", str(BUILD / "formal" / sby.stem), str(sby)], FORMAL_TIMEOUT,
