@@ -341,6 +341,185 @@ module lmc_queue_formal
     end
   end
 
+  // Strengthening invariants
+  //
+  // Induction starts from any state in which these hold, so they tie the
+  // entry flags to the issue register, the pin and wait counts to the read
+  // entries that cause them, and the holding lines to the fill tags.
+  logic                  pick_read_q;
+  logic                  pick_write_q;
+  logic                  pick_fill_q;
+  logic                  pin_mismatch;
+  logic                  war_mismatch;
+  logic                  open_conflict;
+  logic                  newest_conflict;
+  logic                  view_mismatch;
+  logic                  hold_mismatch;
+  logic [WR_ENTRIES-1:0] late_free;
+
+  localparam logic [2:0] HOLD_FREE  = 3'd0;
+  localparam logic [2:0] HOLD_READ  = 3'd2;
+  localparam logic [2:0] HOLD_MERGE = 3'd5;
+
+  assign pick_read_q  = pick_q.valid && (pick_q.src == LMC_SRC_READ);
+  assign pick_write_q = pick_q.valid && (pick_q.src == LMC_SRC_WRITE);
+  assign pick_fill_q  = pick_q.valid && (pick_q.src == LMC_SRC_FILL);
+  assign late_free    = dut.wr_alloc & dut.wr_issued & ~dut.wr_pinned;
+
+  always_comb begin
+    pin_mismatch = 1'b0;
+    war_mismatch = 1'b0;
+    for (int unsigned entry = 0; entry < WR_ENTRIES; entry++) begin
+      int unsigned pins;
+      int unsigned waits;
+      pins  = 0;
+      waits = 0;
+      for (int unsigned read = 0; read < RD_ENTRIES; read++) begin
+        if (dut.rd_alloc[read] && (dut.rd_link[read] == WR_IDX_W'(entry))) begin
+          if (dut.rd_fwd[read]) begin
+            pins++;
+          end else if (!dut.rd_drop[read] && dut.rd_war[read]) begin
+            waits++;
+          end
+        end
+      end
+      pin_mismatch |= (32'(dut.wr_pin_count[entry]) != pins);
+      war_mismatch |= (32'(dut.wr_war_count[entry]) != waits);
+      pin_mismatch |= !dut.wr_alloc[entry] && (dut.wr_pin_count[entry] != '0);
+      war_mismatch |= (!dut.wr_alloc[entry] || dut.wr_picked[entry] || dut.wr_issued[entry])
+                    && (dut.wr_war_count[entry] != '0);
+    end
+  end
+
+  always_comb begin
+    open_conflict   = 1'b0;
+    newest_conflict = 1'b0;
+    for (int unsigned first = 0; first < WR_ENTRIES; first++) begin
+      for (int unsigned second = first + 1; second < WR_ENTRIES; second++) begin
+        if ((dut.wr_addr[first] == dut.wr_addr[second]) && dut.wr_live[first] && dut.wr_live[second]) begin
+          newest_conflict |= dut.wr_newest[first] && dut.wr_newest[second];
+          open_conflict   |= !dut.wr_picked[first] && !dut.wr_picked[second]
+                           && !dut.wr_closed[first] && !dut.wr_closed[second];
+        end
+      end
+    end
+
+    // A live entry that is not the newest of its line has a live successor
+    // waiting for it, and an entry waits only behind a live entry of its line
+    for (int unsigned entry = 0; entry < WR_ENTRIES; entry++) begin
+      logic successor;
+      successor = 1'b0;
+      for (int unsigned other = 0; other < WR_ENTRIES; other++) begin
+        successor |= (other != entry) && dut.wr_live[other] && dut.wr_waw[other]
+                    && (dut.wr_waw_index[other] == WR_IDX_W'(entry));
+      end
+      newest_conflict |= dut.wr_live[entry] && !dut.wr_newest[entry] && !successor;
+      newest_conflict |= dut.wr_alloc[entry] && dut.wr_waw[entry]
+                       && ((dut.wr_waw_index[entry] == WR_IDX_W'(entry))
+                           || !dut.wr_live[dut.wr_waw_index[entry]]
+                           || (dut.wr_addr[dut.wr_waw_index[entry]] != dut.wr_addr[entry]));
+    end
+  end
+
+  always_comb begin
+    view_mismatch = 1'b0;
+    for (int unsigned entry = 0; entry < RD_ENTRIES; entry++) begin
+      view_mismatch |= (dut.u_rd_entries.rd_view_valid[entry]
+                        != (dut.rd_alloc[entry] && !dut.rd_fwd[entry] && !dut.rd_drop[entry]
+                            && !dut.rd_picked[entry]));
+    end
+    for (int unsigned entry = 0; entry < WR_ENTRIES; entry++) begin
+      view_mismatch |= dut.u_wr_entries.wr_view_valid[entry]
+                     && (!dut.u_wr_entries.wr_schedulable[entry]
+                         || (dut.u_wr_entries.wr_view_fill[entry] != dut.wr_needs_fill[entry]));
+    end
+  end
+
+  always_comb begin
+    hold_mismatch = 1'b0;
+    for (int unsigned line = 0; line < FILL_TAGS; line++) begin
+      hold_mismatch |= (fill_outstanding_q[line] && (dut.u_fill.hold_state[line] != HOLD_READ));
+      for (int unsigned other = line + 1; other < FILL_TAGS; other++) begin
+        hold_mismatch |= (dut.u_fill.hold_state[line] != HOLD_FREE) && (dut.u_fill.hold_state[other] != HOLD_FREE)
+                       && (dut.u_fill.hold_owner[line] == dut.u_fill.hold_owner[other]);
+      end
+      hold_mismatch |= (dut.u_fill.hold_state[line] > HOLD_MERGE);
+
+      // A busy line belongs to a live entry that is filled only once merged
+      if (dut.u_fill.hold_state[line] != HOLD_FREE) begin
+        hold_mismatch |= !dut.wr_alloc[dut.u_fill.hold_owner[line]] || dut.wr_issued[dut.u_fill.hold_owner[line]];
+        hold_mismatch |= (dut.u_fill.hold_state[line] != HOLD_MERGE) && dut.wr_filled[dut.u_fill.hold_owner[line]];
+      end
+
+      // A line waits for its fill read from the pick until the data returns
+      hold_mismatch |= (dut.u_fill.hold_state[line] == HOLD_READ)
+                     && !((pick_fill_q && (pick_q.entry[WR_IDX_W-1:0] == dut.u_fill.hold_owner[line]))
+                          || (queue_slot_rtag_valid && (queue_slot_rtag.kind == LMC_RET_FILL)
+                              && (queue_slot_rtag.index == LMC_TAG_IDX_W'(line)))
+                          || fill_outstanding_q[line]);
+      hold_mismatch |= queue_slot_rtag_valid && (queue_slot_rtag.kind == LMC_RET_FILL)
+                     && (queue_slot_rtag.index == LMC_TAG_IDX_W'(line)) && (dut.u_fill.hold_state[line] != HOLD_READ);
+      hold_mismatch |= queue_slot_rtag_valid && (queue_slot_rtag.kind == LMC_RET_FILL)
+                     && (queue_slot_rtag.index == LMC_TAG_IDX_W'(line)) && fill_outstanding_q[line];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && !first_q) begin
+      // Read entries against the issue register
+      for (int unsigned entry = 0; entry < RD_ENTRIES; entry++) begin
+        assert (!(dut.rd_alloc[entry] && dut.rd_picked[entry])
+                || (pick_read_q && (pick_q.entry == LMC_WR_IDX_W'(entry))));
+        assert (!(dut.rd_alloc[entry] && dut.rd_picked[entry]) || (!dut.rd_fwd[entry] && !dut.rd_drop[entry]));
+        assert (!(dut.rd_alloc[entry] && dut.rd_fwd[entry]) || !dut.rd_drop[entry]);
+        assert (!dut.rd_alloc[entry] || (dut.rd_tag[entry].kind != LMC_RET_FILL));
+      end
+      assert (!pick_read_q || ((pick_q.entry < LMC_WR_IDX_W'(RD_ENTRIES))
+                               && dut.rd_alloc[pick_q.entry[RD_IDX_W-1:0]]
+                               && dut.rd_picked[pick_q.entry[RD_IDX_W-1:0]]));
+
+      // Write entries against the issue register
+      for (int unsigned entry = 0; entry < WR_ENTRIES; entry++) begin
+        assert (!(dut.wr_alloc[entry] && (dut.wr_picked[entry] || dut.wr_issued[entry]))
+                || (!dut.wr_needs_fill[entry] && !dut.wr_waw[entry] && !dut.entry_hold[entry]));
+        assert (!(dut.wr_alloc[entry] && dut.wr_picked[entry] && !dut.wr_issued[entry])
+                || (pick_write_q && (pick_q.entry == LMC_WR_IDX_W'(entry))));
+      end
+      assert (!pick_write_q || ((pick_q.entry < LMC_WR_IDX_W'(WR_ENTRIES))
+                                && dut.wr_alloc[pick_q.entry[WR_IDX_W-1:0]]
+                                && dut.wr_picked[pick_q.entry[WR_IDX_W-1:0]]
+                                && !dut.wr_issued[pick_q.entry[WR_IDX_W-1:0]]
+                                && !dut.wr_needs_fill[pick_q.entry[WR_IDX_W-1:0]]));
+      assert (!pick_fill_q || ((pick_q.entry < LMC_WR_IDX_W'(WR_ENTRIES))
+                               && dut.entry_hold[pick_q.entry[WR_IDX_W-1:0]]
+                               && (dut.u_fill.hold_state[dut.entry_line[pick_q.entry[WR_IDX_W-1:0]]] == HOLD_READ)));
+      assert (!(queue_slot_rtag_valid && (queue_slot_rtag.kind == LMC_RET_FILL))
+              || (queue_slot_rtag.index < LMC_TAG_IDX_W'(FILL_TAGS)));
+      assert (((late_free - 1'b1) & late_free) == '0);
+
+      // Free entry registers, counts and ordering tables
+      assert (!dut.rd_free_valid || !dut.rd_alloc[dut.queue_sched_rd_free]);
+      assert (!dut.wr_free_valid || !dut.wr_alloc[dut.wr_first_free_index]);
+      assert (!pin_mismatch);
+      assert (!war_mismatch);
+      assert (!open_conflict);
+      assert (!newest_conflict);
+      assert (!view_mismatch);
+
+      // A waiting mirror half is a plain write
+      assert (!dut.mirror_valid_q
+              || (((dut.mirror_req_q.kind == LMC_REQ_HOST_WR) || (dut.mirror_req_q.kind == LMC_REQ_COPY_WR))
+                  && !dut.mirror_req_q.mirror));
+
+      // Forward queue fills from slot 0 and holds at most two lines
+      assert (!dut.u_forward.fifo_valid[1] || dut.u_forward.fifo_valid[0]);
+      assert (!(dut.u_forward.fifo_valid[1] && dut.u_forward.stage_valid_m1));
+
+      // Holding lines
+      assert (!hold_mismatch);
+    end
+  end
+
   // Conservation properties
   always_ff @(posedge clk) begin
     if (rst_n && !first_q) begin

@@ -1,12 +1,12 @@
 # Two read and two write entries, 16 lines
-# Bounded proof from reset, 24 cycles deep
+# Unbounded proof by k-induction over 8 cycles
 
 [options]
-mode bmc
-depth 24
+mode prove
+depth 8
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang --top lmc_queue_formal lmc_pkg.sv lmc_ram_1r1w.sv lmc_queue_rr_arbiter.sv lmc_queue_age_matrix.sv lmc_queue_row_track.sv lmc_queue_rd_entries.sv lmc_queue_wr_entries.sv lmc_queue_fill.sv lmc_queue_forward.sv lmc_queue_data_buffer.sv lmc_cmd_queue.sv lmc_queue_formal.sv
