@@ -41,6 +41,7 @@ module lmc_cmd_queue_checker
     input logic                      accept,
     input logic                      enq_valid,
     input logic                      mirror_valid_q,
+    input lmc_req_t                  mirror_req_q,
     input logic                      rd_ready_q,
     input logic                      wr_ready_q,
     input logic                      rd_free_valid,
@@ -62,12 +63,14 @@ module lmc_cmd_queue_checker
     input logic           [RD_ENTRIES-1:0]               rd_war,
     input logic           [RD_ENTRIES-1:0]               rd_picked,
     input logic           [RD_ENTRIES-1:0][WR_IDX_W-1:0] rd_link,
+    input lmc_ret_tag_t   [RD_ENTRIES-1:0]               rd_tag,
     input logic           [WR_ENTRIES-1:0]               wr_alloc,
     input logic           [WR_ENTRIES-1:0]               wr_live,
     input logic           [WR_ENTRIES-1:0]               wr_newest,
     input logic           [WR_ENTRIES-1:0]               wr_picked,
     input logic           [WR_ENTRIES-1:0]               wr_issued,
     input logic           [WR_ENTRIES-1:0]               wr_waw,
+    input logic           [WR_ENTRIES-1:0][WR_IDX_W-1:0] wr_waw_index,
     input logic           [WR_ENTRIES-1:0]               entry_hold,
     input logic           [WR_ENTRIES-1:0]               entry_fill_ready,
     input logic                                          fwd_busy,
@@ -109,6 +112,9 @@ module lmc_cmd_queue_checker
   logic [              31:0] reads_retired;
   logic                      fill_forward_source_complete;
   logic                      view_mismatch;
+  logic                      chain_broken;
+  logic                      settled_broken;
+  logic                      fill_tag_held;
 
   // One open and one newest entry per line
   always_comb begin
@@ -125,6 +131,60 @@ module lmc_cmd_queue_checker
             open_conflict = 1'b1;
           end
         end
+      end
+    end
+  end
+
+  // Entries of one line form a chain, each waiting for the one before
+  always_comb begin
+    chain_broken = 1'b0;
+    for (int entry = 0; entry < WR_ENTRIES; entry++) begin
+      logic successor;
+      successor = 1'b0;
+      for (int other = 0; other < WR_ENTRIES; other++) begin
+        if ((other != entry) && wr_live[other] && wr_waw[other] &&
+            (wr_waw_index[other] == WR_IDX_W'(entry))) begin
+          successor = 1'b1;
+        end
+      end
+      if (wr_live[entry] && !wr_newest[entry] && !successor) begin
+        chain_broken = 1'b1;
+      end
+      if (wr_alloc[entry] && wr_waw[entry] &&
+          ((wr_waw_index[entry] == WR_IDX_W'(entry)) || !wr_live[wr_waw_index[entry]] ||
+           (wr_addr[wr_waw_index[entry]] != wr_addr[entry]))) begin
+        chain_broken = 1'b1;
+      end
+    end
+  end
+
+  // Selected and issued entries wait for nothing, and only live entries own counts
+  always_comb begin
+    settled_broken = 1'b0;
+    fill_tag_held  = 1'b0;
+    for (int entry = 0; entry < WR_ENTRIES; entry++) begin
+      if (wr_alloc[entry] && (wr_picked[entry] || wr_issued[entry]) &&
+          (wr_needs_fill[entry] || wr_waw[entry] || entry_hold[entry] ||
+           (wr_war_count[entry] != '0))) begin
+        settled_broken = 1'b1;
+      end
+      if (!wr_alloc[entry] &&
+          ((wr_pin_count[entry] != '0) || (wr_war_count[entry] != '0) || entry_hold[entry])) begin
+        settled_broken = 1'b1;
+      end
+      if (wr_alloc[entry] && wr_picked[entry] && !wr_issued[entry] &&
+          !(issue_wr && (issue_index == WR_IDX_W'(entry)))) begin
+        settled_broken = 1'b1;
+      end
+    end
+    for (int entry = 0; entry < RD_ENTRIES; entry++) begin
+      if (rd_alloc[entry] && (rd_tag[entry].kind == LMC_RET_FILL)) begin
+        fill_tag_held = 1'b1;
+      end
+      if (rd_alloc[entry] && rd_picked[entry] &&
+          (rd_fwd[entry] || rd_drop[entry] || !issue_rd ||
+           (sched_all_cmd.col_entry[RD_IDX_W-1:0] != RD_IDX_W'(entry)))) begin
+        settled_broken = 1'b1;
       end
     end
   end
@@ -296,6 +356,20 @@ module lmc_cmd_queue_checker
 
   a_war_count :
   assert property (@(posedge clk) disable iff (!rst_n) !war_mismatch);
+
+  a_line_chain :
+  assert property (@(posedge clk) disable iff (!rst_n) !chain_broken);
+
+  a_picked_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) !settled_broken);
+
+  a_read_tag_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) !fill_tag_held);
+
+  a_mirror_plain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mirror_valid_q |-> !mirror_req_q.mirror &&
+                       ((mirror_req_q.kind == LMC_REQ_HOST_WR) || (mirror_req_q.kind == LMC_REQ_COPY_WR)));
 
   a_merge_open :
   assert property (@(posedge clk) disable iff (!rst_n)
