@@ -133,7 +133,7 @@ with `JOBS=2 make formal`, which took 9 minutes 58 seconds for all 20 runs.
 | Slot exclusivity: bursts admitted by the slot engine never share a lane, every beat lies in a slot of its own layer, and the direction gaps hold | `slot_exclusive`, `_half`, `_merged`, `_merged_half` | abc pdr | proved | 14 to 23 s each |
 | Column rule of the scheduler at 2+2 entries: a column command goes only to a layer admitted in the cycle before, and back-to-back column commands keep their direction and change layer (merged, never back to back at half rate) | `sched_column_rule` | abc pdr | proved | 69 s |
 | The slot engine drives write lanes and expects read beats exactly where the reference placement puts them | `slot_placement`, `_half`, `_merged`, `_merged_half` | abc bmc3 | bounded, 72 cycles | 112 to 210 s each |
-| Queue conservation at 2+2 entries: every accepted read is in exactly one place until it issues or is forwarded, a write is never lost or issued twice, occupancy counts match | `queue_conservation` | abc bmc3 | bounded, 24 cycles | 256 s |
+| Queue conservation at 2+2 entries: every accepted read is in exactly one place until it issues or is forwarded, a write is never lost or issued twice, occupancy counts match | `queue_conservation` | smtbmc yices, k-induction over 8 cycles | proved | 64 s |
 | Commit point of the sequencer: an apply lasts one cycle, only while a commit is pending and only at the safe point of its groups | `commit` | abc pdr | proved | 4 s |
 | Shadow commit of the register block: the map, policy and select groups change only at the edge after an apply or `INIT.START`, each changed group takes its shadow there and the others keep their value, and a timing set changes only at `COMMIT.GO` while inactive | `commit_config` | smtbmc yices, k-induction | proved | 5 s |
 
@@ -141,16 +141,42 @@ The slot harnesses take the scheduler's column rule as an assumption, and
 `sched_column_rule` proves that rule on `lmc_scheduler` with free queue,
 bank and slot inputs. Those inputs are constrained only by the queue's
 contract that an entry keeps its address while it stays valid and that the
-age matrix orders every pair of valid entries. The commit point is proved in
-two harnesses that rely on each other. The sequencer harness assumes that a
-pending commit is held until its apply and that the timing sets keep their
-rates while a commit is pending or a switch runs, which `commit_config`
-proves. `commit_config` assumes that the sequencer applies only while a
-commit is pending and never in two cycles in a row, which `commit` proves.
+age matrix orders every pair of valid entries. The slot proofs cover the
+engine's admission, that is, the lanes that the reference placement gives
+every admitted burst. Whether the engine then drives and expects its beats in
+exactly those lanes is the bounded `slot_placement` check.
+
+The queue proof needs invariants beside the conservation properties, because
+induction may start from any state in which the assertions hold. They are
+asserted in `lmc_queue_formal` and proved with the rest:
+
+- A selected read or write entry is the one in the issue register. A
+  selected or issued write needs no fill, waits for no older entry and holds
+  no fill line.
+- Pin and read-wait counts equal the read entries that cause them, and no
+  read waits on a free, selected or issued write entry.
+- A live write entry that is not the newest of its line has a live
+  successor waiting for it, and an entry waits only behind a live entry of
+  its own line.
+- The scheduler view of every entry matches its flags.
+- A busy fill line belongs to a live entry, and a line waits for its fill
+  data exactly while its fill read is picked, issued or outstanding.
+- The forward queue fills from its head, and a waiting mirror half is a
+  plain write.
+
+The commit point is proved in two harnesses that rely on each other. The
+sequencer harness assumes that a pending commit is held until its apply and
+that the timing sets keep their rates while a commit is pending or a switch
+runs, which `commit_config` proves. `commit_config` assumes that the
+sequencer applies only while a commit is pending and never in two cycles in
+a row, which `commit` proves.
 
 The same properties run as concurrent assertions in every Verilator test
 that contains the unit, in `lmc_slot_engine_checker`,
-`lmc_cmd_queue_checker`, `lmc_reconfig_seq_checker` and `lmc_regs_checker`.
+`lmc_scheduler_checker` (the column rule, `a_col_*`),
+`lmc_cmd_queue_checker` (with the queue invariants above that can be seen
+from the queue's own signals), `lmc_reconfig_seq_checker` and
+`lmc_regs_checker`.
 
 ## Known issues
 
@@ -185,17 +211,12 @@ every suite and are reported as `KNOWN`, not counted as failures.
   the scheduler in some direct runs, and the flow run of the scheduler takes
   over 30 minutes. `lmc_top` has not been synthesized, and only
   `lmc_refresh_power` has been laid out.
-- The queue accepts a request only while both queues keep a free entry, so the
-  read and write queues are never full at the same time. This was seen in the
-  queue's formal harness and not analysed further.
-- The slot engine's lane placement and queue conservation are bounded
-  checks (72 and 24 cycles), not proofs. The placement needs invariants that
-  tie the engine's beat calendars to the command history. abc pdr was
-  stopped undecided after 13 minutes on the full slot harness and after 20
-  minutes on the queue harness.
-- The scheduler's column rule is not yet a concurrent assertion in the
-  scheduler checker. The slot engine checker asserts the admission half of it
-  (`a_issue_admitted`).
+- The slot engine's lane placement is a bounded check (72 cycles), not a
+  proof. It needs invariants that tie the write calendar, the beat ring and
+  the read expectations to the command history entry by entry. abc pdr was
+  stopped undecided after 13 minutes on the full slot harness, and
+  k-induction over 20 cycles on the write half alone gave no answer within
+  8 minutes.
 - Not yet covered by top-level tests, though built and covered by unit tests:
   the timing-set and rate switch, live row sparing, and two controllers on
   one APB bus. No coverage is collected yet.
