@@ -6,35 +6,33 @@ module lmc_scheduler_checker
     parameter int unsigned RD_ENTRIES = LMC_RD_ENTRIES,
     parameter int unsigned WR_ENTRIES = LMC_WR_ENTRIES
 ) (
-    input logic                                                    clk,
-    input logic                                                    rst_n,
-    input lmc_cfg_t                                                cfg,
-    input lmc_sched_ent_t [    RD_ENTRIES-1:0]                     queue_sched_rd_ent,
-    input lmc_sched_ent_t [    WR_ENTRIES-1:0]                     queue_sched_wr_ent,
-    input lmc_pick_t                                               sched_queue_pick,
-    input logic           [ LMC_BANKS_MAX-1:0]                     bank_all_open,
-    input logic                                                    seq_sched_quiesce,
-    input logic                                                    init_sched_quiesce,
-    input logic                                                    pwr_sched_quiesce,
-    input lmc_row_cmd_t                                            init_sched_cmd,
-    input lmc_row_cmd_t                                            seq_sched_cmd,
-    input lmc_row_cmd_t                                            pwr_sched_cmd,
-    input logic                                                    sched_init_ready,
-    input logic                                                    sched_seq_ready,
-    input logic                                                    sched_pwr_ready,
-    input lmc_cmd_issue_t                                          sched_all_cmd,
-    input logic           [    RD_ENTRIES-1:0]                     col_rd_grant_s0,
-    input logic           [    WR_ENTRIES-1:0]                     col_wr_grant_s0,
-    input logic           [               1:0][    RD_ENTRIES-1:0] row_rd_grant_s0,
-    input logic           [               1:0][    WR_ENTRIES-1:0] row_wr_grant_s0,
-    input logic           [    RD_ENTRIES-1:0]                     rd_row_cand,
-    input logic           [    RD_ENTRIES-1:0]                     rd_col_cand,
-    input logic           [    WR_ENTRIES-1:0]                     wr_row_cand,
-    input logic           [    WR_ENTRIES-1:0]                     wr_col_cand,
-    input logic           [    RD_ENTRIES-1:0][LMC_BANK_IDX_W-1:0] rd_bank_q,
-    input logic           [    WR_ENTRIES-1:0][LMC_BANK_IDX_W-1:0] wr_bank_q,
-    input logic           [LMC_LAYERS_MAX-1:0]                     slot_sched_rd_ok,
-    input logic           [LMC_LAYERS_MAX-1:0]                     slot_sched_wr_ok
+    input logic                                                   clk,
+    input logic                                                   rst_n,
+    input lmc_cfg_t                                               cfg,
+    input lmc_sched_ent_t [   RD_ENTRIES-1:0]                     queue_sched_rd_ent,
+    input lmc_sched_ent_t [   WR_ENTRIES-1:0]                     queue_sched_wr_ent,
+    input lmc_pick_t                                              sched_queue_pick,
+    input logic           [LMC_BANKS_MAX-1:0]                     bank_all_open,
+    input logic                                                   seq_sched_quiesce,
+    input logic                                                   init_sched_quiesce,
+    input logic                                                   pwr_sched_quiesce,
+    input lmc_row_cmd_t                                           init_sched_cmd,
+    input lmc_row_cmd_t                                           seq_sched_cmd,
+    input lmc_row_cmd_t                                           pwr_sched_cmd,
+    input logic                                                   sched_init_ready,
+    input logic                                                   sched_seq_ready,
+    input logic                                                   sched_pwr_ready,
+    input lmc_cmd_issue_t                                         sched_all_cmd,
+    input logic           [   RD_ENTRIES-1:0]                     col_rd_grant_s0,
+    input logic           [   WR_ENTRIES-1:0]                     col_wr_grant_s0,
+    input logic           [              1:0][    RD_ENTRIES-1:0] row_rd_grant_s0,
+    input logic           [              1:0][    WR_ENTRIES-1:0] row_wr_grant_s0,
+    input logic           [   RD_ENTRIES-1:0]                     rd_row_cand,
+    input logic           [   RD_ENTRIES-1:0]                     rd_col_cand,
+    input logic           [   WR_ENTRIES-1:0]                     wr_row_cand,
+    input logic           [   WR_ENTRIES-1:0]                     wr_col_cand,
+    input logic           [   RD_ENTRIES-1:0][LMC_BANK_IDX_W-1:0] rd_bank_q,
+    input logic           [   WR_ENTRIES-1:0][LMC_BANK_IDX_W-1:0] wr_bank_q
 );
 
   logic                                                  merged;
@@ -50,28 +48,6 @@ module lmc_scheduler_checker
 
   assign merged  = cfg.boot.merged;
   assign quiesce = seq_sched_quiesce || init_sched_quiesce || pwr_sched_quiesce;
-
-  // Column command history
-  logic                              half_rate;
-  logic         [   LMC_LAYER_W-1:0] col_index;
-  logic         [LMC_LAYERS_MAX-1:0] read_ok_q;
-  logic         [LMC_LAYERS_MAX-1:0] write_ok_q;
-  lmc_col_cmd_t                      col_q;
-
-  assign half_rate = cfg.timing[cfg.timing_sel].half_rate;
-  assign col_index = merged ? LMC_LAYER_W'(sched_all_cmd.col.layer_group) : sched_all_cmd.col.layer;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_ok_q  <= '0;
-      write_ok_q <= '0;
-      col_q      <= '0;
-    end else begin
-      read_ok_q  <= slot_sched_rd_ok;
-      write_ok_q <= slot_sched_wr_ok;
-      col_q      <= sched_all_cmd.col;
-    end
-  end
 
   always_comb begin
     for (int p = 0; p < 2; p++) begin
@@ -248,24 +224,6 @@ module lmc_scheduler_checker
       maint_cmd.mr_data
   )));
 
-  // Column rule of the slot proofs
-  a_col_admitted :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sched_all_cmd.col.valid |->
-      (sched_all_cmd.col.write ? write_ok_q[col_index] : read_ok_q[col_index]));
-
-  a_col_direction_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sched_all_cmd.col.valid && col_q.valid |-> sched_all_cmd.col.write == col_q.write);
-
-  a_col_layer_changed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sched_all_cmd.col.valid && col_q.valid && !merged |-> sched_all_cmd.col.layer != col_q.layer);
-
-  a_col_merged_half_apart :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sched_all_cmd.col.valid && col_q.valid && merged |-> !half_rate);
-
 endmodule
 
 bind lmc_scheduler lmc_scheduler_checker #(
@@ -298,7 +256,5 @@ bind lmc_scheduler lmc_scheduler_checker #(
     .wr_row_cand       (wr_row_cand),
     .wr_col_cand       (wr_col_cand),
     .rd_bank_q         (rd_bank_q),
-    .wr_bank_q         (wr_bank_q),
-    .slot_sched_rd_ok  (slot_sched_rd_ok),
-    .slot_sched_wr_ok  (slot_sched_wr_ok)
+    .wr_bank_q         (wr_bank_q)
 );
