@@ -173,7 +173,6 @@ a row, which `commit` proves.
 
 The same properties run as concurrent assertions in every Verilator test
 that contains the unit, in `lmc_slot_engine_checker`,
-`lmc_scheduler_checker` (the column rule, `a_col_*`),
 `lmc_cmd_queue_checker` (with the queue invariants above that can be seen
 from the queue's own signals), `lmc_reconfig_seq_checker` and
 `lmc_regs_checker`.
@@ -211,12 +210,18 @@ every suite and are reported as `KNOWN`, not counted as failures.
   the scheduler in some direct runs, and the flow run of the scheduler takes
   over 30 minutes. `lmc_top` has not been synthesized, and only
   `lmc_refresh_power` has been laid out.
+- The scheduler's column rule is not yet a concurrent assertion in the
+  scheduler checker. The slot engine checker asserts the admission half of it
+  (`a_issue_admitted`).
 - The slot engine's lane placement is a bounded check (72 cycles), not a
   proof. It needs invariants that tie the write calendar, the beat ring and
   the read expectations to the command history entry by entry. abc pdr was
-  stopped undecided after 13 minutes on the full slot harness, and
-  k-induction over 20 cycles on the write half alone gave no answer within
-  8 minutes.
+  stopped undecided after 13 minutes on the full slot harness. For the
+  write half alone, k-induction over 20 cycles gave no answer within 8
+  minutes, and over 4 cycles with the write calendar and beat ring tied to
+  the command history it was still not inductive, because the harness's own
+  direction-gap tracker then needs the same treatment. One such attempt takes
+  about 10 minutes.
 - Not yet covered by top-level tests, though built and covered by unit tests:
   the timing-set and rate switch, live row sparing, and two controllers on
   one APB bus. No coverage is collected yet.
