@@ -6,7 +6,8 @@ The architecture was reviewed before design work by working concrete cases
 through it. Every finding below was shown with a failing case and was fixed in
 the architecture before the RTL was written. The R rows and the two notes come
 from the review of the plan, the S rows from a second review of the revised
-plan. The last column names the test or run that covers each case. Top-level
+plan, and rows R13 onward from a review of the revision that followed the
+first synthesis. The last column names the test or run that covers each case. Top-level
 tests are named as in the test list, unit tests by their unit.
 
 .. list-table::
@@ -113,6 +114,63 @@ tests are named as in the test list, unit tests by their unit.
        Unit-by-unit pnr at 16 plus 16 entries, full-size synthesis.
      - Cell counts of the queue alone (Yosys), full-size ``make synth``
        not yet run
+   * - R13
+     - Stage 2 masks only the bank of the command in the issue register. Two
+       reads to different banks of one layer, picked in consecutive cycles,
+       share that layer's slots. ACTs to one layer break tRRD the same way,
+       merged reads break tCCD_L, and a read follows a write inside tWTR.
+     - Illegal command
+     - Stage 2 masks every scope in which the issued command starts a rule:
+       its bank, its layer for ACT, REFPB and an independent column command,
+       its bank group in the merged rank, and the whole channel for
+       channel-wide commands. A column command also masks every column
+       candidate of the other direction.
+     - Stack-model checks in ``random_indep4``, ``random_indep8``,
+       ``random_merged4``, ``random_merged8``, ``random_indep2_half`` and
+       ``random_merged4_half``, checker assertion ``a_col_back_to_back``,
+       scheduler unit test (phases with back-to-back candidates to one layer,
+       one bank and the merged rank, against a cycle-exact reference)
+   * - R14
+     - A write entry is a scheduler candidate while a host write to another
+       word of its line merges into it in the cycle it is selected. The write
+       command reads the line before the new word lands, the entry frees, and
+       the new bytes are lost after their B response.
+     - Data corruption
+     - An entry closes to merging for good from the first cycle the scheduler
+       may select it (``sched_queue_wr_closed``), for its write or its fill
+       read.
+     - queue unit test (partial writes to a line in every cycle around its
+       selection under write drain), checker assertion that no merge meets a
+       selectable entry. The top-level test with the stage-1 pipeline full is
+       still owed
+   * - R15
+     - With the write queue full, a host write to a row under copy is held and
+       a copy read of the same line passes it into the read queue. The read
+       misses the write, and the spare row gets the old line.
+     - Data corruption
+     - A request passes a held request of the other direction only when their
+       lines differ, a mirrored write counting both its rows.
+     - address map unit test (one direction full, same-line requests behind a
+       held one, every handover checked against the rule). The top-level test
+       of sparing with the write queue full is still owed
+   * - R16
+     - Occupancy counters that move by one miss a cycle with two frees, drift
+       upwards, and stall the port at 64 over an empty queue.
+     - Hang
+     - Counts add the allocations and subtract every free of the cycle.
+     - queue checker assertion that each count equals the allocated entries,
+       in every test that contains the queue. Queue unit test of a pinned
+       forward freeing beside an issue in one cycle
+   * - R17
+     - From power-down with eight independent layers, a fast path that offers
+       an idle read once on stage-1 readiness either breaks tXP or falls back
+       to the queue, 13 to 14 cycles beyond RL.
+     - Target missed or illegal command
+     - The fast path uses the readiness registered for the current pick and
+       offers the read again until stage 1 holds it.
+     - ``perf_read_latency`` (from power-down, every full-rate
+       configuration), scheduler unit test (idle phases in four
+       organizations)
    * - N1
      - Host writes that keep hitting a column whose copy is in flight restart
        its copy without end.

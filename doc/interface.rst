@@ -804,6 +804,13 @@ cycle ``c``). After a read beat in slot ``n`` no write beat may use slots
 slots ``n + 1`` to ``n + G_wr``. G_rw and G_wr are timing-set fields counted in
 slots, and beats of one direction need no gap.
 
+Bursts of the two directions also keep the order of their column commands on
+the bus. A burst is placed only when its first slot lies more than the gap
+beyond the last beat of every burst of the other direction presented before
+it. Because WL is shorter than RL, a WR after an RD waits until the read's last
+beat lies G_rw slots or more before the write's first slot, even where the
+write burst would fit ahead of the read beats.
+
 DRAM timing
 ===========
 
@@ -937,11 +944,11 @@ Timing rules
      - channel
      - PRE or PREA of each bank
      - tRP
-   * - PDE, SRE
+   * - PDE, SRE, MRW
      - channel
      - RD to any layer
      - RL + D + 1
-   * - PDE, SRE
+   * - PDE, SRE, MRW
      - channel
      - WR to any layer
      - WL + D + 1
@@ -1117,14 +1124,22 @@ lowers the debt of every layer.
 
 The debt stays between -8 (eight refreshes pulled in) and 8 (eight postponed).
 A refresh is polite while the debt is between 1 and 4. A polite refresh waits
-until its bank (every bank of the layer for REFAB) has no queued request, and
-the controller may also pull a refresh in while the debt is between -7 and 0
-and the bank is idle. At a debt of 5 the refresh is forced. The scheduler then opens
-no new row in the bank and precharges it. Before it starts the refresh it
-first serves every queued request to that bank that would pass the age cap
-before the refresh ends, so a forced refresh cannot push a request past the
-bound in `Performance targets`_. Because forcing starts three intervals before
-the limit, that service still leaves the debt at 8 or below.
+until its bank (every bank of the layer for REFAB) has no request queued or in
+the address-map output register, and the controller may also pull a refresh
+in while the debt is between -7 and 0 and the bank is idle. A polite or
+pulled-in refresh of a layer (of the rank in the merged organization) is
+presented at least tRFCpb cycles after the previous refresh of that layer
+(tRFCab in all-bank mode). That spacing gives requests to the next bank at the
+refresh pointer time to reach the queue. At a debt of 5 the
+refresh is forced. The scheduler then opens no new row in the bank and
+precharges it. Before it starts the refresh it first serves the requests to
+that bank that were queued or in the address-map output register when the
+refresh became forced and that would pass the age cap before the refresh
+ends, so a forced refresh cannot push a request past the bound in
+`Performance targets`_. Requests that arrive later wait for the refresh, so a
+host that keeps the queue full cannot hold it off. Because forcing starts
+three intervals before the limit, that service still leaves the debt at 8 or
+below.
 
 While the channel is in self-refresh the stack refreshes itself, so every
 timer stops from the SRE cycle to the SRX cycle and every debt is held
@@ -1204,8 +1219,12 @@ side effect. Every register belongs to one commit class.
    * - Inactive timing set and its mode-register table
      - At once
    * - Address map (``MAP_*``)
-     - When the request pipeline and both queues are empty. ``AWREADY`` and
-       ``ARREADY`` are held low from the commit request until then
+     - The first cycle in which no request is in flight between the host port
+       and DRAM: no address accepted by the host port waits for the request
+       pipeline, the request pipeline and both queues are empty, and no fill
+       read, forward or scrub write-back is pending. ``AWREADY`` and
+       ``ARREADY`` are held low from the commit request until then. Commands
+       already issued to DRAM finish at the addresses they were issued with
    * - Timing-set select (``TIMING_SEL``)
      - Runs the switch sequence when ``SEL`` differs from the active select
        (see `Timing-set and rate switch`_)
@@ -1623,7 +1642,7 @@ Scheduler, refresh, power and scrub
      - ``SWITCH_AFTER``
      - 4
      - Column commands still allowed in the current direction once an entry
-       of the other direction is past the age cap
+       of the other direction is past the age cap or due for a forced refresh
    * -
      -
      - 31:28
@@ -1701,7 +1720,12 @@ Scheduler, refresh, power and scrub
 
 The scheduler enters write mode when the write-queue occupancy reaches
 ``WR_HIGH_MARK`` or when no read is ready and a write is, and leaves it at
-``WR_LOW_MARK`` or when no write is ready. The patrol scrub walks the block
+``WR_LOW_MARK`` or when no write is ready. It also changes direction
+``SWITCH_AFTER`` column commands after an entry of the other direction passes
+the age cap or becomes due for a forced refresh (it is in the refresh's
+snapshot and would pass the age cap before the refresh ends). It then keeps
+the new direction until every such entry has had its column command. The
+patrol scrub walks the block
 addresses from 0 to ``2^CAPACITY_LOG2 - 1`` and wraps, issuing one read every
 ``INTERVAL`` cycles.
 
@@ -2070,7 +2094,8 @@ Memory order
 
 Every access (one 64-byte line of a burst, see `AXI4 slave`_) takes one place
 in a single total order, the memory order, when it leaves the request
-pipeline. Host reads and writes, fill reads, scrub reads and write-backs, and
+pipeline. The order of places is the order in which accesses move from the
+request pipeline into the queues. Host reads and writes, fill reads, scrub reads and write-backs, and
 copy reads and writes all take places in it. Accesses that get DECERR take no
 place. The places obey these rules:
 
@@ -2177,6 +2202,15 @@ the set of allowed read results.
    * - Copy request behind a held write
      - Copy-engine requests bypass the held write, so the copy that releases it
        always proceeds. Host requests keep their order
+   * - Full queue
+     - A read waits only for a free read entry and a write only for a free
+       write entry. A request whose queue is full is held at the output of the
+       request pipeline. One request of the other direction may then take its
+       place ahead of the held one, but only when the two touch different lines
+       (a mirrored write touches its line in both rows). A request to the held
+       request's line waits behind it, so a copy read never overtakes an older
+       host write to its line. Requests of one direction never overtake each
+       other
    * - Swap
      - The sparing entry becomes valid in the cycle after the copy writes of
        all columns have taken their places. Every access that takes a place after that cycle goes
@@ -2244,9 +2278,9 @@ is a directed test.
 #. A scrub read is dropped when an unissued write entry holds its line. The
    write-back is dropped after a later host or mirror write to the line, or
    while a copy of its row runs, and it writes only the corrected words.
-#. An entry that the request in the enqueue stage matches is hidden from the
-   scheduler for that cycle, so a merge and a selection never meet on one
-   entry.
+#. A write entry is closed to merging for good from the first cycle in which
+   the scheduler may select it, for a write or for its fill read, so a merge
+   and a selection never meet on one entry.
 #. Two read-modify-writes of one entry in consecutive cycles see each other
    through a bypass of the write port.
 #. A fill taken from an older entry also reserves a holding line.

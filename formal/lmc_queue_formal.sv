@@ -366,6 +366,12 @@ module lmc_queue_formal
   assign pick_fill_q  = pick_q.valid && (pick_q.src == LMC_SRC_FILL);
   assign late_free    = dut.wr_alloc & dut.wr_issued & ~dut.wr_pinned;
 
+  lmc_sched_ent_t [WR_ENTRIES-1:0] wr_view_q;
+
+  always_ff @(posedge clk) begin
+    wr_view_q <= rst_n ? queue_sched_wr_ent : '0;
+  end
+
   always_comb begin
     pin_mismatch = 1'b0;
     war_mismatch = 1'b0;
@@ -517,6 +523,12 @@ module lmc_queue_formal
 
       // Holding lines
       assert (!hold_mismatch);
+
+      // A view entry keeps its fill flag while it stays valid, as the scheduler proof assumes
+      for (int unsigned entry = 0; entry < WR_ENTRIES; entry++) begin
+        assert (!(queue_sched_wr_ent[entry].valid && wr_view_q[entry].valid)
+                || (queue_sched_wr_ent[entry].fill == wr_view_q[entry].fill));
+      end
     end
   end
 

@@ -13,7 +13,12 @@ module lmc_sched_formal
   input lmc_sched_ent_t [WR_ENTRIES-1:0]                queue_sched_wr_ent,
   input logic           [RD_ENTRIES-1:0][RD_ENTRIES-1:0] queue_sched_rd_older,
   input logic           [WR_ENTRIES-1:0][WR_ENTRIES-1:0] queue_sched_wr_older,
+  input logic           [6:0]                           queue_sched_rd_count,
   input logic           [6:0]                           queue_sched_wr_count,
+  input logic           [$clog2(RD_ENTRIES)-1:0]        queue_sched_rd_free,
+  input lmc_req_t                                       map_queue_req,
+  input logic                                           map_queue_valid,
+  input logic                                           queue_map_rd_ready,
   input logic           [RD_ENTRIES-1:0]                queue_sched_rd_due,
   input logic           [WR_ENTRIES-1:0]                queue_sched_wr_due,
   input logic           [LMC_BANKS_MAX-1:0]             bank_sched_act_ok,
@@ -24,6 +29,7 @@ module lmc_sched_formal
   input logic           [LMC_LAYERS_MAX-1:0]            bank_sched_refab_ok,
   input logic           [15:0]                          bank_sched_chan_ok,
   input logic           [LMC_BANKS_MAX-1:0]             bank_all_open,
+  input logic [LMC_BANKS_MAX-1:0][LMC_ROW_W-1:0]        bank_all_open_row,
   input logic                                           bank_all_closed,
   input logic           [LMC_LAYERS_MAX-1:0]            slot_sched_rd_ok,
   input logic           [LMC_LAYERS_MAX-1:0]            slot_sched_wr_ok,
@@ -37,6 +43,7 @@ module lmc_sched_formal
 );
 
   lmc_pick_t      sched_queue_pick;
+  logic [WR_ENTRIES-1:0] sched_queue_wr_closed;
   logic           sched_pwr_ready;
   logic           sched_seq_ready;
   logic           sched_init_ready;
@@ -55,7 +62,13 @@ module lmc_sched_formal
     .queue_sched_wr_ent   (queue_sched_wr_ent),
     .queue_sched_rd_older (queue_sched_rd_older),
     .queue_sched_wr_older (queue_sched_wr_older),
+    .queue_sched_rd_count (queue_sched_rd_count),
     .queue_sched_wr_count (queue_sched_wr_count),
+    .queue_sched_rd_free  (queue_sched_rd_free),
+    .map_queue_req        (map_queue_req),
+    .map_queue_valid      (map_queue_valid),
+    .queue_map_rd_ready   (queue_map_rd_ready),
+    .sched_queue_wr_closed(sched_queue_wr_closed),
     .queue_sched_rd_due   (queue_sched_rd_due),
     .queue_sched_wr_due   (queue_sched_wr_due),
     .sched_queue_pick     (sched_queue_pick),
@@ -67,6 +80,7 @@ module lmc_sched_formal
     .bank_sched_refab_ok  (bank_sched_refab_ok),
     .bank_sched_chan_ok   (bank_sched_chan_ok),
     .bank_all_open        (bank_all_open),
+    .bank_all_open_row    (bank_all_open_row),
     .bank_all_closed      (bank_all_closed),
     .slot_sched_rd_ok     (slot_sched_rd_ok),
     .slot_sched_wr_ok     (slot_sched_wr_ok),
@@ -101,6 +115,8 @@ module lmc_sched_formal
   lmc_cfg_t                  cfg_q;
   logic [LMC_LAYERS_MAX-1:0] read_ok_q;
   logic [LMC_LAYERS_MAX-1:0] write_ok_q;
+  logic [LMC_LAYERS_MAX-1:0] read_ok_qq;
+  logic [LMC_LAYERS_MAX-1:0] write_ok_qq;
   lmc_col_cmd_t              col_q;
   lmc_sched_ent_t [RD_ENTRIES-1:0] rd_ent_q;
   lmc_sched_ent_t [WR_ENTRIES-1:0] wr_ent_q;
@@ -108,8 +124,10 @@ module lmc_sched_formal
   always_ff @(posedge clk) begin
     first_q    <= 1'b0;
     cfg_q      <= cfg;
-    read_ok_q  <= slot_sched_rd_ok;
-    write_ok_q <= slot_sched_wr_ok;
+    read_ok_q  <= rst_n ? slot_sched_rd_ok : '0;
+    write_ok_q <= rst_n ? slot_sched_wr_ok : '0;
+    read_ok_qq <= rst_n ? read_ok_q : '0;
+    write_ok_qq <= rst_n ? write_ok_q : '0;
     col_q      <= rst_n ? col : '0;
     rd_ent_q   <= rst_n ? queue_sched_rd_ent : '0;
     wr_ent_q   <= rst_n ? queue_sched_wr_ent : '0;
@@ -129,7 +147,7 @@ module lmc_sched_formal
   end
 
   // Queue view: valid entries name a bank of the two layers, layer 0 when
-  // merged, and an entry keeps its address while it stays valid
+  // merged, and an entry keeps its address and fill flag while it stays valid
   always_comb begin
     for (int unsigned entry = 0; entry < RD_ENTRIES; entry++) begin
       if (queue_sched_rd_ent[entry].valid && rd_ent_q[entry].valid) begin
@@ -148,6 +166,7 @@ module lmc_sched_formal
         assume (queue_sched_wr_ent[entry].bank == wr_ent_q[entry].bank);
         assume (queue_sched_wr_ent[entry].row == wr_ent_q[entry].row);
         assume (queue_sched_wr_ent[entry].col == wr_ent_q[entry].col);
+        assume (queue_sched_wr_ent[entry].fill == wr_ent_q[entry].fill);
       end
       if (queue_sched_wr_ent[entry].valid) begin
         assume (queue_sched_wr_ent[entry].bank[LMC_BANK_IDX_W-1:LMC_BANK_W+1] == '0);
@@ -180,8 +199,8 @@ module lmc_sched_formal
   // Column rule that the slot proofs assume
   always_ff @(posedge clk) begin
     if (rst_n && !first_q) begin
-      // A column command goes only where the slot engine admitted it a cycle earlier
-      assert (!col.valid || (col.write ? write_ok_q[col_index] : read_ok_q[col_index]));
+      // A column command goes only where the slot engine admitted it two cycles earlier
+      assert (!col.valid || (col.write ? write_ok_qq[col_index] : read_ok_qq[col_index]));
 
       // Back-to-back column commands keep their direction, change layer when
       // independent and are never back to back when merged at half rate

@@ -90,6 +90,8 @@ module lmc_slot_formal
   logic                      started_q;
   logic [LMC_LAYERS_MAX-1:0] read_ok_q;
   logic [LMC_LAYERS_MAX-1:0] write_ok_q;
+  logic [LMC_LAYERS_MAX-1:0] read_ok_qq;
+  logic [LMC_LAYERS_MAX-1:0] write_ok_qq;
   logic                      read_issued_q;
   logic                      write_issued_q;
   lmc_col_cmd_t              col_q;
@@ -98,8 +100,10 @@ module lmc_slot_formal
   always_ff @(posedge clk) begin
     first_q        <= 1'b0;
     started_q      <= (started_q || regs_init_start) && rst_n;
-    read_ok_q      <= slot_sched_rd_ok;
-    write_ok_q     <= slot_sched_wr_ok;
+    read_ok_q      <= rst_n ? slot_sched_rd_ok : '0;
+    write_ok_q     <= rst_n ? slot_sched_wr_ok : '0;
+    read_ok_qq <= rst_n ? read_ok_q : '0;
+    write_ok_qq <= rst_n ? write_ok_q : '0;
     read_issued_q  <= col.valid && !col.write;
     write_issued_q <= col.valid && col.write;
     col_q          <= rst_n ? col : '0;
@@ -126,8 +130,8 @@ module lmc_slot_formal
   // Scheduler and queue rules
   //
   // Initialization starts once. A column command goes only to a layer, or
-  // merged group, that the slot engine admitted in the previous cycle. The
-  // readiness does not count the command of the cycle before, so the
+  // merged group, that the slot engine admitted two cycles before. That
+  // admission does not count the command of the cycle in between, so the
   // scheduler keeps the direction after a column command and moves to the
   // other layer, or waits a cycle in merged half-rate operation. The queue
   // answers every command with a line or a tag in the next cycle.
@@ -136,7 +140,7 @@ module lmc_slot_formal
       assume (!regs_init_start);
     end
     if (col.valid) begin
-      assume (col.write ? write_ok_q[col_index] : read_ok_q[col_index]);
+      assume (col.write ? write_ok_qq[col_index] : read_ok_qq[col_index]);
     end
     if (col.valid && col_q.valid) begin
       assume (col.write == col_q.write);

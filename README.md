@@ -176,23 +176,29 @@ a row, which `commit` proves.
 
 The same properties run as concurrent assertions in every Verilator test
 that contains the unit, in `lmc_slot_engine_checker`,
-`lmc_cmd_queue_checker` (with the queue invariants above that can be seen
-from the queue's own signals), `lmc_reconfig_seq_checker` and
-`lmc_regs_checker`.
+`lmc_scheduler_checker` (the column rule, `a_col_back_to_back` and
+`a_col_admitted`), `lmc_cmd_queue_checker` (with the queue invariants above
+that can be seen from the queue's own signals), `lmc_reconfig_seq_checker`
+and `lmc_regs_checker`.
 
 ## Known issues
 
 Tests that fail today are listed in `dv/tests/known_failures.txt`. They run in
 every suite and are reported as `KNOWN`, not counted as failures.
 
-- `sched_refresh_age_cap` fails: a request to a bank near a refresh waits 136
-  cycles against the bound of `AGE_CAP` + 64 = 128. After a forced refresh the
-  polite REFPBs of a layer go out every two to three cycles, and each new
-  pointer bank's reads are still in the request pipeline, so they pile up on
-  one layer. A minimum gap between polite refreshes, or counting requests in
-  the address-map stage as queued, would fix it. Neither is specified yet.
-- `refresh_all_bank_mode` fails for the same reason around all-bank
-  refreshes (312 cycles against 192 seen with four merged layers).
+- `sched_refresh_age_cap` fails: a read to the bank at the refresh pointer
+  waits 141 cycles against the bound of `AGE_CAP` + 64 = 128. The scheduler
+  now counts the request in the address-map output register as queued and
+  serves only the snapshot of a forced refresh first, but the test still sees
+  polite refreshes go to a bank with requests that arrived four or more cycles
+  before, and the long waits occur with no refresh to the read's own bank.
+- `refresh_all_bank_mode` fails around all-bank refreshes: reads wait 220 and
+  writes 224 cycles against 192 with four independent layers, 286 and 342
+  with four merged layers.
+- The slot-engine unit test is listed while its testbench moves to the
+  look-ahead readiness. Its rule checks against the model pass.
+- `scrub_under_traffic` fails on the address-map checker assertion
+  `a_internal_needs_room` since the per-direction queue ready was merged.
 - Read latency with eight independent layers at full rate is 13 cycles, one
   above the requirement (four independent layers give 9 against a budget of
   8). The architecture's budget assumes tXP is hidden, but PDX reaches the PHY
@@ -213,9 +219,6 @@ every suite and are reported as `KNOWN`, not counted as failures.
   the scheduler in some direct runs, and the flow run of the scheduler takes
   over 30 minutes. `lmc_top` has not been synthesized, and only
   `lmc_refresh_power` has been laid out.
-- The scheduler's column rule is not yet a concurrent assertion in the
-  scheduler checker. The slot engine checker asserts the admission half of it
-  (`a_issue_admitted`).
 - The slot engine's lane placement is a bounded check (72 cycles), not a
   proof. It needs invariants that tie the write calendar, the beat ring and
   the read expectations to the command history entry by entry. abc pdr was
@@ -228,8 +231,6 @@ every suite and are reported as `KNOWN`, not counted as failures.
 - Not yet covered by top-level tests, though built and covered by unit tests:
   the timing-set and rate switch, live row sparing, and two controllers on
   one APB bus. No coverage is collected yet.
-- The bank engine is one cycle more conservative than the specification for
-  write recovery and write-to-read, and applies tCCD across directions.
 - The queue is about 177,000 cells at full size, three times the plan's
   estimate, and the slot engine about 128,000.
 - The mutants run against unit tests only. CI takes longer than the
