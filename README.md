@@ -125,26 +125,27 @@ banks and prints one result line per run. A proof is an unbounded result of
 abc pdr or of k-induction with smtbmc. A bounded check starts from reset and
 holds only up to its depth. Each harness also has a cover run that must reach
 every cover point. A run that fails, ends undecided or passes the time limit
-(`FORMAL_TIMEOUT`, 600 s) counts as failed. The times below were measured
-with `JOBS=2 make formal` on a machine shared with other builds, which took
-11 minutes 52 seconds for all 20 runs. The times of `slot_exclusive`,
-`slot_placement_merged` and `slot_placement_merged_half` come from a second
-run of each alone.
+(`FORMAL_TIMEOUT`, 600 s) counts as failed. The times below come from
+running each file alone with `sby` on the current RTL, several at a time on a
+machine shared with other builds. The last full `JOBS=2 make formal`, taken
+before the two-stage scheduler was merged, took 11 minutes 52 seconds for all
+20 runs.
 
 | Property | Runs | Engine | Result | Time |
 |---|---|---|---|---|
-| Slot exclusivity: bursts admitted by the slot engine never share a lane, every beat lies in a slot of its own layer, and the direction gaps hold | `slot_exclusive`, `_half`, `_merged`, `_merged_half` | abc pdr | proved | 19 to 40 s each |
-| Column rule of the scheduler at 2+2 entries: a column command goes only to a layer admitted in the cycle before, and back-to-back column commands keep their direction and change layer (merged, never back to back at half rate) | `sched_column_rule` | abc pdr | proved | 88 s |
+| Slot exclusivity: bursts admitted by the slot engine never share a lane, every beat lies in a slot of its own layer, and the direction gaps hold | `slot_exclusive`, `_half`, `_merged`, `_merged_half` | abc pdr | proved | 36 to 89 s each |
+| Column rule of the scheduler at 2+2 entries: a column command goes only to a layer that the slot engine admitted two cycles before, and back-to-back column commands keep their direction and change layer (merged, never back to back at half rate) | `sched_column_rule` | abc pdr | proved | 214 s |
 | The slot engine drives write lanes and expects read beats exactly where the reference placement puts them | `slot_placement`, `_half`, `_merged`, `_merged_half` | abc bmc3 | bounded, 72 cycles | 163 to 344 s each |
-| Queue conservation at 2+2 entries: every accepted read is in exactly one place until it issues or is forwarded, a write is never lost or issued twice, occupancy counts match | `queue_conservation` | smtbmc yices, k-induction over 8 cycles | proved | 47 s |
-| Commit point of the sequencer: an apply lasts one cycle, only while a commit is pending and only at the safe point of its groups | `commit` | abc pdr | proved | 5 s |
-| Shadow commit of the register block: the map, policy and select groups change only at the edge after an apply or `INIT.START`, each changed group takes its shadow there and the others keep their value, and a timing set changes only at `COMMIT.GO` while inactive | `commit_config` | smtbmc yices, k-induction | proved | 6 s |
+| Queue conservation at 2+2 entries: every accepted read is in exactly one place until it issues or is forwarded, a write is never lost or issued twice, occupancy counts match | `queue_conservation` | smtbmc yices, k-induction over 8 cycles | proved | 107 s |
+| Commit point of the sequencer: an apply lasts one cycle, only while a commit is pending and only at the safe point of its groups | `commit` | abc pdr | proved | 26 s |
+| Shadow commit of the register block: the map, policy and select groups change only at the edge after an apply or `INIT.START`, each changed group takes its shadow there and the others keep their value, and a timing set changes only at `COMMIT.GO` while inactive | `commit_config` | smtbmc yices, k-induction | proved | 32 s |
 
 The slot harnesses take the scheduler's column rule as an assumption, and
 `sched_column_rule` proves that rule on `lmc_scheduler` with free queue,
 bank and slot inputs. Those inputs are constrained only by the queue's
-contract that an entry keeps its address while it stays valid and that the
-age matrix orders every pair of valid entries. The slot proofs cover the
+contract that an entry keeps its address and fill flag while it stays valid
+and that the age matrix orders every pair of valid entries. The queue proof
+asserts the fill flag part. The slot proofs cover the
 engine's admission, that is, the lanes that the reference placement gives
 every admitted burst. Whether the engine then drives and expects its beats in
 exactly those lanes is the bounded `slot_placement` check.
