@@ -236,6 +236,8 @@ refresh of the layer is in the issue register. A polite refresh of the layer
 waits for it to reach zero, so the bank pointer never moves faster than
 requests to the next bank can reach the address-map register.
 Register crossing
+
+
 ``lmc_apb_cdc`` keeps the request level and the APB completion in ``pclk``
 flops and the core side of the handshake in ``clk`` flops. Every flop takes
 its reset from a signal that is released on an edge of its own clock. Two

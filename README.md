@@ -70,9 +70,10 @@ objects are shared through ccache when it is installed.
 | `make test` | unit testbenches and the top-level tests of `dv/tests/list.txt` |
 | `make elab` | Yosys elaboration of the whole design, rejecting latches, loops and bad drivers |
 | `make mutants` | the deliberate faults of `dv/mutants/table.tsv` against their tests |
+| `make formal` | the SymbiYosys proofs, bounded checks and cover runs of `formal/` |
 
 Outside CI, `make model` runs the Murphi ordering models (Debian package
-`rumur`), `make formal` the SymbiYosys checks, `make synth` the per-unit
+`rumur`), `make synth` the per-unit
 synthesis and timing at the ASAP7 slow corner, and `make pnr` the layout of a
 unit to global route (`LMC_UNITS` and `LMC_PNR_STOP` choose what runs).
 
@@ -101,12 +102,6 @@ level. The sequencer's unit test measures its own switch overhead at 6 to 67
 cycles beyond tCKESR and tXS against its own models of the neighbouring
 units.
 
-`make formal` runs bounded checks from reset: slot exclusivity of the slot
-engine at two layers in both organizations and both rates (72 cycles deep) and
-queue conservation at two read and two write entries (24 cycles deep), each
-with a cover run that reaches every cover point. No check is an unbounded
-proof yet. The commit point has its own proof and cover run.
-
 `make synth` gives these figures at the slow corner (WC) with a 3.0 ns clock
 and 40 % of the period as input and output delay. The queue and scheduler rows
 were measured before the queue's enqueue-view change and the scheduler's
@@ -128,6 +123,70 @@ registered bank copy, and have not been re-timed since. Slack is in ps.
 
 `make pnr` took `lmc_refresh_power` to global route with +144 ps of setup
 slack at WC and +15 ps of hold slack at BC.
+
+## Formal verification
+
+`make formal` runs every SymbiYosys file in `formal/` at two layers of two
+banks and prints one result line per run. A proof is an unbounded result of
+abc pdr or of k-induction with smtbmc. A bounded check starts from reset and
+holds only up to its depth. Each harness also has a cover run that must reach
+every cover point. A run that fails, ends undecided or passes the time limit
+(`FORMAL_TIMEOUT`, 600 s) counts as failed. The times below come from
+running each file alone with `sby` on the current RTL, several at a time on a
+machine shared with other builds. The last full `JOBS=2 make formal`, taken
+before the two-stage scheduler was merged, took 11 minutes 52 seconds for all
+20 runs.
+
+| Property | Runs | Engine | Result | Time |
+|---|---|---|---|---|
+| Slot exclusivity: bursts admitted by the slot engine never share a lane, every beat lies in a slot of its own layer, and the direction gaps hold | `slot_exclusive`, `_half`, `_merged`, `_merged_half` | abc pdr | proved | 36 to 89 s each |
+| Column rule of the scheduler at 2+2 entries: a column command goes only to a layer that the slot engine admitted two cycles before, and back-to-back column commands keep their direction and change layer (merged, never back to back at half rate) | `sched_column_rule` | abc pdr | proved | 214 s |
+| The slot engine drives write lanes and expects read beats exactly where the reference placement puts them | `slot_placement`, `_half`, `_merged`, `_merged_half` | abc bmc3 | bounded, 72 cycles | 163 to 344 s each |
+| Queue conservation at 2+2 entries: every accepted read is in exactly one place until it issues or is forwarded, a write is never lost or issued twice, occupancy counts match | `queue_conservation` | smtbmc yices, k-induction over 8 cycles | proved | 107 s |
+| Commit point of the sequencer: an apply lasts one cycle, only while a commit is pending and only at the safe point of its groups | `commit` | abc pdr | proved | 26 s |
+| Shadow commit of the register block: the map, policy and select groups change only at the edge after an apply or `INIT.START`, each changed group takes its shadow there and the others keep their value, and a timing set changes only at `COMMIT.GO` while inactive | `commit_config` | smtbmc yices, k-induction | proved | 32 s |
+
+The slot harnesses take the scheduler's column rule as an assumption, and
+`sched_column_rule` proves that rule on `lmc_scheduler` with free queue,
+bank and slot inputs. Those inputs are constrained only by the queue's
+contract that an entry keeps its address and fill flag while it stays valid
+and that the age matrix orders every pair of valid entries. The queue proof
+asserts the fill flag part. The slot proofs cover the
+engine's admission, that is, the lanes that the reference placement gives
+every admitted burst. Whether the engine then drives and expects its beats in
+exactly those lanes is the bounded `slot_placement` check.
+
+The queue proof needs invariants beside the conservation properties, because
+induction may start from any state in which the assertions hold. They are
+asserted in `lmc_queue_formal` and proved with the rest:
+
+- A selected read or write entry is the one in the issue register. A
+  selected or issued write needs no fill, waits for no older entry and holds
+  no fill line.
+- Pin and read-wait counts equal the read entries that cause them, and no
+  read waits on a free, selected or issued write entry.
+- A live write entry that is not the newest of its line has a live
+  successor waiting for it, and an entry waits only behind a live entry of
+  its own line.
+- The scheduler view of every entry matches its flags.
+- A busy fill line belongs to a live entry, and a line waits for its fill
+  data exactly while its fill read is picked, issued or outstanding.
+- The forward queue fills from its head, and a waiting mirror half is a
+  plain write.
+
+The commit point is proved in two harnesses that rely on each other. The
+sequencer harness assumes that a pending commit is held until its apply and
+that the timing sets keep their rates while a commit is pending or a switch
+runs, which `commit_config` proves. `commit_config` assumes that the
+sequencer applies only while a commit is pending and never in two cycles in
+a row, which `commit` proves.
+
+The same properties run as concurrent assertions in every Verilator test
+that contains the unit, in `lmc_slot_engine_checker`,
+`lmc_scheduler_checker` (the column rule, `a_col_back_to_back` and
+`a_col_admitted`), `lmc_cmd_queue_checker` (with the queue invariants above
+that can be seen from the queue's own signals), `lmc_reconfig_seq_checker`
+and `lmc_regs_checker`.
 
 ## Known issues
 
@@ -191,7 +250,15 @@ every suite and are reported as `KNOWN`, not counted as failures.
   the scheduler in some direct runs, and the flow run of the scheduler takes
   over 30 minutes. `lmc_top` has not been synthesized, and only
   `lmc_refresh_power` has been laid out.
-- The formal checks are bounded (72 and 24 cycles), not proofs.
+- The slot engine's lane placement is a bounded check (72 cycles), not a
+  proof. It needs invariants that tie the write calendar, the beat ring and
+  the read expectations to the command history entry by entry. abc pdr was
+  stopped undecided after 13 minutes on the full slot harness. For the
+  write half alone, k-induction over 20 cycles gave no answer within 8
+  minutes, and over 4 cycles with the write calendar and beat ring tied to
+  the command history it was still not inductive, because the harness's own
+  direction-gap tracker then needs the same treatment. One such attempt takes
+  about 10 minutes.
 - Not yet covered by top-level tests, though built and covered by unit tests:
   the timing-set and rate switch, live row sparing, and two controllers on
   one APB bus. No coverage is collected yet.
