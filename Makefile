@@ -46,7 +46,7 @@ $(BUILD)/unit/%/Vtb: $(RTL_F) rtl/*.sv dv/unit/%/* dv/tb/*
 	  || (tail -40 $(dir $@)build.log; exit 1)
 
 # Build the top-level testbench
-$(BUILD)/top/Vtb: $(RTL_F) rtl/*.sv dv/tb/* dv/tests/*.sv
+$(BUILD)/top/Vtb: $(RTL_F) rtl/*.sv dv/tb/* dv/tests/*.sv sw/lmc_regs.h
 	@mkdir -p $(dir $@)
 	$(VERILATOR) --binary $(VFLAGS) --top-module tb_top -Mdir $(dir $@)obj \
 	  -f dv/tb/files.f -o ../Vtb --build-jobs $(JOBS) > $(dir $@)build.log 2>&1 \

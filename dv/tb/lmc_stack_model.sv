@@ -398,6 +398,10 @@ module lmc_stack_model
     return (total_slots == 0) ? 0.0 : real'(data_slots) / real'(total_slots);
   endfunction
 
+  function automatic longint data_slots(input int unsigned layer);
+    return stat_data_slots[layer];
+  endfunction
+
   function automatic longint command_count(input lmc_row_op_e op);
     return stat_commands[op];
   endfunction

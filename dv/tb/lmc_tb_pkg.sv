@@ -203,6 +203,7 @@ package lmc_tb_pkg;
                                            output longint cycles [$]);
     pure virtual function void mark_stats();
     pure virtual function real slot_use(input int layer);
+    pure virtual function longint data_slots(input int unsigned layer);
     pure virtual function longint command_count(input lmc_row_op_e op);
     pure virtual function int refresh_debt(input int unsigned layer);
     pure virtual function int unsigned refresh_timer(input int unsigned layer);

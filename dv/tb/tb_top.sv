@@ -254,6 +254,9 @@ module tb_top;
     virtual function real slot_use(input int layer);
       return u_stack.slot_use(layer);
     endfunction
+    virtual function longint data_slots(input int unsigned layer);
+      return u_stack.data_slots(layer);
+    endfunction
     virtual function longint command_count(input lmc_row_op_e op);
       return u_stack.command_count(op);
     endfunction

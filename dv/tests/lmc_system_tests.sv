@@ -613,6 +613,7 @@ package lmc_system_tests_pkg;
         bit          error;
         bit          aborted;
         longint      start;
+        lmc_axi_txn  probe;
         for (int index = 0; index < 120; index++) begin
           env.axi.send(env.traffic.make(chance(50)));
         end
@@ -637,9 +638,10 @@ package lmc_system_tests_pkg;
           end
         join
 
-        // First cycle after the APB reset ends
+        // First cycle after the APB reset ends, with an AXI read beside it
         env.board.pclk_cycles(2);
         start = core_cycle;
+        probe = env.line_read(env.traffic.base_line + $urandom % 256, 13);
         env.apb.transfer(1'b0, REG_PAGE, '0, value, error, aborted, 1'b1);
         if (error || aborted) begin
           report_error("first APB read after the APB reset failed");
@@ -653,6 +655,7 @@ package lmc_system_tests_pkg;
         env.apb.expect_read(REG_PAGE, old_value + 1);
         env.apb.expect_read(REG_SCHED, SCHED_RESET);
         env.apb.expect_read(REG_AGE_CAP, env.cfg.age_cap);
+        env.wait_done(probe);
         env.wait_idle();
       end
       env.finish();
@@ -716,6 +719,9 @@ package lmc_system_tests_pkg;
       measure("perf_slot_use", 100.0 * use_fraction, 85.0, 1'b0,
               $sformatf("%0d cycles, four independent layers, random 64-byte reads, 64 outstanding, refresh on",
                         window));
+      if (use_fraction < 0.85) begin
+        report_error($sformatf("slot use %0.1f%% is below the required 85%%", 100.0 * use_fraction));
+      end
       env.finish();
     endtask
   endclass

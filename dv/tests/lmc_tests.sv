@@ -8,6 +8,8 @@ package lmc_tests_pkg;
   import lmc_system_tests_pkg::*;
   import lmc_config_tests_pkg::*;
   import lmc_maintenance_tests_pkg::*;
+  import lmc_timing_tests_pkg::*;
+  import lmc_conformance_tests_pkg::*;
 
   // Random mixed traffic with backpressure
   class test_random extends lmc_test;
@@ -197,6 +199,38 @@ package lmc_tests_pkg;
       end
       "error_log_overflow": begin
         test_error_log_overflow test = new();
+        return test;
+      end
+      "timing_exact_pairs": begin
+        test_timing_exact test = new();
+        return test;
+      end
+      "queue_outstanding_64_64": begin
+        test_queue_full_both test = new();
+        return test;
+      end
+      "counters_occupancy_slots": begin
+        test_counters_occupancy_slots test = new();
+        return test;
+      end
+      "counters_errors_interrupts": begin
+        test_counters_interrupts test = new();
+        return test;
+      end
+      "reset_each_domain_first_cycle": begin
+        test_reset_domains test = new();
+        return test;
+      end
+      "ordering_partial_at_selection": begin
+        test_partial_at_selection test = new();
+        return test;
+      end
+      "queue_pinned_forward_free": begin
+        test_pinned_forward_free test = new();
+        return test;
+      end
+      "perf_slot_use_merged4": begin
+        test_slot_use_merged test = new();
         return test;
       end
       default: return null;

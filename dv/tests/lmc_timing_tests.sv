@@ -1,0 +1,663 @@
+// Loimaa-MC exact DRAM timing tests
+
+package lmc_timing_tests_pkg;
+  import lmc_pkg::*;
+  import lmc_tb_pkg::*;
+  import lmc_test_base_pkg::*;
+  import lmc_config_tests_pkg::*;
+
+  localparam logic [31:0] CTRL_SELF_REFRESH = 32'h1;
+
+  // One request of a directed scenario
+  typedef struct {
+    bit          write;
+    int unsigned layer;
+    int unsigned bank;
+    int unsigned row;
+    int unsigned col;
+  } lmc_probe_t;
+
+  // Earliest issue cycle of every command of a window, from the timing rules and the commands before it
+  class lmc_timing_audit;
+    lmc_env      env;
+    lmc_timing_t t;
+    int unsigned span;
+    int unsigned checked;
+    int unsigned late;
+    int unsigned early;
+    int unsigned policy;
+    bit          judge_precharge = 1'b1;
+    string       failures [$];
+
+    function new(lmc_env env);
+      this.env = env;
+    endfunction
+
+    function void start();
+      t    = env.cfg.active_timing();
+      span = env.cfg.merged ? 0 : ((env.cfg.layers() == 2) ? 1 : (env.cfg.layers() == 4) ? 3 : 6);
+    endfunction
+
+    function bit covers(lmc_row_record_t record, input int unsigned layer);
+      return env.cfg.merged || record.all_layers || record.layer == layer;
+    endfunction
+
+    function void raise(ref longint bound, ref string rule, input longint value, input string name);
+      if (value > bound) begin
+        bound = value;
+        rule  = name;
+      end
+    endfunction
+
+    // Rules that hold off any command to a layer
+    function void channel_bound(input int unsigned layer, input longint at, ref longint bound, ref string rule);
+      foreach (env.monitor.row_log[index]) begin
+        lmc_row_record_t record;
+        record = env.monitor.row_log[index];
+        if (record.cycle >= at) break;
+        case (record.op)
+          LMC_ROW_SRX: raise(bound, rule, record.cycle + t.t_xs, "tXS after SRX");
+          LMC_ROW_PDX: raise(bound, rule, record.cycle + t.t_xp, "tXP after PDX");
+          LMC_ROW_MRW: raise(bound, rule, record.cycle + t.t_mrd, "tMRD after MRW");
+          LMC_ROW_REFAB: begin
+            if (covers(record, layer)) raise(bound, rule, record.cycle + t.t_rfcab, "tRFCab after REFAB");
+          end
+          default: begin
+          end
+        endcase
+      end
+    endfunction
+
+    // Cycle at which the bank's last column command before a cycle closed it, or -1
+    function longint auto_close(input int unsigned layer, input int unsigned bank, input longint at,
+                                input longint act);
+      longint close_at;
+      close_at = -1;
+      foreach (env.monitor.col_log[index]) begin
+        lmc_col_record_t record;
+        record = env.monitor.col_log[index];
+        if (record.cycle >= at) break;
+        if (record.cycle < act || record.layer != layer || record.bank != bank || !record.auto_pre) continue;
+        close_at = record.write ? record.cycle + t.wl + span + t.t_wr : record.cycle + t.t_rtp;
+        if (close_at < act + t.t_ras) close_at = act + t.t_ras;
+      end
+      return close_at;
+    endfunction
+
+    function longint last_row(input lmc_row_op_e op, input int unsigned layer, input int bank, input longint at);
+      longint found;
+      found = -1;
+      foreach (env.monitor.row_log[index]) begin
+        lmc_row_record_t record;
+        record = env.monitor.row_log[index];
+        if (record.cycle >= at) break;
+        if (record.op == op && covers(record, layer) && (bank < 0 || record.bank == bank)) found = record.cycle;
+      end
+      return found;
+    endfunction
+
+    // Lower bound of an ACT from the rules of its bank and layer
+    function longint act_bound(input int unsigned layer, input int unsigned bank, input longint at, ref string rule);
+      longint bound;
+      longint act;
+      longint close_at;
+      longint window [$];
+      bound = -1;
+      channel_bound(layer, at, bound, rule);
+      act = last_row(LMC_ROW_ACT, layer, bank, at);
+      if (act >= 0) begin
+        longint closed;
+        raise(bound, rule, act + t.t_rc, "tRC after ACT");
+        close_at = auto_close(layer, bank, at, act);
+        closed   = last_row(LMC_ROW_PRE, layer, bank, at);
+        if (last_row(LMC_ROW_PREA, layer, -1, at) > closed) closed = last_row(LMC_ROW_PREA, layer, -1, at);
+        if (close_at >= 0) begin
+          raise(bound, rule, close_at + t.t_rp, "tRP after auto-precharge");
+        end else if (closed < act) begin
+          raise(bound, rule, at + 1, "bank still open");
+        end
+      end
+      foreach (env.monitor.row_log[index]) begin
+        lmc_row_record_t record;
+        record = env.monitor.row_log[index];
+        if (record.cycle >= at) break;
+        if (!covers(record, layer)) continue;
+        if ((record.op == LMC_ROW_PRE && record.bank == bank) || record.op == LMC_ROW_PREA) begin
+          raise(bound, rule, record.cycle + t.t_rp, "tRP after PRE");
+        end
+        if (record.op == LMC_ROW_REFPB && record.bank == bank) begin
+          raise(bound, rule, record.cycle + t.t_rfcpb, "tRFCpb after REFPB");
+        end
+        if (record.op == LMC_ROW_ACT || record.op == LMC_ROW_REFPB) begin
+          window.push_back(record.cycle);
+          if (record.bank != bank && record.bank / 4 == bank / 4) begin
+            raise(bound, rule, record.cycle + t.t_rrd_l, "tRRD_L after ACT or REFPB");
+          end else if (record.bank != bank) begin
+            raise(bound, rule, record.cycle + t.t_rrd_s, "tRRD_S after ACT or REFPB");
+          end
+        end
+      end
+      if (window.size() >= 4) begin
+        raise(bound, rule, window[window.size() - 4] + t.t_faw, "tFAW");
+      end
+      return bound;
+    endfunction
+
+    // Lower bound of a PRE from the accesses since the bank's ACT
+    function longint pre_bound(input int unsigned layer, input int unsigned bank, input longint at,
+                               input longint issued, ref string rule);
+      longint bound;
+      longint act;
+      bound = -1;
+      channel_bound(layer, at, bound, rule);
+      act = last_row(LMC_ROW_ACT, layer, bank, issued);
+      if (act >= 0) raise(bound, rule, act + t.t_ras, "tRAS after ACT");
+      foreach (env.monitor.col_log[index]) begin
+        lmc_col_record_t record;
+        record = env.monitor.col_log[index];
+        if (record.cycle >= at) break;
+        if (record.cycle < act || record.layer != layer || record.bank != bank) continue;
+        if (record.write) begin
+          raise(bound, rule, record.cycle + t.wl + span + t.t_wr, "WL+D+tWR after WR");
+        end else begin
+          raise(bound, rule, record.cycle + t.t_rtp, "tRTP after RD");
+        end
+      end
+      return bound;
+    endfunction
+
+    // Global slots of a burst whose command is presented in cycle at (two or four layers, full rate)
+    function void burst_slots(input bit write, input int unsigned layer, input longint at, output longint slots [4]);
+      longint first_cycle;
+      first_cycle = at + (write ? t.wl : t.rl);
+      for (int beat = 0; beat < 4; beat++) begin
+        if (env.cfg.merged) begin
+          slots[beat] = 4 * first_cycle + beat;
+        end else begin
+          slots[beat] = 4 * first_cycle + layer + beat * env.cfg.layers();
+        end
+      end
+    endfunction
+
+    // Tell whether a burst at a cycle keeps clear of the slots and direction gaps of earlier bursts
+    function bit slots_free(input bit write, input int unsigned layer, input longint at);
+      longint mine [4];
+      burst_slots(write, layer, at, mine);
+      foreach (env.monitor.col_log[index]) begin
+        lmc_col_record_t record;
+        longint          theirs [4];
+        record = env.monitor.col_log[index];
+        if (record.cycle >= at) break;
+        if (record.cycle + 40 < at) continue;
+        burst_slots(record.write, record.layer, record.cycle, theirs);
+        foreach (mine[beat]) begin
+          foreach (theirs[other]) begin
+            longint distance;
+            distance = mine[beat] - theirs[other];
+            if (distance == 0) return 1'b0;
+            if (record.write != write && distance > 0 && distance <= (record.write ? t.gap_wr : t.gap_rw)) return 1'b0;
+            if (record.write != write && distance < 0 && -distance <= (write ? t.gap_wr : t.gap_rw)) return 1'b0;
+          end
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    // Lower bound of a column command from its bank, layer and same-direction rules
+    function longint col_bound(input bit write, input int unsigned layer, input int unsigned bank, input longint at,
+                               input longint issued, ref string rule);
+      longint bound;
+      longint act;
+      bound = -1;
+      channel_bound(layer, at, bound, rule);
+      act = last_row(LMC_ROW_ACT, layer, bank, issued);
+      if (act >= 0) raise(bound, rule, act + t.t_rcd, "tRCD after ACT");
+      foreach (env.monitor.col_log[index]) begin
+        lmc_col_record_t record;
+        bit              same_group;
+        record = env.monitor.col_log[index];
+        if (record.cycle >= at) break;
+        if (record.layer != layer) continue;
+        same_group = record.bank / 4 == bank / 4;
+        if (!write && record.write) begin
+          raise(bound, rule, record.cycle + t.wl + span + (same_group ? t.t_wtr_l : t.t_wtr_s),
+                same_group ? "WL+D+tWTR_L after WR" : "WL+D+tWTR_S after WR");
+        end
+        if (env.cfg.merged && record.write == write) begin
+          raise(bound, rule, record.cycle + (same_group ? t.t_ccd_l : t.t_ccd_s), same_group ? "tCCD_L" : "tCCD_S");
+        end
+      end
+      return bound;
+    endfunction
+
+    function bit row_port_busy(input int unsigned port, input longint at);
+      foreach (env.monitor.row_log[index]) begin
+        lmc_row_record_t record;
+        record = env.monitor.row_log[index];
+        if (record.cycle > at) break;
+        if (record.cycle == at && (env.cfg.merged || record.all_layers || record.layer % 2 == port)) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function bit col_port_busy(input longint at);
+      foreach (env.monitor.col_log[index]) begin
+        if (env.monitor.col_log[index].cycle > at) break;
+        if (env.monitor.col_log[index].cycle == at) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // Tell whether an ACT opens a row for a write while reads of the same window went first
+    function bit write_activate_after_read(lmc_row_record_t act, input longint first);
+      bit read_before;
+      read_before = 1'b0;
+      foreach (env.monitor.col_log[index]) begin
+        lmc_col_record_t record;
+        record = env.monitor.col_log[index];
+        if (record.cycle <= first) continue;
+        if (record.cycle <= act.cycle && !record.write) read_before = 1'b1;
+        if (record.cycle > act.cycle && record.layer == act.layer && record.bank == act.bank) begin
+          return record.write && read_before;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // Compare one command with the first cycle from which the rules and its port allowed it
+    function void judge(input string scenario, input string what, input longint seen, input longint ready,
+                        input longint expected, input string rule);
+      string line;
+      checked++;
+      line = $sformatf("%s: %s in cycle %0d, queued by %0d, earliest %0d by %s", scenario, what, seen, ready,
+                       expected, rule);
+      if (rule == "availability") begin
+        note($sformatf("timing: %s, not judged", line));
+        checked--;
+        return;
+      end
+      if (seen > expected) begin
+        late++;
+        failures.push_back($sformatf("%s, %0d cycles late", line, seen - expected));
+        report_error($sformatf("timing: %s, %0d cycles late", line, seen - expected));
+      end else if (seen < expected) begin
+        early++;
+        report_error($sformatf("timing: %s, %0d cycles early", line, expected - seen));
+      end else begin
+        note($sformatf("timing: %s, exact", line));
+      end
+    endfunction
+
+    // Judge every ACT, PRE and column command issued after first and up to last, whose requests were all
+    // queued by ready
+    function void audit(input string scenario, input longint first, input longint ready, input longint last);
+      foreach (env.monitor.row_log[index]) begin
+        lmc_row_record_t record;
+        longint          expected;
+        longint          avail;
+        string           rule;
+        record = env.monitor.row_log[index];
+        if (record.cycle <= first || record.cycle > last) continue;
+        if (record.op != LMC_ROW_ACT && (record.op != LMC_ROW_PRE || !judge_precharge)) continue;
+        avail = ready;
+        if (record.op == LMC_ROW_PRE) begin
+          foreach (env.monitor.col_log[other]) begin
+            if (env.monitor.col_log[other].cycle < record.cycle && env.monitor.col_log[other].layer == record.layer &&
+                env.monitor.col_log[other].bank == record.bank && env.monitor.col_log[other].cycle >= avail) begin
+              avail = env.monitor.col_log[other].cycle + 1;
+            end
+          end
+        end
+        expected = record.cycle;
+        rule     = "";
+        for (longint at = avail; at <= record.cycle; at++) begin
+          longint bound;
+          string   binding;
+          binding = "availability";
+          if (at < record.cycle && row_port_busy(env.cfg.merged ? 0 : record.layer % 2, at)) continue;
+          bound = (record.op == LMC_ROW_ACT) ? act_bound(record.layer, record.bank, at, binding) :
+                                               pre_bound(record.layer, record.bank, at, record.cycle, binding);
+          if (at >= bound) begin
+            expected = at;
+            rule     = (bound == at) ? binding : (at == avail) ? "availability" : "row port";
+            break;
+          end
+        end
+        if (record.op == LMC_ROW_ACT && write_activate_after_read(record, first)) begin
+          policy++;
+          note($sformatf("timing: %s: ACT layer %0d bank %0d for a write in cycle %0d, earliest %0d, not judged because reads went first",
+                         scenario, record.layer, record.bank, record.cycle, expected));
+          continue;
+        end
+        judge(scenario, $sformatf("%s layer %0d bank %0d", record.op == LMC_ROW_ACT ? "ACT" : "PRE", record.layer,
+                                  record.bank), record.cycle, avail, expected, rule == "" ? "no earlier cycle" : rule);
+      end
+      foreach (env.monitor.col_log[index]) begin
+        lmc_col_record_t record;
+        longint          expected;
+        string           rule;
+        record = env.monitor.col_log[index];
+        if (record.cycle <= first || record.cycle > last) continue;
+        expected = record.cycle;
+        rule     = "";
+        for (longint at = ready; at <= record.cycle; at++) begin
+          longint bound;
+          string   binding;
+          binding = "availability";
+          if (at < record.cycle && col_port_busy(at)) continue;
+          bound = col_bound(record.write, record.layer, record.bank, at, record.cycle, binding);
+          if (at >= bound && slots_free(record.write, record.layer, at)) begin
+            expected = at;
+            rule     = (bound == at) ? binding : (at == ready) ? "availability" : "column port, slot occupancy or direction gap";
+            break;
+          end
+        end
+        judge(scenario, $sformatf("%s layer %0d bank %0d col %0d", record.write ? "WR" : "RD", record.layer,
+                                  record.bank, record.col), record.cycle, ready, expected,
+              rule == "" ? "slot occupancy or direction gap" : rule);
+      end
+    endfunction
+  endclass
+
+  // Directed pairs of commands released together from self-refresh, each expected at its exact minimum
+  class test_timing_exact extends lmc_config_test;
+    lmc_timing_audit audit;
+    int unsigned     next_row = 200;
+
+    // Enter self-refresh by software and return once SRE is seen
+    task enter_self_refresh();
+      longint earlier_count;
+      int unsigned waited;
+      earlier_count = env.monitor.row_ops[LMC_ROW_SRE];
+      env.apb.write(REG_CTRL, CTRL_SELF_REFRESH);
+      waited = 0;
+      while (env.monitor.row_ops[LMC_ROW_SRE] == earlier_count && waited < 3000) begin
+        env.board.core_cycles(1);
+        waited++;
+      end
+      if (env.monitor.row_ops[LMC_ROW_SRE] == earlier_count) report_error("no SRE after CTRL.SR_REQ was set");
+    endtask
+
+    task leave_self_refresh(output longint srx);
+      longint earlier_count;
+      int unsigned waited;
+      earlier_count = env.monitor.row_ops[LMC_ROW_SRX];
+      env.apb.write(REG_CTRL, 32'h0);
+      waited = 0;
+      while (env.monitor.row_ops[LMC_ROW_SRX] == earlier_count && waited < 3000) begin
+        env.board.core_cycles(1);
+        waited++;
+      end
+      srx = audit.last_row(LMC_ROW_SRX, 0, -1, core_cycle + 1);
+      if (env.monitor.row_ops[LMC_ROW_SRX] == earlier_count) report_error("no SRX after CTRL.SR_REQ was cleared");
+    endtask
+
+    function lmc_axi_txn send_probe(input lmc_probe_t probe, input int unsigned row_base);
+      longint line_index;
+      line_index = line_at(probe.layer, probe.bank, row_base + probe.row, probe.col);
+      if (probe.write) begin
+        return env.line_write(line_index, random_line(), '1, 1);
+      end
+      return env.line_read(line_index, 2);
+    endfunction
+
+    // Queue the requests in self-refresh and release them together. Requests in follow are sent once the
+    // first column command of the trigger direction is seen, and count as queued two cycles after their
+    // handshake, the earliest the fast path can issue them.
+    task scenario(input string name, input lmc_probe_t probes [$], input lmc_probe_t follow [$] = '{},
+                  input bit trigger_write = 1'b1);
+      lmc_axi_txn  txns [$];
+      longint      srx;
+      longint      trigger;
+      longint      arrival;
+      int unsigned row_base;
+      int unsigned waited;
+      note($sformatf("timing: scenario %s with %0d requests and %0d later", name, probes.size(), follow.size()));
+      row_base = next_row;
+      next_row += 8;
+      enter_self_refresh();
+      foreach (probes[index]) txns.push_back(send_probe(probes[index], row_base));
+      wait_requests_sent();
+      foreach (txns[index]) begin
+        if (txns[index].write) env.wait_done(txns[index], 2000);
+      end
+      env.board.core_cycles(16);
+      leave_self_refresh(srx);
+      arrival = -1;
+      if (follow.size() != 0) begin
+        trigger = -1;
+        waited  = 0;
+        while (trigger < 0 && waited < 2000) begin
+          foreach (env.monitor.col_log[index]) begin
+            if (env.monitor.col_log[index].cycle > srx && env.monitor.col_log[index].write == trigger_write) begin
+              trigger = env.monitor.col_log[index].cycle;
+            end
+          end
+          if (trigger < 0) env.board.core_cycles(1);
+          waited++;
+        end
+        if (trigger < 0) report_error($sformatf("timing: %s: no %s after SRX", name, trigger_write ? "WR" : "RD"));
+        txns.delete();
+        foreach (follow[index]) txns.push_back(send_probe(follow[index], row_base));
+        wait_requests_sent();
+        foreach (txns[index]) begin
+          if (txns[index].request_cycle > arrival) arrival = txns[index].request_cycle;
+        end
+        note($sformatf("timing: %s: later requests sent after the command in cycle %0d, accepted by cycle %0d", name,
+                       trigger, arrival));
+      end
+      env.wait_idle();
+      env.board.core_cycles(120);
+      if (arrival < 0) begin
+        audit.audit(name, srx, srx, core_cycle);
+      end else begin
+        audit.audit(name, srx, srx, arrival + 1);
+        audit.audit(name, arrival + 1, arrival + 2, core_cycle);
+      end
+    endtask
+
+    function lmc_probe_t rd(input int unsigned layer, input int unsigned bank, input int unsigned row,
+                            input int unsigned col);
+      return '{write: 1'b0, layer: layer, bank: bank, row: row, col: col};
+    endfunction
+
+    function lmc_probe_t wr(input int unsigned layer, input int unsigned bank, input int unsigned row,
+                            input int unsigned col);
+      return '{write: 1'b1, layer: layer, bank: bank, row: row, col: col};
+    endfunction
+
+    // Boot with one read waiting at the closed port, so its ACT follows the closing REFAB by exactly tRFCab
+    task boot_with_waiting_read();
+      lmc_axi_txn txn;
+      env.board.init_started(1'b0);
+      env.board.core_reset(1'b0);
+      env.board.apb_reset(1'b0);
+      env.axi.abandon();
+      env.axi.reset_bus();
+      env.apb.idle();
+      env.board.core_cycles(8);
+      env.monitor.reset();
+      env.build_model();
+      env.board.core_reset(1'b1);
+      env.board.apb_reset(1'b1);
+      env.board.core_cycles(4);
+      env.board.pclk_cycles(3);
+      note($sformatf("boot: %s with a read waiting", env.cfg.describe()));
+      env.configure_stack();
+      env.program_registers();
+      env.axi.start();
+      env.axi.no_backpressure();
+      txn = env.line_read(line_at(2, 3, 77, 5), 4);
+      env.boot_start();
+      env.wait_done(txn);
+      audit.start();
+      audit.audit("first request after initialization", env.monitor.init_refab_cycle, env.monitor.init_refab_cycle,
+                  core_cycle);
+    endtask
+
+    // Mode-register writes of initialization go exactly tMRD apart
+    function void check_init_mrw();
+      longint previous;
+      previous = -1;
+      foreach (env.monitor.row_log[index]) begin
+        lmc_row_record_t record;
+        record = env.monitor.row_log[index];
+        if (record.op != LMC_ROW_MRW) continue;
+        if (previous >= 0) begin
+          audit.judge("initialization", "MRW", record.cycle, previous, previous + audit.t.t_mrd, "tMRD after MRW");
+        end
+        previous = record.cycle;
+      end
+    endfunction
+
+    // A read that arrives in power-down: PDX within a cycle or at tCKE, then the ACT at exactly tXP
+    task power_down_exit(input bit refresh_on);
+      logic [11:0] offsets [$];
+      logic [31:0] values [$];
+      longint      pde;
+      longint      pdx;
+      longint      valid_cycle;
+      lmc_axi_txn  txn;
+      int unsigned waited;
+      offsets.push_back(REG_POWER);
+      values.push_back({6'd0, 10'd32, 14'd0, 1'b0, 1'b1});
+      lmc_maintenance_tests_pkg::commit_registers(env, offsets, values);
+      audit.judge_precharge = !refresh_on;
+      for (int round = 0; round < 3; round++) begin
+        waited = 0;
+        while (!env.monitor.in_powerdown && waited < 4000) begin
+          env.board.core_cycles(1);
+          waited++;
+        end
+        if (!env.monitor.in_powerdown) begin
+          logic [31:0] power;
+          logic [31:0] status;
+          env.apb.read(REG_POWER, power);
+          env.apb.read(REG_STATUS, status);
+          report_error($sformatf("no PDE in 4000 idle cycles with POWER 0x%08h committed, STATUS 0x%03h, refresh %s",
+                                 power, status, refresh_on ? "enabled" : "disabled"));
+          break;
+        end
+        pde = audit.last_row(LMC_ROW_PDE, 0, -1, core_cycle + 1);
+        env.board.core_cycles(round);
+
+        // Note the first cycle with ARVALID high, from which PDX may lag by one cycle
+        txn = env.line_read(line_at(round % 4, 9, next_row++, 3), 5);
+        do env.board.core_negedge(); while (!env.axi.vif.arvalid);
+        valid_cycle = core_cycle;
+        env.wait_done(txn);
+        pdx = audit.last_row(LMC_ROW_PDX, 0, -1, core_cycle + 1);
+        note($sformatf("timing: PDE in cycle %0d, ARVALID from cycle %0d, AR handshake %0d, PDX %0d", pde, valid_cycle,
+                       txn.request_cycle, pdx));
+        if (pdx < pde) begin
+          report_error("no PDX after the read arrived in power-down");
+        end else if (pdx < valid_cycle) begin
+          note("timing: the channel left power-down before the read arrived, PDX not judged");
+        end else if (pdx > valid_cycle + 1 && pdx > pde + audit.t.t_cke) begin
+          audit.judge("power-down exit", "PDX", pdx, valid_cycle,
+                      (valid_cycle + 1 > pde + audit.t.t_cke) ? valid_cycle + 1 : pde + audit.t.t_cke,
+                      (valid_cycle + 1 > pde + audit.t.t_cke) ? "one cycle after ARVALID" : "tCKE after PDE");
+        end else begin
+          note($sformatf("timing: PDX in cycle %0d, within one cycle of ARVALID or at tCKE after PDE", pdx));
+        end
+        audit.audit($sformatf("power-down exit %0d, refresh %s", round, refresh_on ? "on" : "off"), pdx, pdx,
+                    core_cycle);
+      end
+      audit.judge_precharge = 1'b1;
+      offsets.delete();
+      values.delete();
+      offsets.push_back(REG_POWER);
+      values.push_back({6'd0, 10'd32, 14'd0, 1'b0, 1'b0});
+      lmc_maintenance_tests_pkg::commit_registers(env, offsets, values);
+    endtask
+
+    // A read sent right after a per-bank refresh of its bank waits exactly tRFCpb for its ACT
+    task refresh_then_activate();
+      logic [11:0] offsets [$];
+      logic [31:0] values [$];
+      offsets.push_back(REG_REFRESH);
+      values.push_back(32'h1);
+      env.stack.change_refresh(1'b1, 1'b0);
+      lmc_maintenance_tests_pkg::commit_registers(env, offsets, values);
+
+      // Refresh closes rows on its own schedule, so only ACT and column commands are judged here
+      audit.judge_precharge = 1'b0;
+      for (int round = 0; round < 4; round++) begin
+        int unsigned          seen;
+        int unsigned          waited;
+        lmc_refresh_record_t  refresh;
+        lmc_axi_txn           txn;
+        seen   = env.monitor.refreshes.size();
+        waited = 0;
+        while (env.monitor.refreshes.size() == seen && waited < 2000) begin
+          env.board.core_cycles(1);
+          waited++;
+        end
+        if (env.monitor.refreshes.size() == seen) begin
+          report_error("no REFPB within 2000 cycles with refresh enabled");
+          return;
+        end
+        refresh = env.monitor.refreshes[env.monitor.refreshes.size() - 1];
+        txn = env.line_read(line_at(refresh.layer, refresh.bank, next_row++, 7), 6);
+        env.wait_done(txn);
+        audit.audit($sformatf("REFPB to layer %0d bank %0d, then a read", refresh.layer, refresh.bank),
+                    txn.request_cycle + 1, txn.request_cycle + 2, core_cycle);
+      end
+      audit.judge_precharge = 1'b1;
+    endtask
+
+    task independent_pairs();
+      scenario("tXS and tRCD", '{rd(0, 0, 0, 0)});
+      scenario("tRRD_L", '{rd(0, 0, 0, 0), rd(0, 1, 0, 0)});
+      scenario("tRRD_S", '{rd(0, 0, 0, 0), rd(0, 4, 0, 0)});
+      scenario("tFAW", '{rd(0, 0, 0, 0), rd(0, 4, 0, 0), rd(0, 8, 0, 0), rd(0, 12, 0, 0), rd(0, 1, 0, 0)});
+      scenario("tRAS, tRP and tRC", '{rd(0, 0, 0, 0), rd(0, 0, 1, 0)});
+      scenario("tRTP", '{rd(0, 0, 0, 0), rd(0, 0, 0, 1), rd(0, 0, 1, 0)});
+      scenario("tWR write recovery", '{wr(0, 0, 0, 0)}, '{rd(0, 0, 1, 1)});
+      scenario("tWTR_L write to read", '{rd(0, 1, 0, 1), wr(0, 0, 0, 0)}, '{rd(0, 1, 0, 0)});
+      scenario("tWTR_S write to read", '{rd(0, 4, 0, 1), wr(0, 0, 0, 0)}, '{rd(0, 4, 0, 0)});
+      scenario("read and write on two layers", '{rd(0, 0, 0, 0), wr(1, 0, 0, 0)});
+      scenario("read to write on one layer", '{rd(0, 0, 0, 0), wr(0, 4, 0, 0)});
+      scenario("read to write in one row", '{rd(0, 0, 0, 0), wr(0, 0, 0, 1)});
+      scenario("write then read on two layers", '{rd(1, 0, 0, 1), wr(0, 0, 0, 0)}, '{rd(1, 0, 0, 0)});
+    endtask
+
+    task merged_pairs();
+      scenario("merged tCCD_L", '{rd(0, 0, 0, 0), rd(0, 0, 0, 1)});
+      scenario("merged tCCD_S", '{rd(0, 0, 0, 0), rd(0, 0, 0, 1), rd(0, 4, 0, 0)});
+      scenario("merged write to write", '{wr(0, 0, 0, 0), wr(0, 0, 0, 1), wr(0, 4, 0, 0)});
+      scenario("merged read to write", '{rd(0, 0, 0, 0), wr(0, 0, 0, 1)});
+      scenario("merged tWTR_S write to read", '{rd(0, 4, 0, 1), wr(0, 0, 0, 0)}, '{rd(0, 4, 0, 0)});
+      scenario("merged tWTR_L write to read", '{rd(0, 1, 0, 1), wr(0, 0, 0, 0)}, '{rd(0, 1, 0, 0)});
+      scenario("merged tWR write recovery", '{wr(0, 0, 0, 0)}, '{rd(0, 0, 1, 1)});
+    endtask
+
+    virtual task run();
+      audit = new(env);
+      for (int merged = 0; merged < 2; merged++) begin
+        configure(4, merged);
+        env.cfg.refresh   = 1'b0;
+        env.cfg.page_idle = 255;
+        boot_with_waiting_read();
+        check_init_mrw();
+        if (merged) begin
+          merged_pairs();
+        end else begin
+          independent_pairs();
+        end
+        power_down_exit(1'b0);
+        refresh_then_activate();
+        power_down_exit(1'b1);
+        env.finish();
+        note($sformatf("timing: up to %s, %0d commands judged, %0d late, %0d early, %0d write activates left to policy",
+                       env.cfg.describe(), audit.checked, audit.late, audit.early, audit.policy));
+      end
+      foreach (audit.failures[index]) begin
+        note($sformatf("timing summary: %s", audit.failures[index]));
+      end
+      measure("timing_exact_late_commands", real'(audit.late), 0.0, 1'b1,
+              $sformatf("%0d commands judged against their earliest legal cycle", audit.checked));
+    endtask
+  endclass
+
+endpackage
