@@ -89,6 +89,14 @@ Figures come from `make test` (the top-level tests named below, printed as
 | Same, merged four and eight layers, full rate | `perf_read_latency` | 6 and 7 cycles | at most 12, met |
 | Same at half rate: independent 4 and 8, merged 4 and 8 (reported only) | `perf_read_latency` | 13, 21, 8, 10 cycles | reported |
 | Worst read wait under a saturating write stream, age cap 128 | `sched_write_stream_age_cap` | 168 cycles | age cap + 64 = 192, met |
+| Slot use, four merged layers, random 64-byte reads, 64 outstanding, refresh on (reported only) | `perf_slot_use_merged4` | 38.7 % | reported |
+| Reads and writes held outstanding together in self-refresh | `queue_outstanding_64_64` | 64 reads, 63 writes | 64 and 64, missed |
+| Commands issued later than the timing rules allow, in directed pairs of both organizations | `timing_exact_pairs` | 8 of 134 late | none late, missed |
+
+With four merged layers every random read needs an ACT to the one rank, so
+tFAW (four activates in 10 cycles) limits slot use to 40 %. The merged figure
+is close to that bound, so a lost cycle per column command would show as a
+drop well below it.
 
 The timing-set switch and row-sparing targets are not measured yet at the top
 level. The sequencer's unit test measures its own switch overhead at 6 to 67
@@ -163,9 +171,9 @@ every suite and are reported as `KNOWN`, not counted as failures.
   the scheduler in some direct runs, and the flow run of the scheduler takes
   over 30 minutes. `lmc_top` has not been synthesized, and only
   `lmc_refresh_power` has been laid out.
-- The queue accepts a request only while both queues keep a free entry, so the
-  read and write queues are never full at the same time. This was seen in the
-  queue's formal harness and not analysed further.
+- `queue_outstanding_64_64` fails: the queue accepts a request only while both
+  queues keep a free entry, so the read and write queues are never full at the
+  same time. With 64 reads held in self-refresh only 63 writes are accepted.
 - Slot exclusivity relies on a scheduler rule (consecutive column commands
   keep their direction and change layer) that no checker asserts yet. The
   formal checks are bounded (72 and 24 cycles), not proofs.
@@ -176,8 +184,19 @@ every suite and are reported as `KNOWN`, not counted as failures.
   port, pipeline and queues rather than one exact empty signal.
 - The APB crossing resets its handshake flops with the AND of both resets, so
   their reset release is not synchronized to `pclk`.
-- The bank engine is one cycle more conservative than the specification for
-  write recovery and write-to-read, and applies tCCD across directions.
+- `timing_exact_pairs` fails: the bank engine is one cycle more conservative
+  than the specification for write recovery (PRE after WR) and write-to-read
+  (RD after WR, both bank-group cases) in both organizations. A WR that follows
+  a RD also waits until the read's beats have passed the bus (9 cycles after
+  the RD in one row of an independent layer, 8 in the merged rank), although
+  the specification's slot and direction-gap rules allow the write burst to be
+  placed ahead of them one cycle after the RD. Whether the specification should
+  forbid that placement is open. The bank engine is also reported to apply
+  tCCD across directions, which the larger read-to-write wait hides.
+- A write's ACT waits until the reads queued beside it have issued, 5 to 7
+  cycles after the timing rules allow it. The specification does not require
+  otherwise, so `timing_exact_pairs` reports these activates and does not
+  judge them.
 - The queue is about 177,000 cells at full size, three times the plan's
   estimate, and the slot engine about 128,000.
 - The mutants run against unit tests only. CI takes longer than the
