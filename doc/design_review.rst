@@ -6,8 +6,7 @@ The architecture was reviewed before design work by working concrete cases
 through it. Every finding below was shown with a failing case and was fixed in
 the architecture before the RTL was written. The R rows and the two notes come
 from the review of the plan, the S rows from a second review of the revised
-plan, and R14 and R16 from the review of the revision after the first
-synthesis. The last column names the test or run that covers each case. Top-level
+plan. The last column names the test or run that covers each case. Top-level
 tests are named as in the test list, unit tests by their unit.
 
 .. list-table::
@@ -169,22 +168,3 @@ tests are named as in the test list, unit tests by their unit.
        until the core has seen the request fall, so an interrupted write takes
        effect completely or not at all.
      - register unit test (APB reset in mid-write)
-   * - R14
-     - A host write merges into a write entry in the cycle that stage 2 of the
-       registered scheduler picks it, so the write command reads the line
-       before the merged bytes and they are lost after their B.
-     - Data corruption
-     - The write queue's line match is registered in the map stage, and stage
-       2 hides the matched entry in the merge cycle.
-     - ``ordering_partial_at_selection`` (partial writes to six lines, every
-       cycle from 6 before to 6 after a write command to their line, in a
-       drain that starts with the write queue past the high mark)
-   * - R16
-     - Occupancy counts moved by one per cycle miss a second free in the same
-       cycle, drift upwards and finally stall the port over an empty queue.
-     - Hang
-     - Counts add the allocations and subtract every free of the cycle, and
-       the queue checker asserts that they equal the valid entries.
-     - ``queue_pinned_forward_free`` (forwards
-       whose write issues while they run, occupancy back to zero after each
-       drain), ``counters_occupancy_slots``
