@@ -881,12 +881,39 @@ package lmc_conformance_tests_pkg;
     endtask
   endclass
 
-  // Slot use of four merged layers under the random-read load of the slot-use target
+  // Slot use of four merged layers under random reads, across the capacity and within open rows
   class test_slot_use_merged extends lmc_test;
+    // Keep 64 single-line reads outstanding and return the slot use after a warm-up
+    task measure_reads(input bit row_hits, output real use_fraction, output longint window);
+      longint first;
+      for (int unsigned count = 0; count < 12000; count++) begin
+        while (env.axi.reads_open >= 64) begin
+          env.board.core_cycles(1);
+        end
+        if (row_hits) begin
+          void'(env.line_read(line_at(0, $urandom % 16, 5, $urandom % 64), $urandom % 16));
+        end else begin
+          env.axi.send(env.traffic.make(1'b0));
+        end
+        if (count == 2000) begin
+          env.stack.mark_stats();
+          first = core_cycle;
+        end
+        if ((count % 4000) == 3999) begin
+          note($sformatf("slot use: %0d reads sent, %0.1f%% so far", count + 1, 100.0 * env.stack.slot_use(-1)));
+        end
+      end
+      use_fraction = env.stack.slot_use(-1);
+      window       = core_cycle - first;
+      env.wait_idle();
+    endtask
+
     virtual task run();
-      real    use_fraction;
-      longint window;
+      real         use_fraction;
+      longint      window;
+      lmc_timing_t t;
       configure(4, 1'b1);
+      env.cfg.page_idle = 255;
       env.boot();
       env.axi.no_backpressure();
       env.traffic.window_lines   = env.model.capacity_lines;
@@ -895,22 +922,16 @@ package lmc_conformance_tests_pkg;
       env.traffic.wrap_percent   = 0;
       env.traffic.fixed_percent  = 0;
       env.traffic.beyond_percent = 0;
-      for (int unsigned count = 0; count < 20000; count++) begin
-        while (env.axi.reads_open >= 64) begin
-          env.board.core_cycles(1);
-        end
-        env.axi.send(env.traffic.make(1'b0));
-        if (count == 2000) begin
-          env.stack.mark_stats();
-          window = core_cycle;
-        end
-        if ((count % 5000) == 4999) begin
-          note($sformatf("slot use: %0d reads sent, %0.1f%% so far", count + 1, 100.0 * env.stack.slot_use(-1)));
-        end
-      end
-      use_fraction = env.stack.slot_use(-1);
-      window       = core_cycle - window;
-      $display("MEASURE perf_slot_use_merged4 %0.1f reported (%0d cycles, four merged layers, random 64-byte reads, 64 outstanding, refresh on)",
+      t = env.cfg.active_timing();
+
+      // Every read opens a row, so four activates per tFAW bound the slot use
+      measure_reads(1'b0, use_fraction, window);
+      $display("MEASURE perf_slot_use_merged4 %0.1f reported (%0d cycles, four merged layers, random 64-byte reads across the capacity, 64 outstanding, refresh on, tFAW bound %0.1f)",
+               100.0 * use_fraction, window, 400.0 / real'(t.t_faw));
+
+      // Reads within one open row per bank need one column command per cycle, so a lost cycle per command halves this
+      measure_reads(1'b1, use_fraction, window);
+      $display("MEASURE perf_slot_use_merged4_row_hits %0.1f reported (%0d cycles, four merged layers, random 64-byte reads within one row of each bank, 64 outstanding, refresh on)",
                100.0 * use_fraction, window);
       env.finish();
     endtask

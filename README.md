@@ -89,14 +89,16 @@ Figures come from `make test` (the top-level tests named below, printed as
 | Same, merged four and eight layers, full rate | `perf_read_latency` | 6 and 7 cycles | at most 12, met |
 | Same at half rate: independent 4 and 8, merged 4 and 8 (reported only) | `perf_read_latency` | 13, 21, 8, 10 cycles | reported |
 | Worst read wait under a saturating write stream, age cap 128 | `sched_write_stream_age_cap` | 168 cycles | age cap + 64 = 192, met |
-| Slot use, four merged layers, random 64-byte reads, 64 outstanding, refresh on (reported only) | `perf_slot_use_merged4` | 38.7 % | reported |
+| Slot use, four merged layers, random 64-byte reads across the capacity, 64 outstanding, refresh on (reported only) | `perf_slot_use_merged4` | 38.6 % | reported, tFAW bound 40 % |
+| Same, random reads within one open row of each bank (reported only) | `perf_slot_use_merged4` | 100.0 % | reported |
 | Reads and writes held outstanding together in self-refresh | `queue_outstanding_64_64` | 64 reads, 63 writes | 64 and 64, missed |
 | Commands issued later than the timing rules allow, in directed pairs of both organizations | `timing_exact_pairs` | 8 of 134 late | none late, missed |
 
-With four merged layers every random read needs an ACT to the one rank, so
-tFAW (four activates in 10 cycles) limits slot use to 40 %. The merged figure
-is close to that bound, so a lost cycle per column command would show as a
-drop well below it.
+With four merged layers every random read across the capacity needs an ACT
+to the one rank, so tFAW (four activates in 10 cycles) bounds slot use at
+40 %. A lost cycle per column command would still allow 50 %, so that figure
+cannot show it. The second merged figure keeps the reads within one open row
+of each bank, where only the column command rate limits slot use.
 
 The timing-set switch and row-sparing targets are not measured yet at the top
 level. The sequencer's unit test measures its own switch overhead at 6 to 67
