@@ -140,6 +140,78 @@ package lmc_conformance_tests_pkg;
     endtask
   endclass
 
+  // A write held by a full write queue lets reads to other lines pass and holds reads to its own line
+  class test_queue_held_direction extends lmc_header_test;
+    localparam longint HELD_LINE = 70001;
+
+    task expect_read_occupancy(input int unsigned now, input string when);
+      int unsigned seen_now;
+      int unsigned seen_peak;
+      occupancy("RD_OCC", seen_now, seen_peak);
+      if (seen_now != now) begin
+        report_error($sformatf("%s: RD_OCC.NOW %0d, expected %0d", when, seen_now, now));
+      end else begin
+        note($sformatf("queue: %s: RD_OCC.NOW %0d", when, seen_now));
+      end
+    endtask
+
+    virtual task run();
+      lmc_axi_txn                txns [$];
+      lmc_axi_txn                held;
+      lmc_axi_txn                passing [$];
+      lmc_axi_txn                same_line;
+      lmc_axi_txn                behind;
+      logic [LMC_LINE_BITS-1:0]  held_data;
+      int unsigned               write_now;
+      int unsigned               write_peak;
+      env.boot();
+      env.axi.no_backpressure();
+      enter_self_refresh();
+
+      // Fill the write queue while self-refresh keeps it from draining
+      queue_requests(0, LMC_WR_ENTRIES, 60000, txns);
+      occupancy("WR_OCC", write_now, write_peak);
+      if (write_now != LMC_WR_ENTRIES) begin
+        report_error($sformatf("WR_OCC.NOW %0d with the write queue filled, expected %0d", write_now, LMC_WR_ENTRIES));
+      end
+
+      // Send one more write, which the full queue must hold
+      held_data = random_line();
+      held      = env.line_write(HELD_LINE, held_data, '1, 3);
+      env.board.core_cycles(60);
+      if (held.request_cycle < 0 || held.done) begin
+        report_error($sformatf("held write: AW cycle %0d, B %0s, expected an accepted AW and no B",
+                               held.request_cycle, held.done ? "seen" : "not seen"));
+      end
+
+      // Check that reads to other lines pass the held write
+      passing.push_back(env.line_read(HELD_LINE + 2, 4));
+      passing.push_back(env.line_read(HELD_LINE + 4, 5));
+      env.board.core_cycles(60);
+      expect_read_occupancy(2, "two reads to other lines behind the held write");
+
+      // Check that a read to the held line waits, and the read behind it too
+      same_line = env.line_read(HELD_LINE, 6);
+      behind    = env.line_read(HELD_LINE + 6, 7);
+      env.board.core_cycles(60);
+      expect_read_occupancy(2, "a read to the held line and one more behind it");
+      if (same_line.done || behind.done) report_error("a read completed in self-refresh");
+
+      // Drain and compare the same-line read with the held write's data
+      leave_self_refresh();
+      env.wait_queues_empty();
+      if (!held.done || !same_line.done || !behind.done) begin
+        report_error("held write or the reads behind it not complete after the drain");
+      end else if (same_line.resp[0] != RESP_OKAY || same_line.rdata[0] != held_data) begin
+        report_error($sformatf("read of the held line: RRESP %0d, low bytes %h, expected OKAY and the held write's %h",
+                               same_line.resp[0], same_line.rdata[0][127:0], held_data[127:0]));
+      end else begin
+        note("queue: the read of the held line returned the held write's data");
+      end
+      env.finish();
+    endtask
+  endclass
+
   // Occupancy, cycle and slot counters against the requests held and the stack model
   class test_counters_occupancy_slots extends lmc_header_test;
     localparam int unsigned READS  = 40;

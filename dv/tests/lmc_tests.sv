@@ -233,6 +233,10 @@ package lmc_tests_pkg;
         test_slot_use_merged test = new();
         return test;
       end
+      "queue_held_direction": begin
+        test_queue_held_direction test = new();
+        return test;
+      end
       default: return null;
     endcase
   endfunction

@@ -176,6 +176,8 @@ every suite and are reported as `KNOWN`, not counted as failures.
 - `queue_outstanding_64_64` fails: the queue accepts a request only while both
   queues keep a free entry, so the read and write queues are never full at the
   same time. With 64 reads held in self-refresh only 63 writes are accepted.
+- `queue_held_direction` fails for the same reason: while a full write queue
+  holds a write, reads to other lines do not pass it into the read queue.
 - Slot exclusivity relies on a scheduler rule (consecutive column commands
   keep their direction and change layer) that no checker asserts yet. The
   formal checks are bounded (72 and 24 cycles), not proofs.
