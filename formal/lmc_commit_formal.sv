@@ -12,9 +12,11 @@ module lmc_commit_formal
   input logic                 host_seq_idle,
   input logic                 map_seq_idle,
   input logic                 queue_seq_empty,
+  input logic                 scrub_seq_idle,
   input logic                 sched_all_quiesced,
   input logic                 sched_seq_ready,
   input lmc_cmd_issue_t       sched_all_cmd,
+  input lmc_ref_req_t [LMC_LAYERS_MAX-1:0] ref_sched_req,
   input logic                 bank_pwr_selfrefresh,
   input logic                 phy_rate_ack,
   input logic                 map_seq_copy_ready,
@@ -51,12 +53,14 @@ module lmc_commit_formal
     .host_seq_idle         (host_seq_idle),
     .map_seq_idle          (map_seq_idle),
     .queue_seq_empty       (queue_seq_empty),
+    .scrub_seq_idle        (scrub_seq_idle),
     .seq_host_hold         (seq_host_hold),
     .seq_sched_quiesce     (seq_sched_quiesce),
     .sched_all_quiesced    (sched_all_quiesced),
     .seq_sched_cmd         (seq_sched_cmd),
     .sched_seq_ready       (sched_seq_ready),
     .sched_all_cmd         (sched_all_cmd),
+    .ref_sched_req         (ref_sched_req),
     .bank_pwr_selfrefresh  (bank_pwr_selfrefresh),
     .seq_pwr_block         (seq_pwr_block),
     .phy_rate_req          (phy_rate_req),
@@ -122,7 +126,8 @@ module lmc_commit_formal
 
       // Address map: host held and every stage empty in the apply cycle
       assert (!(seq_regs_commit_apply && regs_seq_commit.map_change)
-              || (seq_host_hold && host_seq_idle && map_seq_idle && queue_seq_empty && !seq_map_copy_valid));
+              || (seq_host_hold && host_seq_idle && map_seq_idle && queue_seq_empty && scrub_seq_idle
+                  && !seq_map_copy_valid));
 
       // Timing set: after initialization, inside self-refresh, quiesced and
       // blocked, with the PHY at the new rate

@@ -52,12 +52,14 @@ module tb_reconfig_seq;
   logic                 host_seq_idle;
   logic                 map_seq_idle;
   logic                 queue_seq_empty;
+  logic                 scrub_seq_idle;
   logic                 seq_host_hold;
   logic                 seq_sched_quiesce;
   logic                 sched_all_quiesced;
   lmc_row_cmd_t         seq_sched_cmd;
   logic                 sched_seq_ready;
   lmc_cmd_issue_t       sched_all_cmd;
+  lmc_ref_req_t [LMC_LAYERS_MAX-1:0] ref_sched_req;
   logic                 bank_pwr_selfrefresh;
   logic                 seq_pwr_block;
   logic                 phy_rate_req;
@@ -86,12 +88,14 @@ module tb_reconfig_seq;
     .host_seq_idle         (host_seq_idle),
     .map_seq_idle          (map_seq_idle),
     .queue_seq_empty       (queue_seq_empty),
+    .scrub_seq_idle        (scrub_seq_idle),
     .seq_host_hold         (seq_host_hold),
     .seq_sched_quiesce     (seq_sched_quiesce),
     .sched_all_quiesced    (sched_all_quiesced),
     .seq_sched_cmd         (seq_sched_cmd),
     .sched_seq_ready       (sched_seq_ready),
     .sched_all_cmd         (sched_all_cmd),
+    .ref_sched_req         (ref_sched_req),
     .bank_pwr_selfrefresh  (bank_pwr_selfrefresh),
     .seq_pwr_block         (seq_pwr_block),
     .phy_rate_req          (phy_rate_req),
@@ -214,6 +218,25 @@ module tb_reconfig_seq;
   bit           power_owned_sr;
   bit           sched_issue_active; // bursts may issue (queue drains)
 
+  // Refresh model: layers forced at SRE keep their request through self-refresh
+  logic [LMC_LAYERS_MAX-1:0] forced_q;
+  logic [LMC_LAYERS_MAX-1:0] exit_owed;
+  int                        exit_refreshes = 0;
+  bit                        refresh_take;
+  int unsigned               refresh_layer;
+
+  always_comb begin
+    for (int layer = 0; layer < LMC_LAYERS_MAX; layer++) begin
+      ref_sched_req[layer]        = '0;
+      ref_sched_req[layer].valid  = forced_q[layer];
+      ref_sched_req[layer].forced = forced_q[layer];
+    end
+    refresh_layer = 0;
+    for (int layer = LMC_LAYERS_MAX - 1; layer >= 0; layer--) begin
+      if (forced_q[layer]) refresh_layer = layer;
+    end
+  end
+
   function automatic bit command_legal(input lmc_row_cmd_t command, input longint now);
     lmc_timing_t timing;
     timing = cfg_q.timing[cfg_q.timing_sel];
@@ -249,6 +272,7 @@ module tb_reconfig_seq;
   int     host_pending_q;
   bit     hold_seen_q;
   bit     scrub_pending_q;
+  int     scrub_line_q;
   bit     stage_valid_q;
   item_t  stage_item;
   item_t  queue_items[$];
@@ -278,6 +302,7 @@ module tb_reconfig_seq;
   assign map_seq_idle       = !stage_valid_q && !host_take && !scrub_take && !copy_take;
   assign host_seq_idle      = host_pending_q == 0;
   assign queue_seq_empty    = queue_size_q == 0;
+  assign scrub_seq_idle     = !scrub_pending_q && scrub_line_q == 0;
 
   // Restart request of a host write to a column at or past the copy head
   always_comb begin
@@ -345,6 +370,8 @@ module tb_reconfig_seq;
     shadow_map_version  = 0;
     shadow_sel          = 1'b0;
     issue_q             <= '0;
+    forced_q            <= '0;
+    exit_owed           = '0;
     issue_from_seq_q    <= 1'b0;
     stack_sr            <= 1'b0;
     stack_pd            <= 1'b0;
@@ -361,6 +388,7 @@ module tb_reconfig_seq;
     sched_all_quiesced  <= 1'b0;
     host_pending_q      <= 0;
     scrub_pending_q     <= 1'b0;
+    scrub_line_q        <= 0;
     stage_valid_q       <= 1'b0;
     queue_items.delete();
     queue_size_q        <= 0;
@@ -406,6 +434,7 @@ module tb_reconfig_seq;
         check(host_pending_q == 0 && !stage_valid_q && queue_size_q == 0
               && !host_take && !scrub_take && !copy_take,
               "address map applied with a request in the pipeline or queues");
+        check(!scrub_pending_q && scrub_line_q == 0, "address map applied with a scrub line open");
         check(seq_host_hold, "address map applied without the host hold");
         map_version = shadow_map_version;
       end
@@ -452,14 +481,25 @@ module tb_reconfig_seq;
   // Scheduler: accept, issue, track the stack and quiesce
   task automatic step_sched();
     lmc_row_cmd_t next_issue;
-    next_issue = '0;
+    lmc_timing_t  timing;
+    timing       = cfg_q.timing[cfg_q.timing_sel];
+    next_issue   = '0;
+    refresh_take = forced_q != '0 && !stack_sr && !stack_pd && !issue_q.valid
+                   && (cycle + 1 - last_srx) >= longint'(timing.t_xs) && chance(50);
     if (seq_take) begin
       next_issue = seq_sched_cmd;
     end else if (power_take) begin
       next_issue = power_cmd_q;
+    end else if (refresh_take) begin
+      next_issue.valid = 1'b1;
+      next_issue.op    = LMC_ROW_REFPB;
+      next_issue.layer = LMC_LAYER_W'(refresh_layer);
     end
     issue_q          <= next_issue;
     issue_from_seq_q <= seq_take;
+    if (!seq_sched_quiesce && exit_owed != '0) begin
+      check(1'b0, "switch ended before a refresh that was forced at SRE");
+    end
     stall_q <= chance(knob_ready_stall);
 
     // Commands on the pins this cycle
@@ -469,6 +509,9 @@ module tb_reconfig_seq;
           check(!stack_sr && !stack_pd, "SRE while not active");
           stack_sr <= 1'b1;
           last_sre = cycle;
+          if (chance(50)) begin
+            forced_q <= LMC_LAYERS_MAX'($urandom());
+          end
         end
         LMC_ROW_SRX: begin
           check(stack_sr, "SRX outside self-refresh");
@@ -477,6 +520,13 @@ module tb_reconfig_seq;
           stack_sr <= 1'b0;
           last_srx = cycle;
           power_owned_sr = 1'b0;
+          exit_owed = issue_from_seq_q ? forced_q : '0;
+        end
+        LMC_ROW_REFPB: begin
+          check(forced_q[issue_q.layer], "refresh of a layer with no request");
+          forced_q[issue_q.layer] <= 1'b0;
+          exit_refreshes += exit_owed[issue_q.layer];
+          exit_owed[issue_q.layer] = 1'b0;
         end
         LMC_ROW_PDE: begin
           stack_pd <= 1'b1;
@@ -487,6 +537,7 @@ module tb_reconfig_seq;
         end
         LMC_ROW_MRW: begin
           last_mrw = cycle;
+          check(exit_owed == '0, "MRW before a refresh that was forced at SRE");
         end
         default: begin
         end
@@ -566,10 +617,17 @@ module tb_reconfig_seq;
     end else begin
       host_pending_q <= host_pending_q + (chance(knob_host_rate) && !block_host() ? 1 : 0);
     end
+    // A scrub line stays open from its read until its write-back leaves the scrubber
     if (scrub_take) begin
       scrub_pending_q <= 1'b0;
-    end else if (!scrub_pending_q && (scrub_force || chance_mille(knob_scrub_rate))) begin
-      scrub_pending_q <= 1'b1;
+      scrub_line_q    <= 1 + $urandom_range(30);
+    end else begin
+      if (scrub_line_q != 0) begin
+        scrub_line_q <= scrub_line_q - 1;
+      end
+      if (!scrub_pending_q && (scrub_force || (scrub_line_q == 0 && chance_mille(knob_scrub_rate)))) begin
+        scrub_pending_q <= 1'b1;
+      end
     end
     scrub_force = 1'b0;
     copy_stall_q <= chance(knob_copy_stall);
@@ -1175,8 +1233,9 @@ module tb_reconfig_seq;
     check(!seq_map_copy_valid && !seq_map_copy_window.active, "copy still running after reset");
     run_copy("copy after reset", 0, 50000);
 
-    $display("[%0d] %0d commits, %0d switches, %0d copies, %0d checks", cycle, commits_applied,
-             switches_done, copies_done, checks);
+    check(exit_refreshes > 0, "no switch left self-refresh with a forced refresh owed");
+    $display("[%0d] %0d commits, %0d switches, %0d copies, %0d refreshes owed at exit, %0d checks", cycle,
+             commits_applied, switches_done, copies_done, exit_refreshes, checks);
     $display("TEST PASSED");
     $finish;
   end
