@@ -83,16 +83,16 @@ Figures come from `make test` (the top-level tests named below, printed as
 
 | Target | Test | Measured | Requirement |
 |---|---|---|---|
-| Slot use, four independent layers, random 64-byte reads, 64 outstanding, refresh on | `perf_slot_use` | 89.8 % | at least 85 %, met |
+| Slot use, four independent layers, random 64-byte reads, 64 outstanding, refresh on | `perf_slot_use` | 89.5 % | at least 85 %, met |
 | Idle row-hit read latency beyond RL, four independent layers, full rate, from power-down | `perf_read_latency` | 9 cycles | at most 12, met |
 | Same, eight independent layers, full rate | `perf_read_latency` | 13 cycles | at most 12, missed |
 | Same, merged four and eight layers, full rate | `perf_read_latency` | 6 and 7 cycles | at most 12, met |
 | Same at half rate: independent 4 and 8, merged 4 and 8 (reported only) | `perf_read_latency` | 13, 21, 8, 10 cycles | reported |
-| Worst read wait under a saturating write stream, age cap 128 | `sched_write_stream_age_cap` | 168 cycles | age cap + 64 = 192, met |
+| Worst read wait under a saturating write stream, age cap 128 | `sched_write_stream_age_cap` | 161 cycles | age cap + 64 = 192, met |
 | Slot use, four merged layers, random 64-byte reads across the capacity, 64 outstanding, refresh on (reported only) | `perf_slot_use_merged4` | 38.6 % | reported, tFAW bound 40 % |
 | Same, random reads within one open row of each bank (reported only) | `perf_slot_use_merged4` | 100.0 % | reported |
-| Reads and writes held outstanding together in self-refresh | `queue_outstanding_64_64` | 64 reads, 63 writes | 64 and 64, missed |
-| Commands issued later than the timing rules allow, in directed pairs of both organizations | `timing_exact_pairs` | 8 of 134 late | none late, missed |
+| Reads and writes held outstanding together in self-refresh | `queue_outstanding_64_64` | 64 reads, 64 writes | 64 and 64, met |
+| Commands issued later than the timing rules allow, in directed pairs of both organizations | `timing_exact_pairs` | 16 of 134 late | none late, missed |
 
 With four merged layers every random read across the capacity needs an ACT
 to the one rank, so tFAW (four activates in 10 cycles) bounds slot use at
@@ -171,11 +171,9 @@ every suite and are reported as `KNOWN`, not counted as failures.
   the scheduler in some direct runs, and the flow run of the scheduler takes
   over 30 minutes. `lmc_top` has not been synthesized, and only
   `lmc_refresh_power` has been laid out.
-- `queue_outstanding_64_64` fails: the queue accepts a request only while both
-  queues keep a free entry, so the read and write queues are never full at the
-  same time. With 64 reads held in self-refresh only 63 writes are accepted.
-- `queue_held_direction` fails for the same reason: while a full write queue
-  holds a write, reads to other lines do not pass it into the read queue.
+- `counters_errors_interrupts` fails: the address map's checker assertion
+  `a_internal_needs_room` fires in the first step of the test, which writes
+  64 lines back to back and then enables the scrubber.
 - Slot exclusivity relies on a scheduler rule (consecutive column commands
   keep their direction and change layer) that no checker asserts yet. The
   formal checks are bounded (72 and 24 cycles), not proofs.
@@ -190,7 +188,9 @@ every suite and are reported as `KNOWN`, not counted as failures.
   the specification's slot and direction-gap rules allow the write burst to be
   placed ahead of them one cycle after the RD. Whether the specification should
   forbid that placement is open. The bank engine is also reported to apply
-  tCCD across directions, which the larger read-to-write wait hides.
+  tCCD across directions, which the larger read-to-write wait hides. Since
+  the per-direction queue ready, an ACT or PRE after power-down exit also
+  issues one or two cycles after tXP allows, eight times in the test.
 - A write's ACT waits until the reads queued beside it have issued, 5 to 7
   cycles after the timing rules allow it. The specification does not require
   otherwise, so `timing_exact_pairs` reports these activates and does not
