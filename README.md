@@ -174,6 +174,10 @@ every suite and are reported as `KNOWN`, not counted as failures.
 - `counters_errors_interrupts` fails: the address map's checker assertion
   `a_internal_needs_room` fires in the first step of the test, which writes
   64 lines back to back and then enables the scrubber.
+- `scrub_under_traffic` fails on the same assertion, right after its errors
+  are planted.
+- `commit_sched_fields` fails: no power-down is entered in the idle gaps
+  after `PD_ENABLE` is committed.
 - Slot exclusivity relies on a scheduler rule (consecutive column commands
   keep their direction and change layer) that no checker asserts yet. The
   formal checks are bounded (72 and 24 cycles), not proofs.
