@@ -804,6 +804,13 @@ cycle ``c``). After a read beat in slot ``n`` no write beat may use slots
 slots ``n + 1`` to ``n + G_wr``. G_rw and G_wr are timing-set fields counted in
 slots, and beats of one direction need no gap.
 
+Bursts of the two directions also keep the order of their column commands on
+the bus. A burst is placed only when its first slot lies more than the gap
+beyond the last beat of every burst of the other direction presented before
+it. Because WL is shorter than RL, a WR after an RD waits until the read's last
+beat lies G_rw slots or more before the write's first slot, even where the
+write burst would fit ahead of the read beats.
+
 DRAM timing
 ===========
 
@@ -937,11 +944,11 @@ Timing rules
      - channel
      - PRE or PREA of each bank
      - tRP
-   * - PDE, SRE
+   * - PDE, SRE, MRW
      - channel
      - RD to any layer
      - RL + D + 1
-   * - PDE, SRE
+   * - PDE, SRE, MRW
      - channel
      - WR to any layer
      - WL + D + 1
@@ -1117,14 +1124,18 @@ lowers the debt of every layer.
 
 The debt stays between -8 (eight refreshes pulled in) and 8 (eight postponed).
 A refresh is polite while the debt is between 1 and 4. A polite refresh waits
-until its bank (every bank of the layer for REFAB) has no queued request, and
-the controller may also pull a refresh in while the debt is between -7 and 0
-and the bank is idle. At a debt of 5 the refresh is forced. The scheduler then opens
-no new row in the bank and precharges it. Before it starts the refresh it
-first serves every queued request to that bank that would pass the age cap
-before the refresh ends, so a forced refresh cannot push a request past the
-bound in `Performance targets`_. Because forcing starts three intervals before
-the limit, that service still leaves the debt at 8 or below.
+until its bank (every bank of the layer for REFAB) has no request queued or in
+the address-map output register, and the controller may also pull a refresh
+in while the debt is between -7 and 0 and the bank is idle. At a debt of 5 the
+refresh is forced. The scheduler then opens no new row in the bank and
+precharges it. Before it starts the refresh it first serves the requests to
+that bank that were queued or in the address-map output register when the
+refresh became forced and that would pass the age cap before the refresh
+ends, so a forced refresh cannot push a request past the bound in
+`Performance targets`_. Requests that arrive later wait for the refresh, so a
+host that keeps the queue full cannot hold it off. Because forcing starts
+three intervals before the limit, that service still leaves the debt at 8 or
+below.
 
 While the channel is in self-refresh the stack refreshes itself, so every
 timer stops from the SRE cycle to the SRX cycle and every debt is held

@@ -32,7 +32,9 @@ module lmc_scheduler_checker
     input logic           [   WR_ENTRIES-1:0]                     wr_row_cand,
     input logic           [   WR_ENTRIES-1:0]                     wr_col_cand,
     input logic           [   RD_ENTRIES-1:0][LMC_BANK_IDX_W-1:0] rd_bank_q,
-    input logic           [   WR_ENTRIES-1:0][LMC_BANK_IDX_W-1:0] wr_bank_q
+    input logic           [   WR_ENTRIES-1:0][LMC_BANK_IDX_W-1:0] wr_bank_q,
+    input logic           [LMC_LAYERS_MAX-1:0]                    slot_sched_rd_ok,
+    input logic           [LMC_LAYERS_MAX-1:0]                    slot_sched_wr_ok
 );
 
   logic                                                  merged;
@@ -86,7 +88,7 @@ module lmc_scheduler_checker
   // Never pick an entry that is not valid
   a_pick_read_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sched_queue_pick.valid && (sched_queue_pick.src == LMC_SRC_READ) |->
+    sched_queue_pick.valid && !sched_queue_pick.fast && (sched_queue_pick.src == LMC_SRC_READ) |->
       (32'(sched_queue_pick.entry) < RD_ENTRIES) && queue_sched_rd_ent[sched_queue_pick.entry].valid);
 
   a_pick_write_valid :
@@ -145,6 +147,55 @@ module lmc_scheduler_checker
 
   a_merged_layer_zero :
   assert property (@(posedge clk) disable iff (!rst_n) merged |-> merged_layer_ok);
+
+  // Slot exclusivity rests on this rule. Readiness does not count the column command of the cycle before, so
+  // back-to-back column commands keep their direction, and change layer in the independent organization. The
+  // merged rank takes no back-to-back column commands at half rate.
+  logic         col_prev_valid;
+  lmc_col_cmd_t col_prev;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_prev_valid <= 1'b0;
+      col_prev       <= '0;
+    end else begin
+      col_prev_valid <= sched_all_cmd.col.valid;
+      col_prev       <= sched_all_cmd.col;
+    end
+  end
+
+  a_col_back_to_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_all_cmd.col.valid && col_prev_valid |->
+      (sched_all_cmd.col.write == col_prev.write) &&
+      (merged ? !cfg.timing[cfg.timing_sel].half_rate : (sched_all_cmd.col.layer != col_prev.layer)));
+
+  // Slot admission seen two cycles before the issue, as the look-ahead contract states
+  logic [1:0][LMC_LAYERS_MAX-1:0] slot_rd_ok_hist;
+  logic [1:0][LMC_LAYERS_MAX-1:0] slot_wr_ok_hist;
+  logic [     LMC_LAYER_W-1:0]    col_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_rd_ok_hist <= '0;
+      slot_wr_ok_hist <= '0;
+    end else begin
+      slot_rd_ok_hist <= {slot_rd_ok_hist[0], slot_sched_rd_ok};
+      slot_wr_ok_hist <= {slot_wr_ok_hist[0], slot_sched_wr_ok};
+    end
+  end
+
+  assign col_slot = merged ? LMC_LAYER_W'(sched_all_cmd.col.layer_group) : sched_all_cmd.col.layer;
+
+  a_col_admitted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_all_cmd.col.valid |->
+      (sched_all_cmd.col.write ? slot_wr_ok_hist[1][col_slot] : slot_rd_ok_hist[1][col_slot]));
+
+  // A fast pick is a read
+  a_fast_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_queue_pick.valid && sched_queue_pick.fast |-> sched_queue_pick.src == LMC_SRC_READ);
 
   // Row ports
   a_row_layers_differ :
@@ -256,5 +307,7 @@ bind lmc_scheduler lmc_scheduler_checker #(
     .wr_row_cand       (wr_row_cand),
     .wr_col_cand       (wr_col_cand),
     .rd_bank_q         (rd_bank_q),
-    .wr_bank_q         (wr_bank_q)
+    .wr_bank_q         (wr_bank_q),
+    .slot_sched_rd_ok  (slot_sched_rd_ok),
+    .slot_sched_wr_ok  (slot_sched_wr_ok)
 );

@@ -219,11 +219,8 @@ module lmc_top
   logic [6:0]                                        queue_sched_wr_count;
   lmc_pick_t                                         sched_queue_pick;
   logic [WR_ENTRIES-1:0]                             sched_queue_wr_closed;
-  // verilator lint_off UNUSEDSIGNAL
-  // Read by the two-stage scheduler's idle fast path once it is connected
   logic [6:0]                                        queue_sched_rd_count;
   logic [$clog2(RD_ENTRIES)-1:0]                     queue_sched_rd_free;
-  // verilator lint_on UNUSEDSIGNAL
 
   // Issued commands
   lmc_cmd_issue_t    sched_all_cmd;
@@ -480,15 +477,6 @@ module lmc_top
     .queue_regs_wr_count   (queue_regs_wr_count)
   );
 
-  // Close every write entry the scheduler can see to merging. The single-stage
-  // scheduler picks from the current view, so its selectable set is the set of
-  // valid write entries until it drives its own registered set.
-  always_comb begin
-    for (int entry = 0; entry < WR_ENTRIES; entry++) begin
-      sched_queue_wr_closed[entry] = queue_sched_wr_ent[entry].valid;
-    end
-  end
-
   // Scheduler
   lmc_scheduler #(
     .RD_ENTRIES (RD_ENTRIES),
@@ -503,8 +491,14 @@ module lmc_top
     .queue_sched_wr_due   (queue_sched_wr_due),
     .queue_sched_rd_older (queue_sched_rd_older),
     .queue_sched_wr_older (queue_sched_wr_older),
+    .queue_sched_rd_count (queue_sched_rd_count),
     .queue_sched_wr_count (queue_sched_wr_count),
+    .queue_sched_rd_free  (queue_sched_rd_free),
+    .map_queue_req        (map_queue_req),
+    .map_queue_valid      (map_queue_valid),
+    .queue_map_rd_ready   (queue_map_rd_ready),
     .sched_queue_pick     (sched_queue_pick),
+    .sched_queue_wr_closed(sched_queue_wr_closed),
     .bank_sched_act_ok    (bank_sched_act_ok),
     .bank_sched_pre_ok    (bank_sched_pre_ok),
     .bank_sched_rd_ok     (bank_sched_rd_ok),
@@ -513,6 +507,7 @@ module lmc_top
     .bank_sched_refab_ok  (bank_sched_refab_ok),
     .bank_sched_chan_ok   (bank_sched_chan_ok),
     .bank_all_open        (bank_all_open),
+    .bank_all_open_row    (bank_all_open_row),
     .bank_all_closed      (bank_all_closed),
     .slot_sched_rd_ok     (slot_sched_rd_ok),
     .slot_sched_wr_ok     (slot_sched_wr_ok),

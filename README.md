@@ -138,14 +138,22 @@ slack at WC and +15 ps of hold slack at BC.
 Tests that fail today are listed in `dv/tests/known_failures.txt`. They run in
 every suite and are reported as `KNOWN`, not counted as failures.
 
-- `sched_refresh_age_cap` fails: a request to a bank near a refresh waits 136
-  cycles against the bound of `AGE_CAP` + 64 = 128. After a forced refresh the
-  polite REFPBs of a layer go out every two to three cycles, and each new
-  pointer bank's reads are still in the request pipeline, so they pile up on
-  one layer. A minimum gap between polite refreshes, or counting requests in
-  the address-map stage as queued, would fix it. Neither is specified yet.
-- `refresh_all_bank_mode` fails for the same reason around all-bank
-  refreshes (312 cycles against 192 seen with four merged layers).
+- `sched_refresh_age_cap` fails: a read to the bank at the refresh pointer
+  waits 141 cycles against the bound of `AGE_CAP` + 64 = 128. The scheduler
+  now counts the request in the address-map output register as queued and
+  serves only the snapshot of a forced refresh first, but the test still sees
+  polite refreshes go to a bank with requests that arrived four or more cycles
+  before, and the long waits occur with no refresh to the read's own bank.
+- `refresh_all_bank_mode` fails around all-bank refreshes: reads wait 210 and
+  writes 224 cycles against 192 with four independent layers, 302 and 347
+  with four merged layers.
+- `sched_write_stream_age_cap` fails with the two-stage scheduler: the worst
+  read wait under a saturating write stream is 203 cycles against 192.
+- `commit_sched_fields` fails with the two-stage scheduler: no PDE is issued
+  in the idle gaps after a commit of `PD_ENABLE` with closed page and
+  all-bank refresh.
+- `scrub_under_traffic` fails on the address-map checker assertion
+  `a_internal_needs_room` since the per-direction queue ready was merged.
 - Read latency with eight independent layers at full rate is 13 cycles, one
   above the requirement (four independent layers give 9 against a budget of
   8). The architecture's budget assumes tXP is hidden, but PDX reaches the PHY
@@ -173,14 +181,9 @@ every suite and are reported as `KNOWN`, not counted as failures.
   `lmc_refresh_power` has been laid out.
 - `counters_errors_interrupts` fails: the address map's checker assertion
   `a_internal_needs_room` fires in the first step of the test, which writes
-  64 lines back to back and then enables the scrubber.
-- `scrub_under_traffic` fails on the same assertion, right after its errors
-  are planted.
-- `commit_sched_fields` fails: no power-down is entered in the idle gaps
-  after `PD_ENABLE` is committed.
-- Slot exclusivity relies on a scheduler rule (consecutive column commands
-  keep their direction and change layer) that no checker asserts yet. The
-  formal checks are bounded (72 and 24 cycles), not proofs.
+  64 lines back to back and then enables the scrubber, as in
+  `scrub_under_traffic`.
+- The formal checks are bounded (72 and 24 cycles), not proofs.
 - Not yet covered by top-level tests, though built and covered by unit tests:
   the timing-set and rate switch, live row sparing, and two controllers on
   one APB bus. No coverage is collected yet.
