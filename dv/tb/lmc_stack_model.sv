@@ -158,6 +158,7 @@ module lmc_stack_model
   bit           frame_resync;
   beat_slot_t   slot_owner     [longint];
   bit           slot_dir       [longint];
+  longint       dir_last_slot  [2];
   int unsigned  slot_beats     [longint];
 
   // Stored data, keyed by layer, bank, row, column and beat
@@ -476,6 +477,7 @@ module lmc_stack_model
     slot_owner.delete();
     slot_dir.delete();
     slot_beats.delete();
+    dir_last_slot     = '{NEVER, NEVER};
     cfg_pending_set   = -1;
     train_busy        = 1'b0;
     train_req_seen    = 1'b0;
@@ -946,6 +948,22 @@ module lmc_stack_model
         write_log_base++;
       end
     end
+    // Keep the two directions in command order on the bus
+    begin
+      longint first_slot;
+      longint last_slot;
+      first_slot = slots[0];
+      last_slot  = slots[0];
+      for (int beat = 1; beat < 4; beat++) begin
+        if (slots[beat] < first_slot) first_slot = slots[beat];
+        if (slots[beat] > last_slot) last_slot = slots[beat];
+      end
+      if (first_slot - dir_last_slot[!write] <= longint'(write ? ts().gap_rw : ts().gap_wr)) begin
+        violation($sformatf("%s burst from slot %0d not beyond the gap after the earlier %s burst ending in slot %0d",
+                            write ? "write" : "read", first_slot, write ? "read" : "write", dir_last_slot[!write]));
+      end
+      if (last_slot > dir_last_slot[write]) dir_last_slot[write] = last_slot;
+    end
     for (int beat = 0; beat < 4; beat++) begin
       beat_slot_t owner;
       int         gap;
@@ -1258,6 +1276,7 @@ module lmc_stack_model
         rate_changed = 1'b1;
         slot_owner.delete();
         slot_dir.delete();
+        dir_last_slot = '{NEVER, NEVER};
         if (cfg_pending_set >= 0) begin
           switch_now();
         end

@@ -190,13 +190,21 @@ package lmc_timing_tests_pkg;
         if (record.cycle >= at) break;
         if (record.cycle + 40 < at) continue;
         burst_slots(record.write, record.layer, record.cycle, theirs);
+
+        // Place a burst of the other direction only beyond the gap after every beat of the earlier one
+        if (record.write != write) begin
+          longint first_mine;
+          longint last_theirs;
+          first_mine  = mine[0];
+          last_theirs = theirs[0];
+          foreach (mine[beat]) if (mine[beat] < first_mine) first_mine = mine[beat];
+          foreach (theirs[beat]) if (theirs[beat] > last_theirs) last_theirs = theirs[beat];
+          if (first_mine - last_theirs <= longint'(record.write ? t.gap_wr : t.gap_rw)) return 1'b0;
+          continue;
+        end
         foreach (mine[beat]) begin
           foreach (theirs[other]) begin
-            longint distance;
-            distance = mine[beat] - theirs[other];
-            if (distance == 0) return 1'b0;
-            if (record.write != write && distance > 0 && distance <= (record.write ? t.gap_wr : t.gap_rw)) return 1'b0;
-            if (record.write != write && distance < 0 && -distance <= (write ? t.gap_wr : t.gap_rw)) return 1'b0;
+            if (mine[beat] == theirs[other]) return 1'b0;
           end
         end
       end
