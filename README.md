@@ -83,22 +83,23 @@ Figures come from `make test` (the top-level tests named below, printed as
 
 | Target | Test | Measured | Requirement |
 |---|---|---|---|
-| Slot use, four independent layers, random 64-byte reads, 64 outstanding, refresh on | `perf_slot_use` | 89.5 % | at least 85 %, met |
+| Slot use, four independent layers, random 64-byte reads, 64 outstanding, refresh on | `perf_slot_use` | 90.0 % | at least 85 %, met |
 | Idle row-hit read latency beyond RL, four independent layers, full rate, from power-down | `perf_read_latency` | 8 cycles | at most 12, met |
 | Same, eight independent layers, full rate | `perf_read_latency` | 12 cycles | at most 12, met |
 | Same, merged four and eight layers, full rate | `perf_read_latency` | 5 and 6 cycles | at most 12, met |
-| Same at half rate: independent 4 and 8, merged 4 and 8 (reported only) | `perf_read_latency` | 12, 19, 7, 9 cycles | reported |
-| Worst read wait under a saturating write stream, age cap 128 | `sched_write_stream_age_cap` | 161 cycles | age cap + 64 = 192, met |
+| Same at half rate: independent 4 and 8, merged 4 and 8 (reported only) | `perf_read_latency` | 12, 20, 7, 9 cycles | reported |
+| Worst read wait under a saturating write stream, age cap 128 | `sched_write_stream_age_cap` | 203 cycles | age cap + 64 = 192, missed |
 | Slot use, four merged layers, random 64-byte reads across the capacity, 64 outstanding, refresh on (reported only) | `perf_slot_use_merged4` | 38.6 % | reported, tFAW bound 40 % |
 | Same, random reads within one open row of each bank (reported only) | `perf_slot_use_merged4` | 100.0 % | reported |
 | Reads and writes held outstanding together in self-refresh | `queue_outstanding_64_64` | 64 reads, 64 writes | 64 and 64, met |
-| Commands issued later than the timing rules allow, in directed pairs of both organizations | `timing_exact_pairs` | 16 of 134 late | none late, missed |
+| Commands issued later than the timing rules allow, in directed pairs of both organizations | `timing_exact_pairs` | 8 of 134 late | none late, missed |
 
 With four merged layers every random read across the capacity needs an ACT
 to the one rank, so tFAW (four activates in 10 cycles) bounds slot use at
 40 %. A lost cycle per column command would still allow 50 %, so that figure
 cannot show it. The second merged figure keeps the reads within one open row
-of each bank, where only the column command rate limits slot use.
+of each bank, where only the column command rate limits slot use. Both merged
+figures were the same before and after the two-stage scheduler was merged.
 
 The timing-set switch and row-sparing targets are not measured yet at the top
 level. The sequencer's unit test measures its own switch overhead at 6 to 67
@@ -139,22 +140,17 @@ Tests that fail today are listed in `dv/tests/known_failures.txt`. They run in
 every suite and are reported as `KNOWN`, not counted as failures.
 
 - `sched_refresh_age_cap` fails: a read to the bank at the refresh pointer
-  waits 141 cycles against the bound of `AGE_CAP` + 64 = 128. The scheduler
+  waits 137 cycles against the bound of `AGE_CAP` + 64 = 128. The scheduler
   now counts the request in the address-map output register as queued and
   serves only the snapshot of a forced refresh first, but the test still sees
   polite refreshes go to a bank with requests that arrived four or more cycles
   before, and the long waits occur with no refresh to the read's own bank.
-- `refresh_all_bank_mode` fails around all-bank refreshes: reads wait 210 and
-  writes 224 cycles against 192 with four independent layers, 302 and 347
+- `refresh_all_bank_mode` fails around all-bank refreshes: reads wait 226 and
+  writes 261 cycles against 192 with four independent layers, 309 and 360
   with four merged layers.
 - `sched_write_stream_age_cap` fails with the two-stage scheduler: the worst
   read wait under a saturating write stream is 203 cycles against 192.
-- `commit_sched_fields` fails with the two-stage scheduler: no PDE is issued
-  in the idle gaps after a commit of `PD_ENABLE` with closed page and
-  all-bank refresh.
-- `scrub_under_traffic` fails on the address-map checker assertion
-  `a_internal_needs_room` since the per-direction queue ready was merged.
-- Read latency with eight independent layers at half rate is 19 cycles beyond
+- Read latency with eight independent layers at half rate is 20 cycles beyond
   RL, because the burst's spread alone is 12 to 15 cycles. The target applies
   at full rate, where all four configurations meet it.
 - Timing at 3.0 ns is not met (see the `make synth` table). The scheduler's
@@ -173,25 +169,15 @@ every suite and are reported as `KNOWN`, not counted as failures.
   the scheduler in some direct runs, and the flow run of the scheduler takes
   over 30 minutes. `lmc_top` has not been synthesized, and only
   `lmc_refresh_power` has been laid out.
-- `counters_errors_interrupts` fails: the address map's checker assertion
-  `a_internal_needs_room` fires in the first step of the test, which writes
-  64 lines back to back and then enables the scrubber, as in
-  `scrub_under_traffic`.
 - The formal checks are bounded (72 and 24 cycles), not proofs.
 - Not yet covered by top-level tests, though built and covered by unit tests:
   the timing-set and rate switch, live row sparing, and two controllers on
   one APB bus. No coverage is collected yet.
-- `timing_exact_pairs` fails: the bank engine is one cycle more conservative
-  than the specification for write recovery (PRE after WR) and write-to-read
-  (RD after WR, both bank-group cases) in both organizations. A WR that follows
-  a RD also waits until the read's beats have passed the bus (9 cycles after
-  the RD in one row of an independent layer, 7 in the merged rank), although
-  the specification's slot and direction-gap rules allow the write burst to be
-  placed ahead of them one cycle after the RD. Whether the specification should
-  forbid that placement is open. The bank engine is also reported to apply
-  tCCD across directions, which the larger read-to-write wait hides. Since
-  the per-direction queue ready, an ACT or PRE after power-down exit also
-  issues one or two cycles after tXP allows, eight times in the test.
+- `timing_exact_pairs` fails: an ACT or PRE that follows a power-down exit
+  issues one cycle after tXP allows, seven times in both organizations, and
+  one PRE in the merged rank nine cycles after. Every other pair, write
+  recovery, write-to-read and a WR after an RD under the rule that bursts keep
+  their command order on the bus included, issues at its exact minimum.
 - A write's ACT waits until the reads queued beside it have issued, 5 to 7
   cycles after the timing rules allow it. The specification does not require
   otherwise, so `timing_exact_pairs` reports these activates and does not
