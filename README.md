@@ -148,17 +148,12 @@ every suite and are reported as `KNOWN`, not counted as failures.
 - `refresh_all_bank_mode` fails around all-bank refreshes: reads wait 226 and
   writes 261 cycles against 192 with four independent layers, 309 and 360
   with four merged layers.
-- `sched_write_stream_age_cap` fails with the two-stage scheduler: the worst
-  read wait under a saturating write stream is 203 cycles against 192.
 - Read latency with eight independent layers at half rate is 20 cycles beyond
   RL, because the burst's spread alone is 12 to 15 cycles. The target applies
   at full rate, where all four configurations meet it.
-- Timing at 3.0 ns is not met (see the `make synth` table). The scheduler's
-  pick is combinational from the queue's entries to `sched_queue_pick` and
-  the command. A registered candidate snapshot checked against the commands
-  issued since was tried and backed out, because every readiness change then
-  reaches the pick a cycle late and the write-stream wait rose to 205 against
-  192. The queue at 16+16 still misses by 580 ps on the row state of the
+- Timing at 3.0 ns is not met (see the `make synth` table). The scheduler
+  now picks in two registered stages from look-ahead readiness, and its row
+  in the table predates that change. The queue at 16+16 still misses by 580 ps on the row state of the
   entry being enqueued, and at 64+64 by about 1 ns (popcounts over 64 entries,
   age-matrix update, first-free search). The address map misses by 847 ps
   from `cfg` to its ready outputs. The slot engine row predates the move of
