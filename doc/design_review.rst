@@ -190,7 +190,10 @@ tests are named as in the test list, unit tests by their unit.
      - Specification gap
      - The specification states the window in ``pclk`` cycles. A core reset of
        one to two ``pclk`` periods is tested.
-     - register unit test (core resets shorter than one ``pclk`` period)
+     - register unit test (core resets shorter than one ``pclk`` period),
+       ``reset_each_domain_first_cycle`` (core resets of one and four ``clk``
+       cycles, APB completions classified by ``pclk`` edge around both edges
+       of a core reset)
    * - S1
      - A write held at the sparing stage after four restarts blocks the copy
        write that would release it, because copy requests enter the pipeline

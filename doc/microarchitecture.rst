@@ -235,6 +235,7 @@ Each layer has a counter that is loaded with the refresh time whenever a
 refresh of the layer is in the issue register. A polite refresh of the layer
 waits for it to reach zero, so the bank pointer never moves faster than
 requests to the next bank can reach the address-map register.
+
 Register crossing
 
 

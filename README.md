@@ -96,6 +96,20 @@ Figures come from `make test` (the top-level tests named below, printed as
 | Same, merged four and eight layers, full rate | `perf_read_latency` | 5 and 6 cycles | at most 12, met |
 | Same at half rate: independent 4 and 8, merged 4 and 8 (reported only) | `perf_read_latency` | 12, 19, 7, 9 cycles | reported |
 | Worst read wait under a saturating write stream, age cap 128 | `sched_write_stream_age_cap` | 168 cycles | age cap + 64 = 192, met |
+| Slot use, four independent layers, random 64-byte reads, 64 outstanding, refresh on | `perf_slot_use` | 90.0 % | at least 85 %, met |
+| Same at half rate: independent 4 and 8, merged 4 and 8 (reported only) | `perf_read_latency` | 12, 20, 7, 9 cycles | reported |
+| Worst read wait under a saturating write stream, age cap 128 | `sched_write_stream_age_cap` | 203 cycles | age cap + 64 = 192, missed |
+| Slot use, four merged layers, random 64-byte reads across the capacity, 64 outstanding, refresh on (reported only) | `perf_slot_use_merged4` | 38.6 % | reported, tFAW bound 40 % |
+| Same, random reads within one open row of each bank (reported only) | `perf_slot_use_merged4` | 100.0 % | reported |
+| Reads and writes held outstanding together in self-refresh | `queue_outstanding_64_64` | 64 reads, 64 writes | 64 and 64, met |
+| Commands issued later than the timing rules allow, in directed pairs of both organizations | `timing_exact_pairs` | 8 of 134 late | none late, missed |
+
+With four merged layers every random read across the capacity needs an ACT
+to the one rank, so tFAW (four activates in 10 cycles) bounds slot use at
+40 %. A lost cycle per column command would still allow 50 %, so that figure
+cannot show it. The second merged figure keeps the reads within one open row
+of each bank, where only the column command rate limits slot use. Both merged
+figures were the same before and after the two-stage scheduler was merged.
 
 The timing-set switch and row-sparing targets are not measured yet at the top
 level. The sequencer's unit test measures its own switch overhead at 6 to 67
@@ -194,28 +208,17 @@ Tests that fail today are listed in `dv/tests/known_failures.txt`. They run in
 every suite and are reported as `KNOWN`, not counted as failures.
 
 - `sched_refresh_age_cap` fails: a read to the bank at the refresh pointer
-  waits 141 cycles against the bound of `AGE_CAP` + 64 = 128. The scheduler
+  waits 137 cycles against the bound of `AGE_CAP` + 64 = 128. The scheduler
   now counts the request in the address-map output register as queued and
   serves only the snapshot of a forced refresh first, but the test still sees
   polite refreshes go to a bank with requests that arrived four or more cycles
   before, and the long waits occur with no refresh to the read's own bank.
-- `refresh_all_bank_mode` fails around all-bank refreshes: reads wait 220 and
-  writes 224 cycles against 192 with four independent layers, 286 and 342
+- `refresh_all_bank_mode` fails around all-bank refreshes: reads wait 226 and
+  writes 261 cycles against 192 with four independent layers, 309 and 360
   with four merged layers.
-- `scrub_under_traffic` fails on the address-map checker assertion
-  `a_internal_needs_room` since the per-direction queue ready was merged.
-- `scrub_poison_pattern` fails: a host read logs a CE event on a line that the
-  scrubber read while the line was being written, which the reference model
-  does not allow. The poison word itself now logs nothing, as specified. The
-  case was not analysed. The scrubber also logs the address produced by the
-  active map, not the spare row.
-- Read latency with eight independent layers at full rate is 13 cycles, one
-  above the requirement (four independent layers give 9 against a budget of
-  8). The architecture's budget assumes tXP is hidden, but PDX reaches the PHY
-  one cycle after ARVALID at the earliest and tXP is 3 cycles, so the RD can
-  leave no earlier than four cycles after the AR handshake. At half rate the
-  independent organizations miss as the architecture predicts for eight
-  layers.
+- Read latency with eight independent layers at half rate is 20 cycles beyond
+  RL, because the burst's spread alone is 12 to 15 cycles. The target applies
+  at full rate, where all four configurations meet it.
 - Timing at 3.0 ns is not met (see the `make synth` table). The scheduler
   now picks in two registered stages from look-ahead readiness, and its row
   in the table predates that change. The queue at 16+16 still misses by 580 ps on the row state of the
@@ -268,6 +271,15 @@ every suite and are reported as `KNOWN`, not counted as failures.
   their reset release is not synchronized to `pclk`.
 - The bank engine is one cycle more conservative than the specification for
   write recovery and write-to-read, and applies tCCD across directions.
+- `timing_exact_pairs` fails: an ACT or PRE that follows a power-down exit
+  issues one cycle after tXP allows, seven times in both organizations, and
+  one PRE in the merged rank nine cycles after. Every other pair, write
+  recovery, write-to-read and a WR after an RD under the rule that bursts keep
+  their command order on the bus included, issues at its exact minimum.
+- A write's ACT waits until the reads queued beside it have issued, 5 to 7
+  cycles after the timing rules allow it. The specification does not require
+  otherwise, so `timing_exact_pairs` reports these activates and does not
+  judge them.
 - The queue is about 177,000 cells at full size, three times the plan's
   estimate, and the slot engine about 129,000.
 - The mutants run against unit tests only. CI takes longer than the
