@@ -156,6 +156,7 @@ module lmc_stack_model
   longint       frame_anchor;
   bit           frame_locked;
   bit           frame_resync;
+  bit           frame_sr_anchor;
   beat_slot_t   slot_owner     [longint];
   bit           slot_dir       [longint];
   int unsigned  slot_beats     [longint];
@@ -259,6 +260,19 @@ module lmc_stack_model
   // Announce the set a commit will switch to; it takes effect as the switch sequence states
   function automatic void expect_switch(input int unsigned set);
     cfg_pending_set = int'(set);
+  endfunction
+
+  // Active set and rate as the model holds them
+  function automatic int unsigned active_set();
+    return cfg_set;
+  endfunction
+
+  function automatic bit expected_rate_half();
+    return cfg_timing[cfg_set].half_rate;
+  endfunction
+
+  function automatic bit in_self_refresh();
+    return power_state == STATE_SELFREFRESH;
   endfunction
 
   function automatic void set_refresh(input bit enable, input bit all_bank);
@@ -469,6 +483,7 @@ module lmc_stack_model
     debt_started      = 1'b0;
     frame_locked      = 1'b0;
     frame_resync      = 1'b0;
+    frame_sr_anchor   = 1'b0;
     slot_owner.delete();
     slot_dir.delete();
     slot_beats.delete();
@@ -791,12 +806,23 @@ module lmc_stack_model
       end
 
       LMC_ROW_SRX: begin
+        if (cfg_pending_set >= 0) begin
+          violation($sformatf("SRX before timing set %0d became active", cfg_pending_set));
+          switch_now();
+        end
         need(chan_sre, ts().t_ckesr, "SRX after SRE (tCKESR)");
         if (rate_ack_r) begin
           violation("SRX while the rate acknowledge is high");
         end
         power_state = STATE_ACTIVE;
         chan_srx    = cyc;
+
+        // Check frames strictly from SRX against the last frame start seen in self-refresh
+        if (frame_sr_anchor) begin
+          frame_resync = 1'b0;
+          rate_changed = 1'b0;
+        end
+        frame_sr_anchor = 1'b0;
       end
 
       default: begin
@@ -1151,6 +1177,15 @@ module lmc_stack_model
 
   // Frame start tracking
   function automatic void track_frames();
+    // Follow every frame start in self-refresh, because the controller takes the new set up to two cycles
+    // after the rate acknowledge and no beat is on the bus until SRX
+    if (power_state == STATE_SELFREFRESH && frame_locked && (frame_resync || rate_changed)) begin
+      if (phy_frame_start) begin
+        frame_anchor    = cyc;
+        frame_sr_anchor = 1'b1;
+      end
+      return;
+    end
     if (phy_frame_start) begin
       if (!frame_locked || frame_resync || rate_changed) begin
         frame_locked = 1'b1;
@@ -1250,6 +1285,9 @@ module lmc_stack_model
       if (rate_count >= RATE_DELAY) begin
         rate_busy    = 1'b0;
         rate_ack_r = 1'b1;
+        if (cfg_pending_set >= 0 && phy_rate_half != cfg_timing[cfg_pending_set].half_rate) begin
+          violation($sformatf("rate change to half rate %0d for timing set %0d", phy_rate_half, cfg_pending_set));
+        end
         rate_half    = phy_rate_half;
         rate_changed = 1'b1;
         slot_owner.delete();

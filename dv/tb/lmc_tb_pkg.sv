@@ -186,6 +186,8 @@ package lmc_tb_pkg;
     pure virtual function void configure(input int unsigned layers, input bit merged);
     pure virtual function void load_timing(input int unsigned set, input lmc_timing_t timing);
     pure virtual function void select_set(input int unsigned set);
+    pure virtual function void expect_switch(input int unsigned set);
+    pure virtual function int unsigned active_set();
     pure virtual function void set_refresh(input bit enable, input bit all_bank);
     pure virtual function void set_refresh_check(input bit enable);
     pure virtual function void set_temp_rate(input logic [1:0] rate);
@@ -465,7 +467,7 @@ package lmc_tb_pkg;
     endtask
 
     // Run one transfer, with aborted set when the APB reset cuts it off
-    task transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+    virtual task transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                   output logic [31:0] rdata, output bit error, output bit aborted,
                   input bit start_now = 1'b0);
       int unsigned waited;

@@ -212,6 +212,12 @@ module tb_top;
     virtual function void select_set(input int unsigned set);
       u_stack.select_set(set);
     endfunction
+    virtual function void expect_switch(input int unsigned set);
+      u_stack.expect_switch(set);
+    endfunction
+    virtual function int unsigned active_set();
+      return u_stack.active_set();
+    endfunction
     virtual function void set_refresh(input bit enable, input bit all_bank);
       u_stack.set_refresh(enable, all_bank);
     endfunction
@@ -365,9 +371,10 @@ module tb_top;
       // The port may open in the cycle after the closing all-layer refresh
       port_open = phy_monitor != null && phy_monitor.init_refab_cycle >= 0 && env != null &&
                   core_cycle > phy_monitor.init_refab_cycle;
-      if (!in_reset && port_open && phy_rate_half != env.cfg.half_rate) begin
+      // Compare with the set the stack model holds active, because a switch changes the rate in self-refresh
+      if (!in_reset && port_open && !u_stack.in_self_refresh() && phy_rate_half != u_stack.expected_rate_half()) begin
         report_error($sformatf("phy_rate_half is %0d with timing set %0d selected", phy_rate_half,
-                               env.cfg.active_set()));
+                               u_stack.active_set()));
       end
       if (in_reset) begin
         early_ready_seen = 1'b0;
