@@ -9,5 +9,6 @@ dv/tests/lmc_ordering_tests.sv
 dv/tests/lmc_system_tests.sv
 dv/tests/lmc_config_tests.sv
 dv/tests/lmc_maintenance_tests.sv
+dv/tests/lmc_reconfig_tests.sv
 dv/tests/lmc_tests.sv
 dv/tb/tb_top.sv

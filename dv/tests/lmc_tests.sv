@@ -8,6 +8,7 @@ package lmc_tests_pkg;
   import lmc_system_tests_pkg::*;
   import lmc_config_tests_pkg::*;
   import lmc_maintenance_tests_pkg::*;
+  import lmc_reconfig_tests_pkg::*;
 
   // Random mixed traffic with backpressure
   class test_random extends lmc_test;
@@ -199,7 +200,7 @@ package lmc_tests_pkg;
         test_error_log_overflow test = new();
         return test;
       end
-      default: return null;
+      default: return lmc_reconfig_test_factory(name);
     endcase
   endfunction
 

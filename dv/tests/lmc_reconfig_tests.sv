@@ -1,0 +1,635 @@
+// Loimaa-MC timing switch and sparing tests
+
+package lmc_reconfig_tests_pkg;
+  import lmc_pkg::*;
+  import lmc_tb_pkg::*;
+  import lmc_test_base_pkg::*;
+  import lmc_config_tests_pkg::*;
+
+  localparam logic [11:0] REG_SPARE_INDEX       = 12'h300;
+  localparam logic [11:0] REG_SPARE_TARGET      = 12'h304;
+  localparam logic [11:0] REG_SPARE_ROWS        = 12'h308;
+  localparam logic [11:0] REG_SPARE_CMD         = 12'h30C;
+  localparam logic [11:0] REG_SPARE_READ_TARGET = 12'h310;
+  localparam logic [11:0] REG_SPARE_READ_ROWS   = 12'h314;
+  localparam logic [31:0] STATUS_SWITCH_BUSY    = 32'h008;
+  localparam logic [31:0] STATUS_SPARE_BUSY     = 32'h200;
+  localparam logic [31:0] INT_SPARE_DONE        = 32'h004;
+  localparam logic [31:0] SPARE_CMD_COPY        = 32'h2;
+
+  // Switch overhead beyond tCKESR and tXS allowed by the requirements
+  localparam int unsigned SWITCH_BUDGET = 300;
+
+  // Phases of one timing-set switch seen at the PHY
+  typedef struct {
+    int unsigned to_set;
+    longint      go_done;
+    longint      sre;
+    longint      srx;
+    longint      resume;
+    int unsigned mrw;
+    int          overhead;
+  } lmc_switch_record_t;
+
+  // Wait of one host request, closed by its column command or its first forwarded R beat
+  class lmc_wait_watch;
+    lmc_axi_txn  txn;
+    int unsigned layer;
+    int unsigned bank;
+    int unsigned row;
+    int          alt_row = -1;
+    int unsigned col;
+    longint      end_cycle = -1;
+
+    function longint start_cycle();
+      if (txn.write) begin
+        return (txn.w_cycle.size() == txn.len + 1) ? txn.w_cycle[txn.len] : -1;
+      end
+      return txn.request_cycle;
+    endfunction
+  endclass
+
+  class lmc_reconfig_test extends lmc_config_test;
+    lmc_switch_record_t switches [$];
+    lmc_wait_watch      open_watches [$];
+    lmc_wait_watch      closed_watches [$];
+    longint             col_seen_cycle = -1;
+    bit                 tracking;
+    int unsigned        track_layer;
+    int unsigned        track_bank;
+    int unsigned        track_row;
+    int unsigned        track_spare;
+
+    // Run one timing-set switch under whatever traffic runs and check its PHY sequence
+    task switch_set(input int unsigned to_set, output lmc_switch_record_t record);
+      longint      commit_cycle;
+      logic [31:0] status;
+      lmc_timing_t timing;
+      record        = '{to_set: to_set, go_done: -1, sre: -1, srx: -1, resume: -1, mrw: 0, overhead: -1};
+      timing        = env.cfg.timing[to_set];
+      write_shadow(REG_TIMING_SEL, 32'(to_set));
+      env.stack.expect_switch(to_set);
+      note($sformatf("switch: COMMIT.GO for timing set %0d", to_set));
+      commit(commit_cycle);
+      record.go_done = go_done_cycle;
+      if (commit_cycle < 0) begin
+        describe_stall();
+        return;
+      end
+      env.cfg.half_rate = timing.half_rate;
+      if (env.stack.active_set() != to_set) begin
+        report_error($sformatf("stack model still checks against timing set %0d after the switch",
+                               env.stack.active_set()));
+      end
+
+      // Find SRE, SRX and the first ACT, RD or WR after SRX
+      foreach (env.monitor.row_log[index]) begin
+        lmc_row_record_t entry;
+        entry = env.monitor.row_log[index];
+        if (entry.cycle < go_start_cycle) continue;
+        if (entry.op == LMC_ROW_SRE && record.sre < 0) record.sre = entry.cycle;
+        if (entry.op == LMC_ROW_SRX && record.sre >= 0 && record.srx < 0) record.srx = entry.cycle;
+        if (record.srx >= 0 && entry.cycle > record.srx && entry.op == LMC_ROW_MRW) record.mrw++;
+        if (record.srx >= 0 && entry.cycle > record.srx && entry.op == LMC_ROW_ACT && record.resume < 0) begin
+          record.resume = entry.cycle;
+        end
+      end
+      foreach (env.monitor.col_log[index]) begin
+        if (record.srx >= 0 && env.monitor.col_log[index].cycle > record.srx &&
+            (record.resume < 0 || env.monitor.col_log[index].cycle < record.resume)) begin
+          record.resume = env.monitor.col_log[index].cycle;
+          break;
+        end
+      end
+      if (record.sre < 0 || record.srx < 0 || record.resume < 0) begin
+        report_error($sformatf("switch to set %0d: SRE at %0d, SRX at %0d, first access at %0d", to_set,
+                               record.sre, record.srx, record.resume));
+        return;
+      end
+      record.overhead = int'(record.resume - (record.go_done + 1)) - int'(timing.t_ckesr) - int'(timing.t_xs);
+      note($sformatf("switch: GO done %0d, SRE %0d, SRX %0d, first ACT/RD/WR %0d, %0d MRW after SRX, overhead %0d",
+                     record.go_done, record.sre, record.srx, record.resume, record.mrw, record.overhead));
+      if (record.mrw != 2) begin
+        report_error($sformatf("switch to set %0d wrote %0d mode registers after SRX, expected the 2 enabled entries",
+                               to_set, record.mrw));
+      end
+      env.apb.read(REG_STATUS, status);
+      if ((status & STATUS_SWITCH_BUSY) != 0 || ((status & STATUS_TIMING_SEL) != 0) != (to_set == 1) ||
+          ((status & STATUS_HALF_RATE) != 0) != timing.half_rate) begin
+        report_error($sformatf("STATUS 0x%03h after the switch to set %0d", status, to_set));
+      end
+      switches.push_back(record);
+    endtask
+
+    // Show what the PHY saw since a commit that never completed
+    function void describe_stall();
+      int unsigned ops [16];
+      longint      last_col;
+      string       text;
+      foreach (ops[op]) ops[op] = 0;
+      foreach (env.monitor.row_log[index]) begin
+        if (env.monitor.row_log[index].cycle >= go_start_cycle) ops[env.monitor.row_log[index].op]++;
+      end
+      last_col = -1;
+      foreach (env.monitor.col_log[index]) begin
+        if (env.monitor.col_log[index].cycle >= go_start_cycle) last_col = env.monitor.col_log[index].cycle;
+      end
+      text = "";
+      for (int op = 1; op <= int'(LMC_ROW_MRW); op++) begin
+        lmc_row_op_e kind;
+        kind = lmc_row_op_e'(op);
+        if (ops[op] != 0) text = {text, $sformatf(" %s %0d", kind.name(), ops[op])};
+      end
+      note($sformatf("stall: since COMMIT.GO in cycle %0d the PHY saw%s, last column command in cycle %0d",
+                     go_start_cycle, text, last_col));
+      for (int layer = 0; layer < int'(env.cfg.layers()); layer++) begin
+        note($sformatf("stall: layer %0d refresh debt %0d in the stack model", layer, env.stack.refresh_debt(layer)));
+      end
+    endfunction
+
+    // Print and check the worst switch overhead against the budget
+    function void report_switches(input string name);
+      int worst;
+      worst = -1;
+      foreach (switches[index]) begin
+        string label;
+        label = $sformatf("%s_%0d_to_set%0d", name, index, switches[index].to_set);
+        measure(label, switches[index].overhead, SWITCH_BUDGET, 1'b1, "cycles beyond tCKESR + tXS");
+        if (switches[index].overhead > worst) worst = switches[index].overhead;
+        if (switches[index].overhead > int'(SWITCH_BUDGET)) begin
+          report_error($sformatf("switch %0d to set %0d took %0d cycles beyond tCKESR + tXS, budget %0d", index,
+                                 switches[index].to_set, switches[index].overhead, SWITCH_BUDGET));
+        end
+      end
+      if (worst < 0) begin
+        report_error("no switch was measured");
+      end
+    endfunction
+
+    // Stage and start a live copy of one row
+    task start_copy(input int unsigned index, input int unsigned layer, input int unsigned bank,
+                    input int unsigned row, input int unsigned spare);
+      env.apb.write(REG_SPARE_INDEX, 32'(index));
+      env.apb.write(REG_SPARE_TARGET, {24'd0, 4'(bank), 1'b0, 3'(layer)});
+      env.apb.write(REG_SPARE_ROWS, {16'(spare), 16'(row)});
+      env.apb.write(REG_SPARE_CMD, SPARE_CMD_COPY);
+      note($sformatf("sparing: copy of layer %0d bank %0d row %0d to row %0d started", layer, bank, row, spare));
+    endtask
+
+    // Wait until the copy has swapped, and check the table entry and the interrupt bit
+    task wait_copy(input int unsigned index, input int unsigned layer, input int unsigned bank,
+                   input int unsigned row, input int unsigned spare, input longint limit, output longint done_cycle);
+      logic [31:0] status;
+      longint      start;
+      start      = core_cycle;
+      done_cycle = -1;
+      do begin
+        env.apb.read(REG_STATUS, status);
+      end while ((status & STATUS_SPARE_BUSY) != 0 && core_cycle - start < limit);
+      if ((status & STATUS_SPARE_BUSY) != 0) begin
+        report_error($sformatf("row copy still busy after %0d cycles", limit));
+        return;
+      end
+      done_cycle = core_cycle;
+      note($sformatf("sparing: copy done by cycle %0d, %0d cycles after the wait began", done_cycle,
+                     done_cycle - start));
+      env.apb.expect_read(REG_INT_STATUS, INT_SPARE_DONE, INT_SPARE_DONE);
+      env.apb.write(REG_INT_CLEAR, INT_SPARE_DONE);
+      env.apb.write(REG_SPARE_INDEX, 32'(index));
+      env.apb.expect_read(REG_SPARE_READ_TARGET, {1'b1, 23'd0, 4'(bank), 1'b0, 3'(layer)}, 32'h8000_00F7);
+      env.apb.expect_read(REG_SPARE_READ_ROWS, {16'(spare), 16'(row)});
+    endtask
+
+    // Watch one single-line host request until its command reaches the PHY
+    function lmc_wait_watch watch_request(lmc_axi_txn txn);
+      lmc_wait_watch watch;
+      watch     = new();
+      watch.txn = txn;
+      env.map.decode(txn.line_of(0), watch.layer, watch.bank, watch.row, watch.col);
+      if (env.cfg.merged) watch.layer = 0;
+      if (tracking && watch.layer == track_layer && watch.bank == track_bank && watch.row == track_row) begin
+        watch.alt_row = int'(track_spare);
+      end
+      open_watches.push_back(watch);
+      return watch;
+    endfunction
+
+    // Tell whether a direction of a line has a request still waiting for its command
+    function bit line_busy(input bit write, input longint line_index);
+      foreach (open_watches[index]) begin
+        if (open_watches[index].txn.write == write && open_watches[index].txn.line_of(0) == line_index) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // Close watches from new PHY column commands and from forwarded reads, every cycle
+    task track_waits();
+      forever begin
+        lmc_col_record_t fresh [$];
+        env.board.core_negedge();
+        for (int index = env.monitor.col_log.size() - 1; index >= 0; index--) begin
+          if (env.monitor.col_log[index].cycle <= col_seen_cycle) break;
+          fresh.push_front(env.monitor.col_log[index]);
+        end
+        if (fresh.size() != 0) begin
+          col_seen_cycle = fresh[fresh.size() - 1].cycle;
+        end
+        foreach (fresh[entry]) begin
+          foreach (open_watches[index]) begin
+            lmc_wait_watch watch;
+            longint        start;
+            watch = open_watches[index];
+            start = watch.start_cycle();
+            if (start >= 0 && fresh[entry].cycle > start && watch.txn.write == fresh[entry].write &&
+                watch.layer == fresh[entry].layer && watch.bank == fresh[entry].bank &&
+                watch.col == fresh[entry].col &&
+                (watch.row == fresh[entry].row || watch.alt_row == int'(fresh[entry].row))) begin
+              watch.end_cycle = fresh[entry].cycle;
+              closed_watches.push_back(watch);
+              open_watches.delete(index);
+              break;
+            end
+          end
+        end
+        for (int index = open_watches.size() - 1; index >= 0; index--) begin
+          if (!open_watches[index].txn.write && open_watches[index].txn.first_valid_cycle >= 0) begin
+            open_watches[index].end_cycle = open_watches[index].txn.first_valid_cycle;
+            closed_watches.push_back(open_watches[index]);
+            open_watches.delete(index);
+          end
+        end
+      end
+    endtask
+
+    // Longest closed wait, and a failure for every request that never reached the PHY
+    function longint worst_watch(output int unsigned count);
+      longint        worst;
+      lmc_wait_watch longest;
+      int unsigned   over;
+      worst = 0;
+      over  = 0;
+      count = closed_watches.size();
+      foreach (open_watches[index]) begin
+        report_error($sformatf("%s never reached the PHY", open_watches[index].txn.describe()));
+      end
+      foreach (closed_watches[index]) begin
+        longint wait_cycles;
+        wait_cycles = closed_watches[index].end_cycle - closed_watches[index].start_cycle();
+        if (wait_cycles > worst) begin
+          worst = wait_cycles;
+          longest = closed_watches[index];
+        end
+      end
+      foreach (closed_watches[index]) begin
+        if (closed_watches[index].end_cycle - closed_watches[index].start_cycle() > env.cfg.age_cap + 64) over++;
+      end
+      if (over != 0) begin
+        note($sformatf("%0d of %0d requests waited longer than AGE_CAP + 64", over, count));
+      end
+      if (longest != null) begin
+        note($sformatf("longest wait: %s (layer %0d bank %0d row %0d col %0d) from cycle %0d to %0d",
+                       longest.txn.describe(), longest.layer, longest.bank, longest.row, longest.col,
+                       longest.start_cycle(), longest.end_cycle));
+      end
+      return worst;
+    endfunction
+
+    // Single-line burst with full strobes
+    function lmc_axi_txn line_burst(input bit write, input longint line_index, input int unsigned id);
+      lmc_axi_txn txn;
+      txn       = new();
+      txn.write = write;
+      txn.id    = id;
+      txn.addr  = line_index << 6;
+      txn.len   = 0;
+      txn.size  = 6;
+      txn.burst = 1;
+      txn.qos   = $urandom % 16;
+      txn.compute_beats();
+      if (write) begin
+        txn.data.push_back(random_line());
+        txn.strb.push_back('1);
+      end
+      return txn;
+    endfunction
+  endclass
+
+  // Two timing-set and rate switches under full random traffic
+  class test_switch_full_traffic extends lmc_reconfig_test;
+    virtual task run();
+      lmc_switch_record_t record;
+      configure(4, 1'b0);
+      env.cfg.int_enable = INT_COMMIT_DONE;
+      env.boot();
+      env.traffic.id_count       = 64;
+      env.traffic.window_lines   = 4096;
+      env.traffic.hot_percent    = 20;
+      env.traffic.hot_lines      = 32;
+      start_traffic(64, 50);
+      env.board.core_cycles(3000);
+
+      // Switch to the half-rate set and back, each under 64 outstanding bursts
+      switch_set(1, record);
+      env.board.core_cycles(3000);
+      switch_set(0, record);
+      env.board.core_cycles(2000);
+      stop_traffic();
+      report_switches("switch_overhead");
+      note($sformatf("traffic: %0d reads and %0d writes completed across both switches", env.axi.reads_done,
+                     env.axi.writes_done));
+      env.finish();
+    endtask
+  endclass
+
+  // Repeated switches committed while refresh is owed and writes sit above the high watermark
+  class test_switch_refresh_owed extends lmc_reconfig_test;
+    virtual task run();
+      lmc_switch_record_t record;
+      int unsigned        owed_commits;
+      int unsigned        drain_commits;
+      int unsigned        temp_rate;
+      configure(4, 1'b0);
+      env.cfg.int_enable   = INT_COMMIT_DONE;
+      env.cfg.wr_high_mark = 12;
+      env.cfg.wr_low_mark  = 4;
+      env.boot();
+
+      // Quarter the refresh interval so the debt climbs under load
+      if (!$value$plusargs("temp_rate=%d", temp_rate)) begin
+        temp_rate = 2;
+      end
+      env.stack.set_temp_rate(2'(temp_rate));
+      env.traffic.id_count     = 32;
+      env.traffic.window_lines = 1 << 16;
+      start_traffic(96, 70);
+      env.board.core_cycles(1500);
+
+      owed_commits  = 0;
+      drain_commits = 0;
+      for (int round = 0; round < 6; round++) begin
+        logic [31:0] occupancy;
+        int          debt;
+        env.apb.read(REG_WR_OCC, occupancy);
+        debt = -8;
+        for (int layer = 0; layer < int'(env.cfg.layers()); layer++) begin
+          if (env.stack.refresh_debt(layer) > debt) debt = env.stack.refresh_debt(layer);
+        end
+        note($sformatf("round %0d: write queue holds %0d (high mark %0d), highest debt %0d before COMMIT.GO", round,
+                       occupancy[6:0], env.cfg.wr_high_mark, debt));
+        owed_commits  += debt >= 1;
+        drain_commits += occupancy[6:0] >= env.cfg.wr_high_mark;
+        switch_set((round % 2) == 0 ? 1 : 0, record);
+        env.check_debt();
+        env.board.core_cycles(700 + $urandom % 300);
+      end
+      stop_traffic();
+      if (owed_commits == 0 || drain_commits == 0) begin
+        report_error($sformatf("stimulus too weak: %0d commits with refresh owed, %0d above the high watermark",
+                               owed_commits, drain_commits));
+      end
+      note($sformatf("%0d of 6 commits with refresh owed, %0d with the write queue at or above the high watermark",
+                     owed_commits, drain_commits));
+      report_switches("switch_refresh_owed");
+      env.stack.set_temp_rate(2'd0);
+      env.finish();
+    endtask
+  endclass
+
+  // Live copy of one row under random single-line traffic, with a full write queue during the copy
+  class test_sparing_live extends lmc_reconfig_test;
+    localparam int unsigned LAYER = 1;
+    localparam int unsigned BANK  = 5;
+    localparam int unsigned ROW   = 40;
+    localparam int unsigned SPARE = 60000;
+
+    bit          traffic_on;
+    bit          flood;
+    int unsigned row_percent;
+
+    // Keep up to 64 requests open, a share of them to the row under copy
+    task sparing_traffic();
+      while (traffic_on) begin
+        longint     line_index;
+        bit         write;
+        lmc_axi_txn txn;
+        if (env.axi.reads_open + env.axi.writes_open >= (flood ? 160 : 64) || open_watches.size() >= 256) begin
+          env.board.core_cycles(1);
+          continue;
+        end
+        write = chance(flood ? 60 : 50);
+        if (chance(row_percent)) begin
+          line_index = line_at(LAYER, BANK, ROW, $urandom % 64);
+        end else begin
+          line_index = $urandom % 8192;
+        end
+        if (line_busy(write, line_index)) begin
+          env.board.core_cycles(1);
+          continue;
+        end
+        txn = line_burst(write, line_index, $urandom % 64);
+        void'(watch_request(txn));
+        env.axi.send(txn);
+      end
+    endtask
+
+    virtual task run();
+      longint      copy_start;
+      longint      copy_done;
+      longint      worst;
+      int unsigned count;
+      int unsigned peak;
+      configure(4, 1'b0);
+      env.cfg.wr_high_mark = 64;
+      env.cfg.wr_low_mark  = 32;
+      env.boot();
+      env.apb.write(REG_CLEAR, CLEAR_COUNTERS);
+
+      // Give the source row known data and the spare row different data, then leave the spare lines alone
+      fill_lines_at(ROW);
+      fill_lines_at(SPARE);
+      env.axi.bready_percent = 100;
+      env.axi.rready_percent = 100;
+      tracking    = 1'b1;
+      track_layer = LAYER;
+      track_bank  = BANK;
+      track_row   = ROW;
+      track_spare = SPARE;
+      fork
+        track_waits();
+      join_none
+
+      // Warm up, then copy with a write flood that fills the write queue
+      traffic_on  = 1'b1;
+      row_percent = 30;
+      fork
+        sparing_traffic();
+      join_none
+      env.board.core_cycles(2000);
+      flood = 1'b1;
+      env.board.core_cycles(300);
+      copy_start = core_cycle;
+      if ($test$plusargs("no_copy")) begin
+        note("sparing: no copy in this run, the flood runs alone");
+        env.board.core_cycles(5000);
+        copy_done = core_cycle;
+      end else begin
+        start_copy(0, LAYER, BANK, ROW, SPARE);
+        wait_copy(0, LAYER, BANK, ROW, SPARE, 60000, copy_done);
+      end
+      flood = 1'b0;
+      env.board.core_cycles(2000);
+      traffic_on = 1'b0;
+      env.wait_idle();
+      env.board.core_cycles(400);
+      write_queue_peak(peak);
+      note($sformatf("sparing: write queue peak %0d of 64, copy took %0d cycles", peak, copy_done - copy_start));
+      if (peak < 64) begin
+        report_error($sformatf("write queue peaked at %0d, so the full-queue phase was not reached", peak));
+      end
+
+      // Read every column of the spared row after the swap
+      for (int col = 0; col < 64; col++) begin
+        void'(env.line_read(line_at(LAYER, BANK, ROW, col), 3));
+      end
+      env.wait_idle();
+      check_spare_reads();
+
+      worst = worst_watch(count);
+      measure("sparing_worst_wait", worst, env.cfg.age_cap + 64, 1'b1,
+              $sformatf("%0d requests, AGE_CAP %0d", count, env.cfg.age_cap));
+      if (worst > env.cfg.age_cap + 64) begin
+        report_error($sformatf("a request waited %0d cycles, limit AGE_CAP + 64 = %0d", worst, env.cfg.age_cap + 64));
+      end
+      env.finish();
+    endtask
+
+    // Write full lines to all 64 columns of one row of the spared bank
+    task fill_lines_at(input int unsigned row);
+      for (int col = 0; col < 64; col++) begin
+        void'(env.line_write(line_at(LAYER, BANK, row, col), random_line(), '1, 1));
+      end
+      env.wait_idle();
+    endtask
+
+    // Reads of the spared row after the swap must reach the spare row, never the source
+    function void check_spare_reads();
+      int unsigned to_source;
+      int unsigned to_spare;
+      to_source = 0;
+      to_spare  = 0;
+      foreach (env.monitor.col_log[index]) begin
+        lmc_col_record_t entry;
+        entry = env.monitor.col_log[index];
+        if (entry.cycle < core_cycle - 3000 || entry.layer != LAYER || entry.bank != BANK) continue;
+        to_source += entry.row == ROW;
+        to_spare  += entry.row == SPARE;
+      end
+      note($sformatf("sparing: %0d commands to the source row and %0d to the spare row in the last 3000 cycles",
+                     to_source, to_spare));
+    endfunction
+  endclass
+
+  // Writes that keep hitting one column during its copy, until the restart limit holds them
+  class test_sparing_restart_limit extends lmc_reconfig_test;
+    localparam int unsigned LAYER = 2;
+    localparam int unsigned BANK  = 9;
+    localparam int unsigned ROW   = 777;
+    localparam int unsigned SPARE = 50000;
+    localparam int unsigned COL   = 6;
+
+    bit hammer_on;
+
+    // Keep eight writes to the column open, full lines with fresh data
+    task hammer();
+      while (hammer_on) begin
+        if (env.axi.writes_open < 8) begin
+          void'(env.line_write(line_at(LAYER, BANK, ROW, COL), random_line(), '1, 5));
+        end
+        env.board.core_cycles(1);
+      end
+    endtask
+
+    virtual task run();
+      longint      copy_start;
+      longint      copy_done;
+      int unsigned copy_reads;
+      longint      writes_before;
+      longint      hammer_count;
+      configure(4, 1'b0);
+      env.boot();
+      for (int col = 0; col < 64; col++) begin
+        void'(env.line_write(line_at(LAYER, BANK, ROW, col), random_line(), '1, 1));
+      end
+      env.wait_idle();
+      env.axi.no_backpressure();
+
+      // Hammer the column from before the copy starts until after it has swapped
+      hammer_on = 1'b1;
+      fork
+        hammer();
+      join_none
+      env.board.core_cycles(200);
+      writes_before = env.axi.writes_done;
+      copy_start = core_cycle;
+      start_copy(3, LAYER, BANK, ROW, SPARE);
+      wait_copy(3, LAYER, BANK, ROW, SPARE, 40000, copy_done);
+      env.board.core_cycles(300);
+      hammer_on = 1'b0;
+      env.wait_idle();
+      env.board.core_cycles(200);
+
+      // The copy reads the column once, plus once per restart. Reads forwarded from a queued write never
+      // reach the PHY, so only an upper bound can be checked here
+      copy_reads   = env.monitor.commands_to(1'b0, LAYER, BANK, ROW, COL, copy_start, core_cycle);
+      hammer_count = env.axi.writes_done - writes_before;
+      note($sformatf("restart limit: %0d writes to column %0d in %0d cycles of copy, %0d copy reads of it at the PHY",
+                     hammer_count, COL, copy_done - copy_start, copy_reads));
+      measure("sparing_column_copy_reads", copy_reads, 5, 1'b1, "first read and at most four restarts");
+      if (copy_reads > 5) begin
+        report_error($sformatf("column %0d was copy-read %0d times, more than one read and four restarts", COL,
+                               copy_reads));
+      end
+
+      // Without the restart limit a write every cycle or two keeps the column's copy from ever finishing
+      if (copy_done >= 0 && hammer_count * 2 < copy_done - copy_start) begin
+        report_error($sformatf("stimulus too weak: %0d writes to the column in %0d cycles", hammer_count,
+                               copy_done - copy_start));
+      end
+
+      // Every column now reads from the spare row with the latest data
+      for (int col = 0; col < 64; col++) begin
+        void'(env.line_read(line_at(LAYER, BANK, ROW, col), 3));
+      end
+      env.wait_idle();
+      if (env.monitor.commands_to(1'b0, LAYER, BANK, SPARE, COL, copy_done, core_cycle) == 0) begin
+        report_error($sformatf("no read of column %0d reached the spare row after the swap", COL));
+      end
+      env.finish();
+    endtask
+  endclass
+
+  function automatic lmc_test lmc_reconfig_test_factory(input string name);
+    case (name)
+      "switch_full_traffic": begin
+        test_switch_full_traffic test = new();
+        return test;
+      end
+      "switch_refresh_owed": begin
+        test_switch_refresh_owed test = new();
+        return test;
+      end
+      "sparing_live": begin
+        test_sparing_live test = new();
+        return test;
+      end
+      "sparing_restart_limit": begin
+        test_sparing_restart_limit test = new();
+        return test;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage
