@@ -52,6 +52,13 @@ $(BUILD)/top/Vtb: $(RTL_F) rtl/*.sv dv/tb/* dv/tests/*.sv
 	  -f dv/tb/files.f -o ../Vtb --build-jobs $(JOBS) > $(dir $@)build.log 2>&1 \
 	  || (tail -40 $(dir $@)build.log; exit 1)
 
+# Build the two-instance testbench
+$(BUILD)/dual/Vtb: $(RTL_F) rtl/*.sv dv/tb/* dv/tests/*.sv
+	@mkdir -p $(dir $@)
+	$(VERILATOR) --binary $(VFLAGS) --top-module tb_dual -Mdir $(dir $@)obj \
+	  -f dv/tb/dual.f -o ../Vtb --build-jobs $(JOBS) > $(dir $@)build.log 2>&1 \
+	  || (tail -40 $(dir $@)build.log; exit 1)
+
 # Ordering models, outside CI
 model:
 	bash model/run $(BUILD)/model

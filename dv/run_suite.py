@@ -107,12 +107,12 @@ def top_tests():
     return tests
 
 
-def build_top(binary):
+def build_top(binary, label="top-level", log_name="build_top.log"):
     # Build the top-level testbench once, beside the unit checks
-    log("building the top-level testbench")
-    code, elapsed = run(["make", "-s", f"BUILD={BUILD_REL}", binary], BUILD / "logs" / "test" / "build_top.log", 3600)
+    log(f"building the {label} testbench")
+    code, elapsed = run(["make", "-s", f"BUILD={BUILD_REL}", binary], BUILD / "logs" / "test" / log_name, 3600)
     ok = code == 0 and (ROOT / binary).exists()
-    log(f"top-level testbench {'built' if ok else 'FAILED to build'} ({elapsed:.0f} s)")
+    log(f"{label} testbench {'built' if ok else 'FAILED to build'} ({elapsed:.0f} s)")
     return ok
 
 
@@ -133,9 +133,17 @@ def check_test():
         binary = f"{BUILD_REL}/top/Vtb"
         builder = concurrent.futures.ThreadPoolExecutor(max_workers=1)
         built = builder.submit(build_top, binary)
+
+        # Tests named dual_ run on the two-instance testbench, built after the first one
+        dual_binary = f"{BUILD_REL}/dual/Vtb"
+        dual_built = None
+        if any(name.startswith("dual_") for name, _ in tops):
+            dual_built = builder.submit(build_top, dual_binary, "two-instance", "build_dual.log")
         for name, args in tops:
-            checks.append((f"top_{name}", [binary, f"+test={name}", "+verilator+rand+reset+2", *args],
-                           900, "TEST PASSED", built))
+            dual = name.startswith("dual_")
+            checks.append((f"top_{name}", [dual_binary if dual else binary, f"+test={name}",
+                                           "+verilator+rand+reset+2", *args],
+                           900, "TEST PASSED", dual_built if dual else built))
     return checks
 
 
