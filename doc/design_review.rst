@@ -74,8 +74,9 @@ tests are named as in the test list, unit tests by their unit.
        forced at entry is issued first after exit. Software and idle entries
        wait until no refresh is forced, so only a switch enters with one.
      - refresh and power unit test (debt held through self-refresh, no SRE
-       while a refresh is forced), ``power_down_self_refresh``. The top-level
-       test of a switch with refresh owed is not written yet
+       while a refresh is forced), ``power_down_self_refresh``,
+       ``switch_refresh_owed`` (six switches with refresh owed and writes
+       above the high watermark, listed as a known failure)
    * - R8
      - A turnaround check on absolute slot numbers locks out reads after a
        write in a layer's last slot, or breaks the gap at counter wrap.
@@ -120,7 +121,7 @@ tests are named as in the test list, unit tests by their unit.
      - After four restarts, writes to the column are held until its copy
        completes.
      - address map unit test (hold after four restarts), sequencer unit
-       test
+       test, ``sparing_restart_limit``
    * - N2
      - The APB side sees a core reset late, so a transfer near it may complete
        either way with no stated bound.
@@ -136,7 +137,7 @@ tests are named as in the test list, unit tests by their unit.
      - Copy-engine requests bypass a stalled sparing stage, and host requests
        keep their order.
      - address map unit test (copy request past a held write), both
-       ordering models
+       ordering models, ``sparing_restart_limit``
    * - S2
      - A spurious read-valid beat shifts later bursts in a layer's
        expected-burst FIFO, so wrong data returns with OKAY.

@@ -2527,6 +2527,14 @@ command at the PHY, or to the first R beat for a forwarded read.
      - One row copied and swapped under random traffic
      - No stale read, and no request waits longer than ``AGE_CAP`` + 64 cycles
 
+The two instances of the timing-set switch target share only the clocks and
+the APB bus, each with its own select. The second instance is booted and
+driven alike in a run with the switch and in a run without it, and its window
+starts at the same cycle after its initial REFAB in both runs. Its throughput
+counts as unchanged when it completes the same number of accesses (B
+handshakes and last R handshakes) in every 1,000-cycle interval of the window.
+Any difference is a fault, because nothing couples the two instances.
+
 The page idle timer closes rows during the idle time before power-down, so a
 row-hit latency test sets ``PAGE_IDLE`` above that idle time. The latency is
 also measured and reported at half rate. With eight independent layers at half rate the burst span alone is 12 cycles

@@ -71,6 +71,10 @@ objects are shared through ccache when it is installed.
 | `make elab` | Yosys elaboration of the whole design, rejecting latches, loops and bad drivers |
 | `make mutants` | the deliberate faults of `dv/mutants/table.tsv` against their tests |
 
+Tests whose names begin with `dual_` run on a second testbench, built as
+`build/dual/Vtb`, in which two controllers share one APB bus with a select
+each and have their own AXI traffic and stack model.
+
 Outside CI, `make model` runs the Murphi ordering models (Debian package
 `rumur`), `make formal` the SymbiYosys checks, `make synth` the per-unit
 synthesis and timing at the ASAP7 slow corner, and `make pnr` the layout of a
@@ -89,11 +93,19 @@ Figures come from `make test` (the top-level tests named below, printed as
 | Same, merged four and eight layers, full rate | `perf_read_latency` | 6 and 7 cycles | at most 12, met |
 | Same at half rate: independent 4 and 8, merged 4 and 8 (reported only) | `perf_read_latency` | 13, 21, 8, 10 cycles | reported |
 | Worst read wait under a saturating write stream, age cap 128 | `sched_write_stream_age_cap` | 168 cycles | age cap + 64 = 192, met |
+| Timing-set and rate switch under random traffic with 64 outstanding, set 0 to 1 and back, overhead beyond tCKESR + tXS | `switch_full_traffic` | 54 and 53 cycles | at most 300, met |
+| Same, six switches committed with refresh owed and writes above the high watermark, default refresh rate | `switch_refresh_owed +temp_rate=0` | 32 to 175 cycles | at most 300, met |
+| Same, at the quarter refresh interval | `switch_refresh_owed` | first switch never completes | missed |
+| Longest wait of any request while a row is copied live, with the write queue full during the copy, age cap 256 | `sparing_live` | 1801 cycles | age cap + 64 = 320, missed |
+| Copy reads of one column that a host writes every cycle during its copy | `sparing_restart_limit` | 0 at the PHY (the others are forwarded) | at most 5, met |
+| Sibling completions in a 14,000-cycle window while the other instance switches timing sets twice, commits a map and spares a row | `dual_sibling_throughput` | 4337, with 6 of 14 bins off by one | 4337 in every bin alike, missed |
 
-The timing-set switch and row-sparing targets are not measured yet at the top
-level. The sequencer's unit test measures its own switch overhead at 6 to 67
-cycles beyond tCKESR and tXS against its own models of the neighbouring
-units.
+The switch overhead is counted from the cycle after the `COMMIT.GO` write
+completes to the first ACT, RD or WR after SRX. The wait of a request is
+counted to the first column command of its direction to its line after its
+handshake, or to its first R beat when it is forwarded. Copy commands to the
+spared row can close the wait of a host request to the same line early, so
+the `sparing_live` figure is exact only for the other rows.
 
 `make formal` runs bounded checks from reset: slot exclusivity of the slot
 engine at two layers in both organizations and both rates (72 cycles deep) and
@@ -169,9 +181,23 @@ every suite and are reported as `KNOWN`, not counted as failures.
 - Slot exclusivity relies on a scheduler rule (consecutive column commands
   keep their direction and change layer) that no checker asserts yet. The
   formal checks are bounded (72 and 24 cycles), not proofs.
-- Not yet covered by top-level tests, though built and covered by unit tests:
-  the timing-set and rate switch, live row sparing, and two controllers on
-  one APB bus. No coverage is collected yet.
+- No coverage is collected yet.
+- `switch_full_traffic` fails only because the two mode-register writes of
+  the new set go out after SRX before the refresh that was forced at SRE. The
+  refresh rules of the specification put that refresh first, while the switch
+  sequence lists the mode-register writes right after tXS. The order must be
+  settled in the specification.
+- `switch_refresh_owed` fails at the quarter refresh interval. A commit made
+  while a refresh is forced never reaches SRE: the controller issues REFPB at
+  the rate the debt accrues, the debt stays at 5 with activates stopped, and
+  the queued requests never complete. At the default rate its six switches
+  pass apart from the mode-register order above.
+- `sparing_live` fails: while a row is copied and the write queue is full
+  (`WR_HIGH_MARK` 64), a host write to another row waits 1801 cycles against
+  the bound of 320. No stale read was seen.
+- `dual_sibling_throughput` fails: the sibling completes the same total in the
+  run with the reconfiguration as in the quiet run, but six 1,000-cycle bins
+  differ by one access. The cause has not been found.
 - The address-map commit waits for four consecutive idle cycles of the host
   port, pipeline and queues rather than one exact empty signal.
 - The APB crossing resets its handshake flops with the AND of both resets, so
