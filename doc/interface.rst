@@ -2007,6 +2007,11 @@ entry. When the log is full the event is dropped from the log (it is still
 counted) and ``OVERFLOW`` is set. The registers below show the oldest entry,
 and read as zero when the log is empty.
 
+The address fields hold the DRAM location that the read accessed, after the
+sparing lookup. This holds for scrub reads as for host, fill and copy reads, so
+an error found by the scrubber in a spared line is logged with the spare row
+that was read. The log does not hold the system address.
+
 .. list-table::
    :header-rows: 1
    :widths: 10 18 10 14 48
@@ -2402,7 +2407,8 @@ progress.
    frame cycle 0 of a new frame (``phy_frame_start`` high).
 #. SRX is presented once tCKESR has passed since SRE and ``phy_rate_ack`` is
    low.
-#. After tXS the controller writes every enabled entry of the new set's
+#. After tXS, and once every layer whose refresh was forced at SRE has had
+   that refresh, the controller writes every enabled entry of the new set's
    mode-register table, in index order and tMRD apart.
 #. Normal scheduling resumes. ``STATUS.SWITCH_BUSY`` clears and
    ``INT_STATUS.COMMIT_DONE`` is set.

@@ -120,7 +120,7 @@ registered bank copy, and have not been re-timed since. Slack is in ps.
 
 | Unit | Entries | Cells | Worst slack | Register to register | Worst path |
 |---|---|---|---|---|---|
-| `lmc_slot_engine` | | 127,776 | -261 | +1,482 | read beat input to `slot_all_cpl` |
+| `lmc_slot_engine` | | 128,850 | -253 | +1,590 | read beat input to `slot_all_cpl` data, 19 levels |
 | `lmc_cmd_queue` | 64+64 | 176,772 | -888 | +609 | `map_queue_req` to `queue_sched_wr_ent` |
 | `lmc_scheduler` | 16+16 | 44,672 | -1,844 | +308 | entry inputs to `sched_queue_pick`, 49 levels |
 | `lmc_addr_map` | | 29,303 | -847 | +1,516 | `cfg` to `map_host_rd_ready`, 27 levels |
@@ -148,13 +148,6 @@ every suite and are reported as `KNOWN`, not counted as failures.
   the address-map stage as queued, would fix it. Neither is specified yet.
 - `refresh_all_bank_mode` fails for the same reason around all-bank
   refreshes (312 cycles against 192 seen with four merged layers).
-- `scrub_poison_pattern` fails: a host read logs a CE event on a line that the
-  scrubber read while the line was being written, which the reference model
-  does not allow. The poison word itself now logs nothing, as specified. The
-  case was not analysed. The scrubber also logs the address produced by the
-  active map, not the spare row.
-- An intermediate build also showed `scrub_under_traffic` logging such a CE
-  event. The test passes on the current design.
 - Read latency with eight independent layers at full rate is 13 cycles, one
   above the requirement (four independent layers give 9 against a budget of
   8). The architecture's budget assumes tXP is hidden, but PDX reaches the PHY
@@ -169,9 +162,14 @@ every suite and are reported as `KNOWN`, not counted as failures.
   reaches the pick a cycle late and the write-stream wait rose to 205 against
   192. The queue at 16+16 still misses by 580 ps on the row state of the
   entry being enqueued, and at 64+64 by about 1 ns (popcounts over 64 entries,
-  age-matrix update, first-free search). The slot engine misses by 261 ps from
+  age-matrix update, first-free search). The slot engine misses by 253 ps from
   the read beat through decode to the completion, and the address map by
-  847 ps from `cfg` to its ready outputs. The yosys-abc mapping step crashed on
+  847 ps from `cfg` to its ready outputs. The slot engine's miss is an effect
+  of the uniform port budgets. That path runs from the read-lane register of
+  `lmc_phy_if` to the R register of the host port within one cycle, and the
+  two units use 853 ps and at most 1,052 ps of it (the host port's worst
+  input from `slot_all_cpl` is the tag into its per-ID table). It needs a
+  per-interface budget in the constraints, which they do not have yet. The yosys-abc mapping step crashed on
   the scheduler in some direct runs, and the flow run of the scheduler takes
   over 30 minutes. `lmc_top` has not been synthesized, and only
   `lmc_refresh_power` has been laid out.
@@ -198,14 +196,10 @@ every suite and are reported as `KNOWN`, not counted as failures.
 - `dual_sibling_throughput` fails: the sibling completes the same total in the
   run with the reconfiguration as in the quiet run, but six 1,000-cycle bins
   differ by one access. The cause has not been found.
-- The address-map commit waits for four consecutive idle cycles of the host
-  port, pipeline and queues rather than one exact empty signal.
-- The APB crossing resets its handshake flops with the AND of both resets, so
-  their reset release is not synchronized to `pclk`.
 - The bank engine is one cycle more conservative than the specification for
   write recovery and write-to-read, and applies tCCD across directions.
 - The queue is about 177,000 cells at full size, three times the plan's
-  estimate, and the slot engine about 128,000.
+  estimate, and the slot engine about 129,000.
 - The mutants run against unit tests only. CI takes longer than the
   ten-minute aim, mostly in the scheduler and slot-engine unit tests and the
   testbench builds. Two survivors (M05, M27) change the reset value of a flag
