@@ -6,6 +6,7 @@ dv/tb/lmc_stack_model.sv
 dv/tb/lmc_tb_pkg.sv
 dv/tests/lmc_test_base.sv
 dv/tests/lmc_config_tests.sv
+dv/tests/lmc_maintenance_tests.sv
 dv/tests/lmc_reconfig_tests.sv
 dv/tests/lmc_dual_tests.sv
 dv/tb/lmc_dual_side.sv

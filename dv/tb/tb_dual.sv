@@ -96,7 +96,7 @@ module tb_dual;
   logic       clk;
   logic       pclk;
   logic [1:0] rst_n;
-  logic       preset_n;
+  logic [1:0] preset_n;
   logic [1:0] irq;
 
   lmc_axi_if u_axi_a (
@@ -112,12 +112,12 @@ module tb_dual;
   // Each master drives its own view, and the views meet on one bus with one select per instance
   lmc_apb_if u_apb_a (
     .pclk    (pclk),
-    .preset_n(preset_n)
+    .preset_n(preset_n[0])
   );
 
   lmc_apb_if u_apb_b (
     .pclk    (pclk),
-    .preset_n(preset_n)
+    .preset_n(preset_n[1])
   );
 
   logic        bus_penable;
@@ -175,7 +175,7 @@ module tb_dual;
     .clk        (clk),
     .rst_n      (rst_n[0]),
     .pclk       (pclk),
-    .preset_n   (preset_n),
+    .preset_n   (preset_n[0]),
     .axi        (u_axi_a),
     .apb_psel   (u_apb_a.psel),
     .apb_penable(bus_penable),
@@ -192,7 +192,7 @@ module tb_dual;
     .clk        (clk),
     .rst_n      (rst_n[1]),
     .pclk       (pclk),
-    .preset_n   (preset_n),
+    .preset_n   (preset_n[1]),
     .axi        (u_axi_b),
     .apb_psel   (u_apb_b.psel),
     .apb_penable(bus_penable),
@@ -208,7 +208,7 @@ module tb_dual;
   `LMC_DUAL_STACK_ACCESS(lmc_stack_access_a, u_side_a.u_stack)
   `LMC_DUAL_STACK_ACCESS(lmc_stack_access_b, u_side_b.u_stack)
 
-  // Resets and pins of one side. The APB reset is shared, so both sides boot together
+  // Resets and pins of one side
   class lmc_dual_board extends lmc_board;
     int unsigned side;
 
@@ -219,7 +219,7 @@ module tb_dual;
       rst_n[side] <= level;
     endtask
     virtual task apb_reset(input bit level);
-      preset_n <= level;
+      preset_n[side] <= level;
     endtask
     virtual task core_cycles(input int unsigned count);
       repeat (count) @(posedge clk);
@@ -250,7 +250,7 @@ module tb_dual;
     lmc_env            env_b;
     lmc_dual_test      test;
     rst_n      = 2'b11;
-    preset_n   = 1'b1;
+    preset_n   = 2'b11;
     core_cycle = 0;
     if (!$value$plusargs("test=%s", name)) begin
       name = "dual_sibling_throughput";
@@ -283,7 +283,7 @@ module tb_dual;
     // Give the resets a falling edge before the first clock edge
     #0.1ns;
     rst_n    = 2'b00;
-    preset_n = 1'b0;
+    preset_n = 2'b00;
     $display("test %s starting, seed %0d", name, seed);
     test.run();
     if (error_count == 0 && stack_a.violations() == 0 && stack_b.violations() == 0) begin

@@ -36,7 +36,9 @@ package lmc_dual_tests_pkg;
 
   // One instance is reconfigured while the sibling runs, and the sibling is compared with a quiet run
   class test_dual_sibling extends lmc_dual_test;
-    localparam longint      START_AFTER_REFAB = 2500;
+    localparam longint      START_AFTER_REFAB = 5000;
+    // Five core cycles take as long as three APB cycles, after which both clocks repeat
+    localparam longint      CLOCK_PATTERN     = 5;
     localparam longint      WINDOW            = 14000;
     localparam longint      BIN               = 1000;
     localparam int unsigned BINS              = WINDOW / BIN;
@@ -156,11 +158,20 @@ package lmc_dual_tests_pkg;
     // Boot both, run the sibling's fixed traffic over the window, and reconfigure the first instance or not
     task run_phase(input int unsigned run, input bit reconfiguring);
       note($sformatf("dual: run %0d, %s", run, reconfiguring ? "first instance reconfigured" : "nothing reconfigured"));
-      fork
-        env.boot();
-        sibling.boot();
-      join
+      // Boot the sibling from the same phase of the two clocks in every run, then the other instance.
+      // The other master's idle view must drive zeros first, because the bus is the OR of both views
+      env.apb.idle();
+      env.board.core_reset(1'b0);
+      env.board.apb_reset(1'b0);
+      sibling.board.core_reset(1'b0);
+      sibling.board.apb_reset(1'b0);
+      sibling.board.core_cycles(8);
+      while ((core_cycle % CLOCK_PATTERN) != 0) begin
+        sibling.board.core_cycles(1);
+      end
+      sibling.boot();
       sibling.axi.no_backpressure();
+      env.boot();
 
       // Start the window at a fixed distance from the sibling's initial refresh
       window_start = sibling.monitor.init_refab_cycle + START_AFTER_REFAB;
