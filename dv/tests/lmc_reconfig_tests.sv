@@ -5,6 +5,7 @@ package lmc_reconfig_tests_pkg;
   import lmc_tb_pkg::*;
   import lmc_test_base_pkg::*;
   import lmc_config_tests_pkg::*;
+  import lmc_maintenance_tests_pkg::*;
 
   localparam logic [11:0] REG_SPARE_INDEX       = 12'h300;
   localparam logic [11:0] REG_SPARE_TARGET      = 12'h304;
@@ -408,6 +409,22 @@ package lmc_reconfig_tests_pkg;
     bit          flood;
     int unsigned row_percent;
 
+    // Random line whose layer keeps every layer at a quarter of the traffic, the row under copy included
+    function longint other_line();
+      int unsigned layer;
+      int unsigned bank;
+      int unsigned row;
+      int unsigned col;
+      env.map.decode($urandom % 8192, layer, bank, row, col);
+      if (chance((25 - row_percent) * 100 / (100 - row_percent))) begin
+        layer = LAYER;
+      end else begin
+        layer = $urandom % 3;
+        layer += layer >= LAYER;
+      end
+      return line_at(layer, bank, row, col);
+    endfunction
+
     // Keep up to 64 requests open, a share of them to the row under copy
     task sparing_traffic();
       while (traffic_on) begin
@@ -422,7 +439,7 @@ package lmc_reconfig_tests_pkg;
         if (chance(row_percent)) begin
           line_index = line_at(LAYER, BANK, ROW, $urandom % 64);
         end else begin
-          line_index = $urandom % 8192;
+          line_index = other_line();
         end
         if (line_busy(write, line_index)) begin
           env.board.core_cycles(1);
@@ -462,7 +479,9 @@ package lmc_reconfig_tests_pkg;
 
       // Warm up, then copy with a write flood that fills the write queue
       traffic_on  = 1'b1;
-      row_percent = 30;
+      if (!$value$plusargs("row_percent=%d", row_percent) || row_percent > 25) begin
+        row_percent = 10;
+      end
       fork
         sparing_traffic();
       join_none
@@ -610,6 +629,283 @@ package lmc_reconfig_tests_pkg;
     endtask
   endclass
 
+  // Core reset at three points of a timing-set switch under traffic, then accesses in its first cycle after
+  class test_reset_mid_switch extends lmc_reconfig_test;
+    int unsigned phases_hit [3];
+
+    // Last row command of a kind since COMMIT.GO, or -1
+    function longint row_op_since(input lmc_row_op_e op);
+      for (int index = env.monitor.row_log.size() - 1; index >= 0; index--) begin
+        if (env.monitor.row_log[index].cycle < go_start_cycle) break;
+        if (env.monitor.row_log[index].op == op) return env.monitor.row_log[index].cycle;
+      end
+      return -1;
+    endfunction
+
+    // Wait for a row command of a kind since COMMIT.GO
+    task wait_row_op(input lmc_row_op_e op, input int unsigned limit);
+      int unsigned waited;
+      waited = 0;
+      while (row_op_since(op) < 0 && waited < limit) begin
+        env.board.core_cycles(1);
+        waited++;
+      end
+      if (row_op_since(op) < 0) begin
+        report_error($sformatf("no %s within %0d cycles of COMMIT.GO", op.name(), limit));
+      end
+    endtask
+
+    // One switch to the half-rate set cut short by a core reset
+    task reset_round(input int unsigned round, input int unsigned point);
+      lmc_axi_txn  write_txn;
+      lmc_axi_txn  read_txn;
+      lmc_axi_txn  probe;
+      logic [31:0] value;
+      bit          error;
+      bit          aborted;
+      longint      sre;
+      longint      srx;
+      int unsigned phase;
+      int unsigned length;
+      string       phase_names [3];
+      phase_names = '{"before SRE", "in self-refresh", "after SRX"};
+      length      = (round == 0) ? 1 : 2 + $urandom % 30;
+      start_traffic(64, 50);
+      env.board.core_cycles(1200 + $urandom % 400);
+
+      // Start a switch to the half-rate set and stop at the chosen point
+      write_shadow(REG_TIMING_SEL, 32'h1);
+      env.stack.expect_switch(1);
+      go_start_cycle = core_cycle;
+      env.apb.write(REG_COMMIT, 32'h1);
+      case (point)
+        0: env.board.core_cycles($urandom % 4);
+        1: begin
+          wait_row_op(LMC_ROW_SRE, 20000);
+          env.board.core_cycles(1 + $urandom % 6);
+        end
+        default: begin
+          wait_row_op(LMC_ROW_SRX, 20000);
+          env.board.core_cycles(1 + $urandom % 24);
+        end
+      endcase
+      sre   = row_op_since(LMC_ROW_SRE);
+      srx   = row_op_since(LMC_ROW_SRX);
+      phase = (sre < 0) ? 0 : (srx < 0) ? 1 : 2;
+      phases_hit[phase]++;
+      traffic_stop = 1'b1;
+      wait (traffic_done);
+      note($sformatf("reset: core reset of %0d cycles %s of a switch (GO in cycle %0d, SRE %0d, SRX %0d), %0d reads and %0d writes open",
+                     length, phase_names[phase], go_start_cycle, sre, srx, env.axi.reads_open,
+                     env.axi.writes_open));
+
+      // Reset the core alone
+      env.board.core_negedge();
+      env.board.init_started(1'b0);
+      env.board.core_reset(1'b0);
+      env.axi.abandon();
+      env.board.core_cycles(length);
+      env.board.core_negedge();
+      env.board.core_reset(1'b1);
+      env.monitor.reset();
+      env.cfg.half_rate = 1'b0;
+      env.build_model();
+
+      // Present AXI and APB requests in the first cycle out of reset
+      env.board.core_cycles(1);
+      env.board.core_negedge();
+      env.axi.no_backpressure();
+      write_txn = env.line_write(300 + round, random_line(), '1, 5);
+      read_txn  = env.line_read(4000 + round, 6);
+      env.apb.transfer(1'b0, REG_STATUS, '0, value, error, aborted, 1'b1);
+      note($sformatf("reset: STATUS read in the first cycle after the reset gave 0x%03h, PSLVERR %0d", value, error));
+      if (!error && (value & 32'h3FF) != 32'h0) begin
+        report_error($sformatf("STATUS 0x%03h right after a core reset that cut a switch short", value));
+      end
+      env.board.pclk_cycles(8);
+
+      // The switch and its commit are gone with the reset
+      env.apb.expect_read(REG_STATUS, 32'h0, 32'h3FF);
+      env.apb.expect_read(REG_TIMING_SEL, 32'h0);
+      env.apb.expect_read(REG_INT_STATUS, 32'h0);
+      if (write_txn.request_cycle >= 0 || read_txn.request_cycle >= 0) begin
+        report_error("AXI request accepted before initialization");
+      end
+
+      // Boot at full rate; the requests held since the first cycle complete first
+      env.configure_stack();
+      env.program_registers();
+      env.boot_start();
+      env.wait_done(write_txn);
+      env.wait_done(read_txn);
+      probe = env.line_read(300 + round, 5);
+      env.wait_done(probe);
+      env.axi.bready_percent = 80;
+      env.axi.rready_percent = 80;
+      random_traffic(300, 64);
+      env.wait_idle();
+    endtask
+
+    virtual task run();
+      lmc_switch_record_t record;
+      configure(4, 1'b0);
+      env.cfg.int_enable = INT_COMMIT_DONE;
+      env.boot();
+      env.traffic.id_count     = 32;
+      env.traffic.window_lines = 2048;
+      for (int round = 0; round < 3; round++) begin
+        reset_round(round, round);
+      end
+      foreach (phases_hit[phase]) begin
+        if (phases_hit[phase] == 0) begin
+          report_error($sformatf("no reset fell in phase %0d of the switch", phase));
+        end
+      end
+
+      // A full switch and back after the last reset shows that nothing of the cut switches stayed behind
+      start_traffic(64, 50);
+      env.board.core_cycles(1000);
+      switch_set(1, record);
+      env.board.core_cycles(1000);
+      switch_set(0, record);
+      stop_traffic();
+      report_switches("reset_switch_overhead");
+      env.finish();
+    endtask
+  endclass
+
+  // Scrub of a spared row: reads, write-backs and log entries use the spare row
+  class test_sparing_scrub_log extends lmc_reconfig_test;
+    localparam int unsigned CAPACITY_LOG2 = 8;
+    localparam int unsigned INTERVAL      = 16;
+    localparam int unsigned LAYER         = 2;
+    localparam int unsigned BANK          = 5;
+    localparam int unsigned SPARE         = 50000;
+    localparam int unsigned CE_COL        = 1;
+    localparam int unsigned CE_WORD       = 3;
+    localparam int unsigned STALE_COL     = 2;
+    localparam int unsigned UE_COL        = 3;
+    localparam int unsigned UE_WORD       = 5;
+
+    // Flip bits of one word in a given row, the spare row included
+    function void flip_in_row(input int unsigned row, input int unsigned col, input int unsigned word,
+                              input logic [71:0] mask);
+      logic [143:0] beat_mask;
+      beat_mask = '0;
+      beat_mask[(word % 2) * 64 +: 64]      = mask[63:0];
+      beat_mask[128 + (word % 2) * 8 +: 8] = mask[71:64];
+      env.stack.flip_bits(LAYER, BANK, row, col, word / 2, beat_mask);
+    endfunction
+
+    // Expect one scrub event logged at the spare row
+    function void expect_spare_event(input int unsigned kind, input int unsigned col, input int unsigned word,
+                                     input string origin);
+      lmc_error_expect_t expected;
+      expected.kind           = kind;
+      expected.words_required = LMC_WORDS'(1) << word;
+      expected.words_allowed  = LMC_WORDS'(1) << word;
+      expected.layer          = LAYER;
+      expected.bank           = BANK;
+      expected.row            = SPARE;
+      expected.col            = col;
+      expected.address_zero   = 1'b0;
+      expected.optional       = 1'b0;
+      expected.origin         = origin;
+      env.model.expected_errors.push_back(expected);
+    endfunction
+
+    virtual task run();
+      logic [11:0] offsets [$];
+      logic [31:0] values [$];
+      logic [7:0]  written [$];
+      longint      cycles [$];
+      longint      copy_done;
+      longint      scrub_start;
+      int unsigned ce_reads;
+      int unsigned ue_reads;
+      int unsigned source_reads;
+      logic [71:0] ce_mask;
+      logic [71:0] stored;
+      logic [143:0] beat;
+      configure(4, 1'b0);
+      env.cfg.capacity_log2 = CAPACITY_LOG2;
+      env.boot();
+
+      // Write every line of the capacity, then spare row 0 of one bank while nothing else runs
+      fill_lines(0, 1 << CAPACITY_LOG2);
+      start_copy(0, LAYER, BANK, 0, SPARE);
+      wait_copy(0, LAYER, BANK, 0, SPARE, 20000, copy_done);
+      env.wait_idle();
+
+      // Plant a single-bit and a double-bit error in the spare row and a double-bit error in the source row
+      ce_mask = 72'(1) << 21;
+      flip_in_row(SPARE, CE_COL, CE_WORD, ce_mask);
+      env.model.flip(line_at(LAYER, BANK, 0, CE_COL), CE_WORD, ce_mask);
+      flip_in_row(SPARE, UE_COL, UE_WORD, (72'(1) << 7) | (72'(1) << 50));
+      env.model.flip(line_at(LAYER, BANK, 0, UE_COL), UE_WORD, (72'(1) << 7) | (72'(1) << 50));
+      flip_in_row(0, STALE_COL, 0, (72'(1) << 3) | (72'(1) << 40));
+      note("scrub: errors planted in the spare row and, as a stale copy, in the source row");
+
+      // Run the scrubber over two passes of the capacity
+      scrub_start = core_cycle;
+      offsets = '{REG_SCRUB_INTERVAL, REG_SCRUB};
+      values  = '{32'(INTERVAL), 32'h1};
+      commit_registers(env, offsets, values);
+      while ((env.monitor.commands_to(1'b0, LAYER, BANK, SPARE, CE_COL, scrub_start, core_cycle) < 2 ||
+              env.monitor.commands_to(1'b0, LAYER, BANK, SPARE, UE_COL, scrub_start, core_cycle) < 2) &&
+             core_cycle - scrub_start < 4 * (INTERVAL << CAPACITY_LOG2)) begin
+        env.board.core_cycles(100);
+      end
+      offsets = '{REG_SCRUB};
+      values  = '{32'h0};
+      commit_registers(env, offsets, values);
+      env.board.core_cycles(2000);
+      env.wait_queues_empty();
+
+      // Count what reached the PHY: every read of these columns since the scrub started was a scrub read
+      ce_reads     = env.monitor.commands_to(1'b0, LAYER, BANK, SPARE, CE_COL, scrub_start, core_cycle);
+      ue_reads     = env.monitor.commands_to(1'b0, LAYER, BANK, SPARE, UE_COL, scrub_start, core_cycle);
+      source_reads = 0;
+      for (int col = 0; col < 64; col++) begin
+        source_reads += env.monitor.commands_to(1'b0, LAYER, BANK, 0, col, copy_done, core_cycle);
+        source_reads += env.monitor.commands_to(1'b1, LAYER, BANK, 0, col, copy_done, core_cycle);
+      end
+      note($sformatf("scrub: %0d scrub reads of the corrected column, %0d of the uncorrectable one, %0d commands to the source row",
+                     ce_reads, ue_reads, source_reads));
+      if (ce_reads < 2 || ue_reads < 2) begin
+        report_error($sformatf("the scrubber read the spare row's columns %0d and %0d times, expected two passes",
+                               ce_reads, ue_reads));
+      end
+      if (source_reads != 0) begin
+        report_error($sformatf("%0d commands reached the source row after the swap", source_reads));
+      end
+
+      // One corrected event and a write-back of the one word, then an uncorrectable event per pass
+      expect_spare_event(KIND_SCRUB_CE, CE_COL, CE_WORD, "scrub read of the spare row, single-bit error");
+      for (int pass = 0; pass < int'(ue_reads); pass++) begin
+        expect_spare_event(KIND_SCRUB_UE, UE_COL, UE_WORD, "scrub read of the spare row, double-bit error");
+      end
+      env.stack.line_writes(LAYER, BANK, SPARE, CE_COL, scrub_start, written, cycles);
+      if (written.size() != 1 || written[0] != 8'(1 << CE_WORD)) begin
+        report_error($sformatf("%0d writes to the spare row's corrected column since the scrub started, first words 0x%02h",
+                               written.size(), written.size() != 0 ? written[0] : 8'h0));
+      end
+      env.model.flip(line_at(LAYER, BANK, 0, CE_COL), CE_WORD, ce_mask);
+      beat   = env.stack.peek(LAYER, BANK, SPARE, CE_COL, CE_WORD / 2);
+      stored = {beat[128 + (CE_WORD % 2) * 8 +: 8], beat[(CE_WORD % 2) * 64 +: 64]};
+      if (stored[63:0] != env.model.line(line_at(LAYER, BANK, 0, CE_COL)).latest().data[CE_WORD*64 +: 64] ||
+          stored[71:64] != ecc_encode(stored[63:0])) begin
+        report_error($sformatf("spare row word after the write-back is %h", stored));
+      end
+
+      // Host reads of the clean columns see the spare row, never the stale source
+      for (int col = 0; col < 4; col++) begin
+        if (col != UE_COL) void'(env.line_read(line_at(LAYER, BANK, 0, col), 7));
+      end
+      env.finish();
+    endtask
+  endclass
+
   function automatic lmc_test lmc_reconfig_test_factory(input string name);
     case (name)
       "switch_full_traffic": begin
@@ -626,6 +922,14 @@ package lmc_reconfig_tests_pkg;
       end
       "sparing_restart_limit": begin
         test_sparing_restart_limit test = new();
+        return test;
+      end
+      "reset_core_mid_switch": begin
+        test_reset_mid_switch test = new();
+        return test;
+      end
+      "sparing_scrub_log": begin
+        test_sparing_scrub_log test = new();
         return test;
       end
       default: return null;

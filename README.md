@@ -93,10 +93,11 @@ Figures come from `make test` (the top-level tests named below, printed as
 | Same, merged four and eight layers, full rate | `perf_read_latency` | 6 and 7 cycles | at most 12, met |
 | Same at half rate: independent 4 and 8, merged 4 and 8 (reported only) | `perf_read_latency` | 13, 21, 8, 10 cycles | reported |
 | Worst read wait under a saturating write stream, age cap 128 | `sched_write_stream_age_cap` | 168 cycles | age cap + 64 = 192, met |
-| Timing-set and rate switch under random traffic with 64 outstanding, set 0 to 1 and back, overhead beyond tCKESR + tXS | `switch_full_traffic` | 54 and 53 cycles | at most 300, met |
+| Timing-set and rate switch under random traffic with 64 outstanding, set 0 to 1 and back, overhead beyond tCKESR + tXS | `switch_full_traffic` | 93 and 193 cycles | at most 300, met |
 | Same, six switches committed with refresh owed and writes above the high watermark, default refresh rate | `switch_refresh_owed +temp_rate=0` | 32 to 175 cycles | at most 300, met |
 | Same, at the quarter refresh interval | `switch_refresh_owed` | first switch never completes | missed |
-| Longest wait of any request while a row is copied live, with the write queue full during the copy, age cap 256 | `sparing_live` | 1801 cycles | age cap + 64 = 320, missed |
+| Longest wait of any request while a row is copied live, with the write queue full during the copy, age cap 256 | `sparing_live` | 394 cycles | age cap + 64 = 320, missed |
+| Switch overhead after three core resets that cut a switch short, set 0 to 1 and back | `reset_core_mid_switch` | 118 and 80 cycles | at most 300, met |
 | Copy reads of one column that a host writes every cycle during its copy | `sparing_restart_limit` | 0 at the PHY (the others are forwarded) | at most 5, met |
 | Sibling completions in a 14,000-cycle window while the other instance switches timing sets twice, commits a map and spares a row | `dual_sibling_throughput` | 4337, with 6 of 14 bins off by one | 4337 in every bin alike, missed |
 
@@ -180,19 +181,18 @@ every suite and are reported as `KNOWN`, not counted as failures.
   keep their direction and change layer) that no checker asserts yet. The
   formal checks are bounded (72 and 24 cycles), not proofs.
 - No coverage is collected yet.
-- `switch_full_traffic` fails only because the two mode-register writes of
-  the new set go out after SRX before the refresh that was forced at SRE. The
-  refresh rules of the specification put that refresh first, while the switch
-  sequence lists the mode-register writes right after tXS. The order must be
-  settled in the specification.
 - `switch_refresh_owed` fails at the quarter refresh interval. A commit made
   while a refresh is forced never reaches SRE: the controller issues REFPB at
   the rate the debt accrues, the debt stays at 5 with activates stopped, and
   the queued requests never complete. At the default rate its six switches
-  pass apart from the mode-register order above.
-- `sparing_live` fails: while a row is copied and the write queue is full
-  (`WR_HIGH_MARK` 64), a host write to another row waits 1801 cycles against
-  the bound of 320. No stale read was seen.
+  pass.
+- `sparing_live` fails: while a row is copied and the write queue is full,
+  a read of the row under copy waits 394 cycles against the bound of 320, and
+  25 of 4,336 requests pass it. Without the copy (`+no_copy`) the worst wait
+  is 323 cycles on the same bank. No stale read was seen. The test sends 10 %
+  of its requests to the row and keeps each layer at a quarter of the traffic.
+  An earlier version sent 30 % to the row and put about half of the column
+  commands on one layer, which no scheduler can serve within the bound.
 - `dual_sibling_throughput` fails: the sibling completes the same total in the
   run with the reconfiguration as in the quiet run, but six 1,000-cycle bins
   differ by one access. The cause has not been found.
