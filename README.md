@@ -99,7 +99,8 @@ Figures come from `make test` (the top-level tests named below, printed as
 | Longest wait of any request while a row is copied live, with the write queue full during the copy, age cap 256 | `sparing_live` | 394 cycles | age cap + 64 = 320, missed |
 | Switch overhead after three core resets that cut a switch short, set 0 to 1 and back | `reset_core_mid_switch` | 118 and 80 cycles | at most 300, met |
 | Copy reads of one column that a host writes every cycle during its copy | `sparing_restart_limit` | 0 at the PHY (the others are forwarded) | at most 5, met |
-| Sibling completions in a 14,000-cycle window while the other instance switches timing sets twice, commits a map and spares a row | `dual_sibling_throughput` | 4337, with 6 of 14 bins off by one | 4337 in every bin alike, missed |
+| Sibling completions in a 14,000-cycle window while the other instance switches timing sets twice, commits a map and spares a row | `dual_sibling_throughput` | 4346, equal to the quiet run in all 14 bins | equal in every 1,000-cycle bin, met |
+| Switch overhead of the reconfigured instance in that run, set 0 to 1 and back | `dual_sibling_throughput` | 28 and 135 cycles | at most 300, met |
 
 The switch overhead is counted from the cycle after the `COMMIT.GO` write
 completes to the first ACT, RD or WR after SRX. The wait of a request is
@@ -193,9 +194,6 @@ every suite and are reported as `KNOWN`, not counted as failures.
   of its requests to the row and keeps each layer at a quarter of the traffic.
   An earlier version sent 30 % to the row and put about half of the column
   commands on one layer, which no scheduler can serve within the bound.
-- `dual_sibling_throughput` fails: the sibling completes the same total in the
-  run with the reconfiguration as in the quiet run, but six 1,000-cycle bins
-  differ by one access. The cause has not been found.
 - The bank engine is one cycle more conservative than the specification for
   write recovery and write-to-read, and applies tCCD across directions.
 - The queue is about 177,000 cells at full size, three times the plan's
