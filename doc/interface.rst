@@ -804,6 +804,13 @@ cycle ``c``). After a read beat in slot ``n`` no write beat may use slots
 slots ``n + 1`` to ``n + G_wr``. G_rw and G_wr are timing-set fields counted in
 slots, and beats of one direction need no gap.
 
+Bursts of the two directions also keep the order of their column commands on
+the bus. A burst is placed only when its first slot lies more than the gap
+beyond the last beat of every burst of the other direction presented before
+it. Because WL is shorter than RL, a WR after an RD waits until the read's last
+beat lies G_rw slots or more before the write's first slot, even where the
+write burst would fit ahead of the read beats.
+
 DRAM timing
 ===========
 
@@ -937,11 +944,11 @@ Timing rules
      - channel
      - PRE or PREA of each bank
      - tRP
-   * - PDE, SRE
+   * - PDE, SRE, MRW
      - channel
      - RD to any layer
      - RL + D + 1
-   * - PDE, SRE
+   * - PDE, SRE, MRW
      - channel
      - WR to any layer
      - WL + D + 1
@@ -1117,14 +1124,22 @@ lowers the debt of every layer.
 
 The debt stays between -8 (eight refreshes pulled in) and 8 (eight postponed).
 A refresh is polite while the debt is between 1 and 4. A polite refresh waits
-until its bank (every bank of the layer for REFAB) has no queued request, and
-the controller may also pull a refresh in while the debt is between -7 and 0
-and the bank is idle. At a debt of 5 the refresh is forced. The scheduler then opens
-no new row in the bank and precharges it. Before it starts the refresh it
-first serves every queued request to that bank that would pass the age cap
-before the refresh ends, so a forced refresh cannot push a request past the
-bound in `Performance targets`_. Because forcing starts three intervals before
-the limit, that service still leaves the debt at 8 or below.
+until its bank (every bank of the layer for REFAB) has no request queued or in
+the address-map output register, and the controller may also pull a refresh
+in while the debt is between -7 and 0 and the bank is idle. A polite or
+pulled-in refresh of a layer (of the rank in the merged organization) is
+presented at least tRFCpb cycles after the previous refresh of that layer
+(tRFCab in all-bank mode). That spacing gives requests to the next bank at the
+refresh pointer time to reach the queue. At a debt of 5 the
+refresh is forced. The scheduler then opens no new row in the bank and
+precharges it. Before it starts the refresh it first serves the requests to
+that bank that were queued or in the address-map output register when the
+refresh became forced and that would pass the age cap before the refresh
+ends, so a forced refresh cannot push a request past the bound in
+`Performance targets`_. Requests that arrive later wait for the refresh, so a
+host that keeps the queue full cannot hold it off. Because forcing starts
+three intervals before the limit, that service still leaves the debt at 8 or
+below.
 
 While the channel is in self-refresh the stack refreshes itself, so every
 timer stops from the SRE cycle to the SRX cycle and every debt is held
@@ -1204,8 +1219,12 @@ side effect. Every register belongs to one commit class.
    * - Inactive timing set and its mode-register table
      - At once
    * - Address map (``MAP_*``)
-     - When the request pipeline and both queues are empty. ``AWREADY`` and
-       ``ARREADY`` are held low from the commit request until then
+     - The first cycle in which no request is in flight between the host port
+       and DRAM: no address accepted by the host port waits for the request
+       pipeline, the request pipeline and both queues are empty, and no fill
+       read, forward or scrub write-back is pending. ``AWREADY`` and
+       ``ARREADY`` are held low from the commit request until then. Commands
+       already issued to DRAM finish at the addresses they were issued with
    * - Timing-set select (``TIMING_SEL``)
      - Runs the switch sequence when ``SEL`` differs from the active select
        (see `Timing-set and rate switch`_)
@@ -1623,7 +1642,7 @@ Scheduler, refresh, power and scrub
      - ``SWITCH_AFTER``
      - 4
      - Column commands still allowed in the current direction once an entry
-       of the other direction is past the age cap
+       of the other direction is past the age cap or due for a forced refresh
    * -
      -
      - 31:28
@@ -1701,7 +1720,12 @@ Scheduler, refresh, power and scrub
 
 The scheduler enters write mode when the write-queue occupancy reaches
 ``WR_HIGH_MARK`` or when no read is ready and a write is, and leaves it at
-``WR_LOW_MARK`` or when no write is ready. The patrol scrub walks the block
+``WR_LOW_MARK`` or when no write is ready. It also changes direction
+``SWITCH_AFTER`` column commands after an entry of the other direction passes
+the age cap or becomes due for a forced refresh (it is in the refresh's
+snapshot and would pass the age cap before the refresh ends). It then keeps
+the new direction until every such entry has had its column command. The
+patrol scrub walks the block
 addresses from 0 to ``2^CAPACITY_LOG2 - 1`` and wraps, issuing one read every
 ``INTERVAL`` cycles.
 
