@@ -93,11 +93,11 @@ Figures come from `make test` (the top-level tests named below, printed as
 | Same, merged four and eight layers, full rate | `perf_read_latency` | 6 and 7 cycles | at most 12, met |
 | Same at half rate: independent 4 and 8, merged 4 and 8 (reported only) | `perf_read_latency` | 13, 21, 8, 10 cycles | reported |
 | Worst read wait under a saturating write stream, age cap 128 | `sched_write_stream_age_cap` | 168 cycles | age cap + 64 = 192, met |
-| Timing-set and rate switch under random traffic with 64 outstanding, set 0 to 1 and back, overhead beyond tCKESR + tXS | `switch_full_traffic` | 93 and 193 cycles | at most 300, met |
+| Timing-set and rate switch under random traffic with 64 outstanding, set 0 to 1 and back, overhead beyond tCKESR + tXS | `switch_full_traffic` | 31 and 37 cycles | at most 300, met |
 | Same, six switches committed with refresh owed and writes above the high watermark, default refresh rate | `switch_refresh_owed +temp_rate=0` | 32 to 175 cycles | at most 300, met |
 | Same, at the quarter refresh interval | `switch_refresh_owed` | first switch never completes | missed |
-| Longest wait of any request while a row is copied live, with the write queue full during the copy, age cap 256 | `sparing_live` | 394 cycles | age cap + 64 = 320, missed |
-| Switch overhead after three core resets that cut a switch short, set 0 to 1 and back | `reset_core_mid_switch` | 118 and 80 cycles | at most 300, met |
+| Longest wait of any request while a row is copied live, with the write queue full during the copy, age cap 256 | `sparing_live` | 394 cycles, before the address-map assertion below | age cap + 64 = 320, missed |
+| Switch overhead after three core resets that cut a switch short, set 0 to 1 and back | `reset_core_mid_switch` | 130 and 32 cycles | at most 300, met |
 | Copy reads of one column that a host writes every cycle during its copy | `sparing_restart_limit` | 0 at the PHY (the others are forwarded) | at most 5, met |
 | Sibling completions in a 14,000-cycle window while the other instance switches timing sets twice, commits a map and spares a row | `dual_sibling_throughput` | 4346, equal to the quiet run in all 14 bins | equal in every 1,000-cycle bin, met |
 | Switch overhead of the reconfigured instance in that run, set 0 to 1 and back | `dual_sibling_throughput` | 28 and 135 cycles | at most 300, met |
@@ -187,13 +187,19 @@ every suite and are reported as `KNOWN`, not counted as failures.
   the rate the debt accrues, the debt stays at 5 with activates stopped, and
   the queued requests never complete. At the default rate its six switches
   pass.
-- `sparing_live` fails: while a row is copied and the write queue is full,
-  a read of the row under copy waits 394 cycles against the bound of 320, and
-  25 of 4,336 requests pass it. Without the copy (`+no_copy`) the worst wait
-  is 323 cycles on the same bank. No stale read was seen. The test sends 10 %
-  of its requests to the row and keeps each layer at a quarter of the traffic.
-  An earlier version sent 30 % to the row and put about half of the column
-  commands on one layer, which no scheduler can serve within the bound.
+- `sparing_live`, `sparing_scrub_log` and `sparing_restart_limit` stop on
+  the address-map checker assertions `a_internal_needs_room` (when a copy
+  starts) and `a_copy_bypass` (while a column under copy is hammered) since the
+  two-stage scheduler was merged. Before that merge the last two passed, and
+  the scrubber logged the spare row as specified.
+- `sparing_live` also misses its bound: while a row is copied and the write
+  queue is full, a read of the row under copy waits 394 cycles against the
+  bound of 320, and 25 of 4,336 requests pass it. Without the copy
+  (`+no_copy`) the worst wait is 323 cycles on the same bank. No stale read
+  was seen. The test sends 10 % of its requests to the row and keeps each
+  layer at a quarter of the traffic. An earlier version sent 30 % to the row
+  and put about half of the column commands on one layer, which no scheduler
+  can serve within the bound.
 - The queue is about 177,000 cells at full size, three times the plan's
   estimate, and the slot engine about 129,000.
 - The mutants run against unit tests only. CI takes longer than the
