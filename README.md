@@ -99,7 +99,7 @@ Figures come from `make test` (the top-level tests named below, printed as
 | Longest wait of any request while a row is copied live, with the write queue full during the copy, age cap 256 | `sparing_live` | 394 cycles, before the address-map assertion below | age cap + 64 = 320, missed |
 | Switch overhead after three core resets that cut a switch short, set 0 to 1 and back | `reset_core_mid_switch` | 130 and 32 cycles | at most 300, met |
 | Copy reads of one column that a host writes every cycle during its copy | `sparing_restart_limit` | 0 at the PHY (the others are forwarded) | at most 5, met |
-| Sibling completions in a 14,000-cycle window while the other instance switches timing sets twice, commits a map and spares a row | `dual_sibling_throughput` | 4346, equal to the quiet run in all 14 bins | equal in every 1,000-cycle bin, met |
+| Sibling completions in a 14,000-cycle window while the other instance switches timing sets twice, commits a map and spares a row | `dual_sibling_throughput` | 4346, equal to the quiet run in all 14 bins, before the address-map assertion below | equal in every 1,000-cycle bin, met |
 | Switch overhead of the reconfigured instance in that run, set 0 to 1 and back | `dual_sibling_throughput` | 28 and 135 cycles | at most 300, met |
 
 The switch overhead is counted from the cycle after the `COMMIT.GO` write
@@ -187,11 +187,12 @@ every suite and are reported as `KNOWN`, not counted as failures.
   the rate the debt accrues, the debt stays at 5 with activates stopped, and
   the queued requests never complete. At the default rate its six switches
   pass.
-- `sparing_live`, `sparing_scrub_log` and `sparing_restart_limit` stop on
-  the address-map checker assertions `a_internal_needs_room` (when a copy
-  starts) and `a_copy_bypass` (while a column under copy is hammered) since the
-  two-stage scheduler was merged. Before that merge the last two passed, and
-  the scrubber logged the spare row as specified.
+- `sparing_live`, `sparing_scrub_log`, `sparing_restart_limit` and
+  `dual_sibling_throughput` stop on the address-map checker assertions
+  `a_internal_needs_room` (when a copy starts) and `a_copy_bypass` (while a
+  column under copy is hammered) since the two-stage scheduler was merged.
+  Before that merge the last three passed, the scrubber logged the spare row
+  as specified, and the sibling matched the quiet run in every bin.
 - `sparing_live` also misses its bound: while a row is copied and the write
   queue is full, a read of the row under copy waits 394 cycles against the
   bound of 320, and 25 of 4,336 requests pass it. Without the copy
