@@ -12,5 +12,6 @@ dv/tests/lmc_config_tests.sv
 dv/tests/lmc_maintenance_tests.sv
 dv/tests/lmc_timing_tests.sv
 dv/tests/lmc_conformance_tests.sv
+dv/tests/lmc_reconfig_tests.sv
 dv/tests/lmc_tests.sv
 dv/tb/tb_top.sv

@@ -10,6 +10,7 @@ package lmc_tests_pkg;
   import lmc_maintenance_tests_pkg::*;
   import lmc_timing_tests_pkg::*;
   import lmc_conformance_tests_pkg::*;
+  import lmc_reconfig_tests_pkg::*;
 
   // Random mixed traffic with backpressure
   class test_random extends lmc_test;
@@ -237,7 +238,7 @@ package lmc_tests_pkg;
         test_queue_held_direction test = new();
         return test;
       end
-      default: return null;
+      default: return lmc_reconfig_test_factory(name);
     endcase
   endfunction
 

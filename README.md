@@ -72,6 +72,10 @@ objects are shared through ccache when it is installed.
 | `make mutants` | the deliberate faults of `dv/mutants/table.tsv` against their tests |
 | `make formal` | the SymbiYosys proofs, bounded checks and cover runs of `formal/` |
 
+Tests whose names begin with `dual_` run on a second testbench, built as
+`build/dual/Vtb`, in which two controllers share one APB bus with a select
+each and have their own AXI traffic and stack model.
+
 Outside CI, `make model` runs the Murphi ordering models (Debian package
 `rumur`), `make synth` the per-unit
 synthesis and timing at the ASAP7 slow corner, and `make pnr` the layout of a
@@ -110,11 +114,21 @@ to the one rank, so tFAW (four activates in 10 cycles) bounds slot use at
 cannot show it. The second merged figure keeps the reads within one open row
 of each bank, where only the column command rate limits slot use. Both merged
 figures were the same before and after the two-stage scheduler was merged.
+| Timing-set and rate switch under random traffic with 64 outstanding, set 0 to 1 and back, overhead beyond tCKESR + tXS | `switch_full_traffic` | 31 and 37 cycles | at most 300, met |
+| Same, six switches committed with refresh owed and writes above the high watermark, default refresh rate | `switch_refresh_owed +temp_rate=0` | 32 to 175 cycles | at most 300, met |
+| Same, at the quarter refresh interval | `switch_refresh_owed` | first switch never completes | missed |
+| Longest wait of any request while a row is copied live, with the write queue full during the copy, age cap 256 | `sparing_live` | 394 cycles, before the address-map assertion below | age cap + 64 = 320, missed |
+| Switch overhead after three core resets that cut a switch short, set 0 to 1 and back | `reset_core_mid_switch` | 130 and 32 cycles | at most 300, met |
+| Copy reads of one column that a host writes every cycle during its copy | `sparing_restart_limit` | 0 at the PHY (the others are forwarded) | at most 5, met |
+| Sibling completions in a 14,000-cycle window while the other instance switches timing sets twice, commits a map and spares a row | `dual_sibling_throughput` | 4346, equal to the quiet run in all 14 bins, before the address-map assertion below | equal in every 1,000-cycle bin, met |
+| Switch overhead of the reconfigured instance in that run, set 0 to 1 and back | `dual_sibling_throughput` | 28 and 135 cycles | at most 300, met |
 
-The timing-set switch and row-sparing targets are not measured yet at the top
-level. The sequencer's unit test measures its own switch overhead at 6 to 67
-cycles beyond tCKESR and tXS against its own models of the neighbouring
-units.
+The switch overhead is counted from the cycle after the `COMMIT.GO` write
+completes to the first ACT, RD or WR after SRX. The wait of a request is
+counted to the first column command of its direction to its line after its
+handshake, or to its first R beat when it is forwarded. Copy commands to the
+spared row can close the wait of a host request to the same line early, so
+the `sparing_live` figure is exact only for the other rows.
 
 `make synth` gives these figures at the slow corner (WC) with a 3.0 ns clock
 and 40 % of the period as input and output delay. The queue and scheduler rows
@@ -209,6 +223,7 @@ every suite and are reported as `KNOWN`, not counted as failures.
 
 - `sched_refresh_age_cap` fails: a read to the bank at the refresh pointer
   waits 137 cycles against the bound of `AGE_CAP` + 64 = 128. The scheduler
+  waits 141 cycles against the bound of `AGE_CAP` + 64 = 128. The scheduler
   now counts the request in the address-map output register as queued and
   serves only the snapshot of a forced refresh first, but the test still sees
   polite refreshes go to a bank with requests that arrived four or more cycles
@@ -233,6 +248,19 @@ every suite and are reported as `KNOWN`, not counted as failures.
 - Read latency with eight independent layers at half rate is 19 cycles beyond
   RL, because the burst's spread alone is 12 to 15 cycles. The target applies
   at full rate, where all four configurations meet it.
+- `refresh_all_bank_mode` fails around all-bank refreshes: reads wait 220 and
+  writes 224 cycles against 192 with four independent layers, 286 and 342
+- The slot-engine unit test is listed while its testbench moves to the
+  look-ahead readiness. Its rule checks against the model pass.
+- `scrub_under_traffic` fails on the address-map checker assertion
+  `a_internal_needs_room` since the per-direction queue ready was merged.
+- Read latency with eight independent layers at full rate is 13 cycles, one
+  above the requirement (four independent layers give 9 against a budget of
+  8). The architecture's budget assumes tXP is hidden, but PDX reaches the PHY
+  one cycle after ARVALID at the earliest and tXP is 3 cycles, so the RD can
+  leave no earlier than four cycles after the AR handshake. At half rate the
+  independent organizations miss as the architecture predicts for eight
+  layers.
 - Timing at 3.0 ns is not met (see the `make synth` table). The scheduler's
   pick is combinational from the queue's entries to `sched_queue_pick` and
   the command. A registered candidate snapshot checked against the commands
@@ -280,6 +308,27 @@ every suite and are reported as `KNOWN`, not counted as failures.
   cycles after the timing rules allow it. The specification does not require
   otherwise, so `timing_exact_pairs` reports these activates and does not
   judge them.
+- The formal checks are bounded (72 and 24 cycles), not proofs.
+- No coverage is collected yet.
+- `switch_refresh_owed` fails at the quarter refresh interval. A commit made
+  while a refresh is forced never reaches SRE: the controller issues REFPB at
+  the rate the debt accrues, the debt stays at 5 with activates stopped, and
+  the queued requests never complete. At the default rate its six switches
+  pass.
+- `sparing_live`, `sparing_scrub_log`, `sparing_restart_limit` and
+  `dual_sibling_throughput` stop on the address-map checker assertions
+  `a_internal_needs_room` (when a copy starts) and `a_copy_bypass` (while a
+  column under copy is hammered) since the two-stage scheduler was merged.
+  Before that merge the last three passed, the scrubber logged the spare row
+  as specified, and the sibling matched the quiet run in every bin.
+- `sparing_live` also misses its bound: while a row is copied and the write
+  queue is full, a read of the row under copy waits 394 cycles against the
+  bound of 320, and 25 of 4,336 requests pass it. Without the copy
+  (`+no_copy`) the worst wait is 323 cycles on the same bank. No stale read
+  was seen. The test sends 10 % of its requests to the row and keeps each
+  layer at a quarter of the traffic. An earlier version sent 30 % to the row
+  and put about half of the column commands on one layer, which no scheduler
+  can serve within the bound.
 - The queue is about 177,000 cells at full size, three times the plan's
   estimate, and the slot engine about 129,000.
 - The mutants run against unit tests only. CI takes longer than the
