@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 # Draw deliberate one-line RTL faults into the mutant table
 
+import argparse
 import pathlib
 import re
 import subprocess
@@ -8,30 +9,31 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
-SEED = ROOT / "dv" / "mutants" / "draw_seed.txt"
 
-# Units, their RTL files and the test that must catch their faults
+# Units, their RTL files and the tests that run their faults, top-level test first
 UNITS = {
-    "scheduler":     ("rtl/lmc_scheduler*.sv rtl/lmc_sched_*.sv", "unit_scheduler"),
-    "slot_engine":   ("rtl/lmc_slot_*.sv rtl/lmc_ecc_*.sv", "unit_slot_engine"),
-    "cmd_queue":     ("rtl/lmc_cmd_queue*.sv rtl/lmc_queue_*.sv", "unit_cmd_queue"),
-    "axi_host":      ("rtl/lmc_axi_host*.sv rtl/lmc_host_*.sv", "unit_axi_host"),
-    "addr_map":      ("rtl/lmc_addr_map*.sv rtl/lmc_map_*.sv", "unit_addr_map"),
-    "bank_timing":   ("rtl/lmc_bank_*.sv", "unit_bank_timing"),
-    "refresh_power": ("rtl/lmc_refresh_*.sv", "unit_refresh_power"),
-    "reconfig_seq":  ("rtl/lmc_reconfig_*.sv rtl/lmc_seq_*.sv", "unit_reconfig_seq"),
-    "regs":          ("rtl/lmc_regs*.sv rtl/lmc_apb_cdc*.sv", "unit_regs"),
-    "phy_if":        ("rtl/lmc_phy_if*.sv", "unit_phy_if"),
+    "scheduler":     ("rtl/lmc_scheduler.sv rtl/lmc_sched_*.sv", "top_random_indep4,unit_scheduler"),
+    "slot_engine":   ("rtl/lmc_slot_*.sv rtl/lmc_ecc_*.sv", "top_random_merged4,unit_slot_engine"),
+    "cmd_queue":     ("rtl/lmc_cmd_queue.sv rtl/lmc_queue_*.sv", "top_ordering_merge_partial,unit_cmd_queue"),
+    "axi_host":      ("rtl/lmc_axi_host.sv rtl/lmc_host_*.sv", "top_random_indep4,unit_axi_host"),
+    "addr_map":      ("rtl/lmc_addr_map.sv rtl/lmc_map_*.sv", "top_random_indep8,unit_addr_map"),
+    "bank_timing":   ("rtl/lmc_bank_*.sv", "top_random_indep4,unit_bank_timing"),
+    "refresh_power": ("rtl/lmc_refresh_power.sv", "top_power_down_self_refresh,unit_refresh_power"),
+    "scrub":         ("rtl/lmc_scrub.sv", "top_scrub_under_traffic,unit_scrub"),
+    "reconfig_seq":  ("rtl/lmc_reconfig_seq.sv rtl/lmc_seq_*.sv", "top_commit_addr_map,unit_reconfig_seq"),
+    "regs":          ("rtl/lmc_regs*.sv rtl/lmc_apb_cdc.sv", "top_error_log_overflow,unit_regs"),
+    "phy_if":        ("rtl/lmc_phy_if.sv", "top_phy_retrain_mid_traffic,unit_phy_if"),
 }
 
-# Fixed operator list: pattern, replacement, name
+# Fixed operator list: pattern, replacement, name. The first that matches the
+# code of a line is applied, once.
 OPERATORS = [
     (r"==", "!=", "eq_to_ne"),
     (r"!=", "==", "ne_to_eq"),
     (r"&&", "||", "and_to_or"),
     (r"\|\|", "&&", "or_to_and"),
     (r"(?<![<>=!])>=(?!=)", ">", "ge_to_gt"),
-    (r"(?<![<>=!])>(?![=>])", ">=", "gt_to_ge"),
+    (r"(?<![<>=!-])>(?![=>])", ">=", "gt_to_ge"),
     (r"\+ 1\b", "+ 2", "off_by_one_up"),
     (r"- 1\b", "- 2", "off_by_one_down"),
     (r"1'b1", "1'b0", "true_to_false"),
@@ -40,73 +42,139 @@ OPERATORS = [
     (r"~", "", "drop_invert"),
 ]
 
-CONTROL_WORDS = re.compile(r"\b(if|case|valid|ready|state|pending|busy|grant|pick|enable|hold|full|empty|ok|stall|force)\w*", re.I)
+CONTROL_WORDS = re.compile(r"\b(if|case|valid|ready|state|pending|busy|grant|pick|enable|hold|full|empty|ok|stall|force)\w*",
+                           re.I)
+DECLARATION = re.compile(r"(input|output|inout|logic|wire|reg|bit|int|integer|genvar|localparam|parameter|typedef|"
+                         r"module|endmodule|import|function|endfunction|package|endpackage|struct|enum)\b"
+                         r"|(?!assign\b|else\b|return\b)\w+(::\w+)?\s+(\[[^]]*\]\s*)*\w+\s*(\[[^]]*\]\s*)*"
+                         r"([;,]$|=)")
+RESET_TEST = re.compile(r"\bif\s*\(\s*!\s*\w*(rst|reset)_n\w*\s*\)")
 
 
-def candidate_lines(unit):
+def code_of(text):
+    # Drop a trailing comment so that no fault lands in it
+    return re.sub(r"//.*$", "", text).rstrip()
+
+
+def reset_lines(lines):
+    # Mark each reset test and the statements of its branch, up to the end
+    # that closes it (an "end else" line after it stays in the pool)
+    marked = set()
+    index = 0
+    while index < len(lines):
+        if not RESET_TEST.search(code_of(lines[index])):
+            index += 1
+            continue
+        marked.add(index)
+        depth = 0
+        opened = False
+        cursor = index
+        while cursor < len(lines):
+            code = code_of(lines[cursor])
+            if cursor > index and not opened and code.strip().endswith(";"):
+                marked.add(cursor)
+                break
+            closed = False
+            for token in re.findall(r"\b(begin|end)\b", code):
+                depth += 1 if token == "begin" else -1
+                opened = True
+                if depth == 0:
+                    closed = True
+                    break
+            if closed:
+                break
+            if cursor > index:
+                marked.add(cursor)
+            cursor += 1
+        index = cursor + 1 if cursor > index else index + 1
+    return marked
+
+
+def candidate_lines(unit, taken):
     globs = UNITS[unit][0].split()
-    files = sorted({p for g in globs for p in ROOT.glob(g) if not p.name.endswith("_checker.sv")})
-    control, data = [], []
+    files = sorted({p for g in globs for p in ROOT.glob(g)
+                    if not p.name.endswith("_checker.sv") and not p.name.startswith("lmc_cover_")})
+    entries = []
     for path in files:
-        for number, text in enumerate(path.read_text().splitlines(), start=1):
-            stripped = text.strip()
-            if not stripped or stripped.startswith("//") or stripped.startswith("`"):
+        relative = str(path.relative_to(ROOT))
+        lines = path.read_text().splitlines()
+        in_reset = reset_lines(lines)
+        in_block_comment = False
+        for index, text in enumerate(lines):
+            code = code_of(text).strip()
+            if in_block_comment:
+                in_block_comment = "*/" not in code
                 continue
-            if re.match(r"(input|output|logic|localparam|parameter|typedef|module|import|end|begin)\b", stripped):
+            if code.startswith("/*"):
+                in_block_comment = "*/" not in code
                 continue
-            operator = next((op for op in OPERATORS if re.search(op[0], text)), None)
-            if operator is None:
+            if not code or code.startswith("`") or index in in_reset or DECLARATION.match(code):
                 continue
-            entry = (unit, str(path.relative_to(ROOT)), number, text)
-            (control if CONTROL_WORDS.search(text) else data).append(entry)
-    return control, data
-
-
-def shuffle(entries, label):
-    # Draw with shuf from a fixed random source so the draw can be repeated
-    lines = "\n".join(f"{i}" for i in range(len(entries)))
-    out = subprocess.run(["shuf", f"--random-source={SEED}"], input=lines, text=True,
-                         capture_output=True, check=True).stdout.split()
-    return [entries[int(i)] for i in out]
+            if (relative, text.strip()) in taken:
+                continue
+            if not any(re.search(op[0], code) for op in OPERATORS):
+                continue
+            kind = "control" if CONTROL_WORDS.search(code) else "data"
+            entries.append((unit, relative, index + 1, text, kind))
+    return entries
 
 
 def mutate(text):
+    code = code_of(text)
+    comment = text[len(code):]
     for pattern, replacement, name in OPERATORS:
-        if re.search(pattern, text):
-            return re.sub(pattern, replacement, text, count=1), name
+        if re.search(pattern, code):
+            return re.sub(pattern, replacement, code, count=1) + comment, name
     return None, None
 
 
 def main():
-    units = sys.argv[1:] or list(UNITS)
-    rows = []
-    existing = set()
-    if TABLE.exists():
-        for line in TABLE.read_text().splitlines():
-            if line and not line.startswith("#") and not line.startswith("id\t"):
-                rows.append(line)
-                existing.add(tuple(line.split("\t")[2:4]))
-    next_id = len(rows) + 1
-    # Three lines a unit, alternating two control and one data line with the reverse
+    parser = argparse.ArgumentParser(description="Add drawn rows to the mutant table")
+    parser.add_argument("--count", type=int, required=True, help="rows to add, at least half in control logic")
+    parser.add_argument("--seed", required=True, help="random source for shuf")
+    parser.add_argument("--dry-run", action="store_true", help="print the rows without writing the table")
+    args = parser.parse_args()
+
+    header, rows, taken = [], [], set()
+    for line in TABLE.read_text().splitlines():
+        if not line or line.startswith("#") or line.startswith("id\t"):
+            header.append(line)
+            continue
+        rows.append(line)
+        fields = line.split("\t")
+        taken.add((fields[2], fields[6]))
+    next_id = max(int(row.split("\t")[0][1:]) for row in rows) + 1 if rows else 1
+
+    # Pool every unit's lines and shuffle them once
+    pool = [entry for unit in UNITS for entry in candidate_lines(unit, taken)]
+    order = subprocess.run(["shuf", f"--random-source={args.seed}"],
+                           input="\n".join(str(i) for i in range(len(pool))), text=True,
+                           capture_output=True, check=True).stdout.split()
+    print(f"pool of {len(pool)} lines, {sum(e[4] == 'control' for e in pool)} in control logic", flush=True)
+
+    # Take lines in drawn order until each class has its share
+    want = {"control": (args.count + 1) // 2, "data": args.count // 2}
     new_rows = []
-    for index, unit in enumerate(units):
-        control, data = candidate_lines(unit)
-        control_share = 2 if index % 2 == 0 else 1
-        picks = shuffle(control, "control")[:control_share] + shuffle(data, "data")[:3 - control_share]
-        for entry in picks:
-            unit_name, path, number, text = entry
-            if (path, str(number)) in existing:
-                continue
-            new_text, operator = mutate(text)
-            kind = "control" if CONTROL_WORDS.search(text) else "data"
-            new_rows.append("\t".join([f"M{next_id:02d}", unit_name, path, str(number), kind, operator,
-                                       text.strip(), new_text.strip(), UNITS[unit_name][1]]))
-            next_id += 1
-    header = ("# Deliberate test bugs. Each row is one fault applied to a copy of the RTL, never to the product,\n"
-              "# and run against the test named in its last column, which must fail.\n"
-              "id\tunit\tfile\tline\tclass\toperator\told\tnew\ttest")
-    TABLE.write_text(header + "\n" + "\n".join(rows + new_rows) + "\n")
-    print(f"{len(new_rows)} mutants added, {len(rows) + len(new_rows)} in the table")
+    for position in order:
+        unit, path, number, text, kind = pool[int(position)]
+        if want[kind] == 0:
+            continue
+        new_text, operator = mutate(text)
+        want[kind] -= 1
+        new_rows.append("\t".join([f"M{next_id:02d}", unit, path, str(number), kind, operator,
+                                   text.strip(), new_text.strip(), UNITS[unit][1]]))
+        next_id += 1
+        if not any(want.values()):
+            break
+    if any(want.values()):
+        sys.exit(f"pool too small for {args.count} rows")
+
+    for row in new_rows:
+        print(row, flush=True)
+    if not args.dry_run:
+        TABLE.write_text("\n".join(header + rows + new_rows) + "\n")
+    print(f"{len(new_rows)} mutants {'drawn' if args.dry_run else 'added'}, "
+          f"{len(rows) + len(new_rows)} in the table", flush=True)
 
 
 if __name__ == "__main__":

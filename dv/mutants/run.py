@@ -5,6 +5,7 @@ import concurrent.futures
 import json
 import os
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
@@ -23,8 +24,23 @@ def load_rows():
         if not line or line.startswith("#") or line.startswith("id\t"):
             continue
         fields = line.split("\t")
-        rows.append(dict(zip(["id", "unit", "file", "line", "class", "operator", "old", "new", "test"], fields)))
+        row = dict(zip(["id", "unit", "file", "line", "class", "operator", "old", "new", "test"], fields))
+        row["tests"] = row["test"].split(",")
+        rows.append(row)
     return rows
+
+
+def top_arguments():
+    # Seeds and plusargs of each top-level test, as the suite runs it
+    table = {}
+    for line in (ROOT / "dv" / "tests" / "list.txt").read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            name, *args = line.split()
+            table[f"top_{name}"] = args
+    return table
+
+
+TOP_ARGS = top_arguments()
 
 
 def passing_tests():
@@ -70,40 +86,52 @@ def run_one(row):
     lines[number] = lines[number].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
 
-    test = row["test"]
-    if test.startswith("unit_"):
-        unit = test[len("unit_"):]
-        binary = f"build/unit/{unit}/Vtb"
-        args = [binary, "+verilator+seed+1", "+verilator+rand+reset+2"]
-    else:
-        binary = "build/top/Vtb"
-        args = [binary, f"+test={test[len('top_'):]}", "+verilator+rand+reset+2"]
     # Every copy shares the product build's compiler cache
     env = dict(os.environ, CCACHE_DIR=str(BUILD / "ccache"))
-    build = subprocess.run(["make", "-s", "BUILD=build", "JOBS=2", binary], cwd=work,
-                           capture_output=True, text=True, env=env)
-    if build.returncode != 0:
-        return row, "nobuild", "does not build"
-    try:
-        run = subprocess.run(args, cwd=work, capture_output=True, text=True, timeout=WALL_LIMIT)
-    except subprocess.TimeoutExpired:
-        return row, "survived", "wall-clock limit reached, not a kill"
-    output = run.stdout + run.stderr
-    (work / "run.log").write_text(output)
-    if run.returncode != 0 and ("TEST FAILED" in output or "Assertion failed" in output or "%Error" in output):
-        return row, "killed", "test failed"
-    return row, "survived", "test passed"
+    tried = []
+    for test in row["tests"]:
+        if test.startswith("unit_"):
+            binary = f"build/unit/{test[len('unit_'):]}/Vtb"
+            args = [binary, "+verilator+seed+1", "+verilator+rand+reset+2"]
+        else:
+            binary = "build/top/Vtb"
+            args = [binary, f"+test={test[len('top_'):]}", "+verilator+rand+reset+2", *TOP_ARGS.get(test, [])]
+        build = subprocess.run(["make", "-s", "BUILD=build", "JOBS=2", binary], cwd=work,
+                               capture_output=True, text=True, env=env)
+        if build.returncode != 0:
+            (work / f"{test}.build.log").write_text(build.stdout + build.stderr)
+            return row, "nobuild", f"does not build for {test}"
+        try:
+            run = subprocess.run(args, cwd=work, capture_output=True, text=True, timeout=WALL_LIMIT)
+            output = run.stdout + run.stderr
+            code = run.returncode
+        except subprocess.TimeoutExpired as expired:
+            output = f"{expired.stdout or ''}{expired.stderr or ''}\nwall-clock limit reached\n"
+            code = None
+        (work / f"{test}.log").write_text(output)
+
+        # Only the cycle watchdog or a failing check kills, never a crash or the wall clock
+        if code not in (None, 0) and re.search(r"TEST FAILED|Assertion failed|%Error: .*(assert|Assertion)", output):
+            return row, "killed", f"killed by {test}" + (f" after {', '.join(tried)} passed" if tried else "")
+        tried.append(test if code is not None else f"{test} (wall-clock limit)")
+    return row, "survived", f"{', '.join(tried)} passed"
 
 
 def main():
     rows = load_rows()
     passing = passing_tests()
     waived = waivers()
-    runnable = [r for r in rows if r["test"] in passing]
-    for row in rows:
-        if row["test"] not in passing:
-            print(f"NOT RUN {row['id']} ({row['unit']}): its test {row['test']} does not pass yet", flush=True)
+    # Run each mutant against those of its tests that pass on the product
+    runnable = []
     results = []
+    for row in rows:
+        row["tests"] = [test for test in row["tests"] if test in passing]
+        if row["tests"]:
+            runnable.append(row)
+            continue
+        print(f"FAIL   mutant_{row['id']} {row['unit']}: not run, none of {row['test']} passes on the product",
+              flush=True)
+        results.append({"name": f"mutant_{row['id']}", "state": "FAIL"})
     print(f"running {len(runnable)} mutants", flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, JOBS // 2)) as pool:
         for row, state, note in pool.map(run_one, runnable):
