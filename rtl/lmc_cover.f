@@ -1,0 +1,1 @@
+rtl/lmc_cover_top.sv
