@@ -18,11 +18,11 @@ CCACHE_BASEDIR ?= $(CURDIR)
 export OBJCACHE CCACHE_DIR CCACHE_BASEDIR
 export CCACHE_NOHASHDIR := 1
 
-.PHONY: all ci lint elab test unit top model mutants formal synth pnr clean
+.PHONY: all ci lint elab test unit top model coverage mutants formal synth pnr clean
 
 all: lint test elab
 
-ci: lint test elab mutants
+ci: lint test elab coverage mutants
 
 # Lint every shipped build: full size and the reduced layout size
 lint:
@@ -51,6 +51,25 @@ $(BUILD)/top/Vtb: $(RTL_F) rtl/*.sv dv/tb/* dv/tests/*.sv
 	$(VERILATOR) --binary $(VFLAGS) --top-module tb_top -Mdir $(dir $@)obj \
 	  -f dv/tb/files.f -o ../Vtb --build-jobs $(JOBS) > $(dir $@)build.log 2>&1 \
 	  || (tail -40 $(dir $@)build.log; exit 1)
+
+# Coverage builds are separate binaries with line, branch and cover-point counters
+COVFLAGS := --coverage-line --coverage-user dv/coverage/exclusions.vlt
+
+$(BUILD)/cov/unit/%/Vtb: $(RTL_F) rtl/*.sv dv/unit/%/* dv/tb/* dv/coverage/exclusions.vlt
+	@mkdir -p $(dir $@)
+	$(VERILATOR) --binary $(VFLAGS) $(COVFLAGS) --top-module tb_$* -Mdir $(dir $@)obj \
+	  -f dv/unit/$*/files.f -o ../Vtb --build-jobs 2 > $(dir $@)build.log 2>&1 \
+	  || (tail -40 $(dir $@)build.log; exit 1)
+
+$(BUILD)/cov/top/Vtb: $(RTL_F) rtl/*.sv rtl/lmc_cover.f dv/tb/* dv/tests/*.sv dv/coverage/exclusions.vlt
+	@mkdir -p $(dir $@)
+	$(VERILATOR) --binary $(VFLAGS) $(COVFLAGS) --top-module tb_top -Mdir $(dir $@)obj \
+	  -f dv/tb/files.f -f rtl/lmc_cover.f -o ../Vtb --build-jobs $(JOBS) > $(dir $@)build.log 2>&1 \
+	  || (tail -40 $(dir $@)build.log; exit 1)
+
+# Line and branch coverage of the design and the test plan's cover points
+coverage:
+	@python3 dv/run_suite.py coverage
 
 # Ordering models, outside CI
 model:

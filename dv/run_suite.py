@@ -107,12 +107,12 @@ def top_tests():
     return tests
 
 
-def build_top(binary):
+def build_top(binary, group="test"):
     # Build the top-level testbench once, beside the unit checks
-    log("building the top-level testbench")
-    code, elapsed = run(["make", "-s", f"BUILD={BUILD_REL}", binary], BUILD / "logs" / "test" / "build_top.log", 3600)
+    log(f"building the top-level testbench {binary}")
+    code, elapsed = run(["make", "-s", f"BUILD={BUILD_REL}", binary], BUILD / "logs" / group / "build_top.log", 3600)
     ok = code == 0 and (ROOT / binary).exists()
-    log(f"top-level testbench {'built' if ok else 'FAILED to build'} ({elapsed:.0f} s)")
+    log(f"top-level testbench {binary} {'built' if ok else 'FAILED to build'} ({elapsed:.0f} s)")
     return ok
 
 
@@ -147,6 +147,146 @@ def check_formal():
                        ["sby", "-f", "-d", str(BUILD / "formal" / sby.stem), str(sby)], 1800, "DONE (PASS", None))
     return checks
 
+COVERAGE = BUILD / "cov"
+COVERAGE_DATA = COVERAGE / "data"
+COVERAGE_TARGET = 90.0
+EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.vlt"
+
+
+def check_coverage():
+    tool("verilator")
+    tool("verilator_coverage")
+    tool("lcov")
+    if COVERAGE_DATA.exists():
+        shutil.rmtree(COVERAGE_DATA)
+    COVERAGE_DATA.mkdir(parents=True)
+    cov_rel = os.path.relpath(COVERAGE, ROOT)
+    data_rel = os.path.relpath(COVERAGE_DATA, ROOT)
+    checks = []
+
+    # Run every unit and top-level test on its coverage build, one data file each
+    for unit in unit_tests():
+        binary = f"{cov_rel}/unit/{unit}/Vtb"
+        checks.append((f"cov_unit_{unit}",
+                       f"make -s BUILD={BUILD_REL} {binary} && {binary} +verilator+seed+1 +verilator+rand+reset+2"
+                       f" +verilator+coverage+file+{data_rel}/unit_{unit}.dat",
+                       1500, "TEST PASSED", None))
+    tops = top_tests()
+    if tops:
+        binary = f"{cov_rel}/top/Vtb"
+        builder = concurrent.futures.ThreadPoolExecutor(max_workers=1)
+        built = builder.submit(build_top, binary, "coverage")
+        for name, args in tops:
+            checks.append((f"cov_top_{name}", [binary, f"+test={name}", "+verilator+rand+reset+2", *args,
+                                               f"+verilator+coverage+file+{data_rel}/top_{name}.dat"],
+                           900, "TEST PASSED", built))
+    return checks
+
+
+def coverage_exclusions():
+    # Every exclusion names its files and gives its reason on the same line
+    bad = []
+    count = 0
+    for line in EXCLUSIONS.read_text().splitlines():
+        if line.startswith("coverage_off"):
+            count += 1
+            if not re.match(r'coverage_off\s+-file\s+"[^"]+"(\s+-lines\s+\d+(\s*-\s*\d+)?)?\s+//\s*\S', line):
+                bad.append(line)
+    for line in bad:
+        log(f"exclusion without a file or a reason: {line}")
+    return count > 0 and not bad, f"{count} exclusions"
+
+
+def exclusion_patterns():
+    return re.findall(r'^coverage_off\s+-file\s+"([^"]+)"\s+//', EXCLUSIONS.read_text(), re.M)
+
+
+def coverage_points(path):
+    # Read the user cover points of one data file as name and count
+    points = {}
+    for line in path.read_text(errors="replace").splitlines():
+        match = re.match(r"C '(.*)' (\d+)$", line)
+        if not match:
+            continue
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
+        if fields.get("t") != "user" or ".u_cover" not in fields.get("h", ""):
+            continue
+        name = fields["o"]
+        points[name] = points.get(name, 0) + int(match.group(2))
+    return points
+
+
+def coverage_figures(runs):
+    results = []
+    ok, note = coverage_exclusions()
+    results.append(("coverage_exclusions", ok, note))
+
+    # Every passing run must leave a data file. A known failure may stop
+    # before it writes one, and its data is merged when it does.
+    files = sorted(COVERAGE_DATA.glob("*.dat"))
+    present = {path.stem for path in files}
+    passing = [r["name"].removeprefix("cov_") for r in runs if r["state"] in ("PASS", "XPASS")]
+    missing = [name for name in passing if name not in present]
+    failed_runs = len(runs) - len(passing)
+    log(f"merging {len(files)} coverage data files of {len(runs)} runs, {failed_runs} of which did not pass")
+    results.append(("coverage_data", not missing and len(passing) > 0,
+                    f"{len(files)} data files" + (f", none from {', '.join(missing)}" if missing else "")))
+    merged = COVERAGE / "merged.dat"
+    info = COVERAGE / "merged.info"
+    design = COVERAGE / "design.info"
+    for stale in (merged, info, design):
+        if stale.exists():
+            stale.unlink()
+    code = 1
+    if files:
+        code, _ = run(["verilator_coverage", "--write", str(merged), *map(str, files)],
+                      BUILD / "logs" / "coverage" / "merge.log", 600)
+    if code == 0:
+        code, _ = run(["verilator_coverage", "--write-info", str(info), str(merged)],
+                      BUILD / "logs" / "coverage" / "info.log", 600)
+
+    # Drop the excluded files again, because cover points still appear as lines
+    if code == 0:
+        code, _ = run(["lcov", "--remove", str(info), *exclusion_patterns(), "--output-file", str(design),
+                       "--rc", "branch_coverage=1", "--ignore-errors", "unused"],
+                      BUILD / "logs" / "coverage" / "remove.log", 600)
+    summary_log = BUILD / "logs" / "coverage" / "summary.log"
+    if code == 0:
+        code, _ = run(["lcov", "--summary", str(design), "--rc", "branch_coverage=1"], summary_log, 600)
+    text = summary_log.read_text(errors="replace") if code == 0 and summary_log.exists() else ""
+
+    # Take each figure from its own section of the summary
+    for kind in ("lines", "branches"):
+        match = re.search(rf"^\s*{kind}\.+:\s*([\d.]+)%\s*\((\d+) of (\d+)", text, re.M)
+        if match is None:
+            log(f"coverage summary has no readable {kind} section")
+            results.append((f"coverage_{kind}", False, "no figure"))
+            continue
+        figure = float(match.group(1))
+        note = f"{figure:.1f} % of {match.group(3)}, target {COVERAGE_TARGET:.0f} %"
+        log(f"{kind} coverage {note}")
+        results.append((f"coverage_{kind}", figure >= COVERAGE_TARGET and int(match.group(3)) > 0, note))
+
+    # Report every cover point by name with the tests that hit it
+    hits = {}
+    for path in files:
+        for name, count in coverage_points(path).items():
+            hits.setdefault(name, [])
+            if count:
+                hits[name].append(path.stem)
+    report = COVERAGE / "points.txt"
+    with open(report, "w") as handle:
+        for name in sorted(hits):
+            handle.write(f"{name}\t{' '.join(hits[name]) or '-'}\n")
+    log(f"cover point report written to {os.path.relpath(report, ROOT)}")
+    if not hits:
+        results.append(("cover_points", False, "no cover point in the data"))
+    for name in sorted(hits):
+        tests = hits[name]
+        shown = ", ".join(tests[:4]) + (f" and {len(tests) - 4} more" if len(tests) > 4 else "")
+        results.append((f"cover_{name}", bool(tests), f"hit by {shown}" if tests else "not hit"))
+    return results
+
 
 def check_mutants():
     table = ROOT / "dv" / "mutants" / "table.tsv"
@@ -169,7 +309,7 @@ def run_mutants():
     return code
 
 
-def execute(group, checks):
+def execute(group, checks, after=None):
     known = known_failures()
     passed = failed = 0
     records = []
@@ -180,27 +320,34 @@ def execute(group, checks):
         if built is not None and not built.result():
             path.parent.mkdir(parents=True, exist_ok=True)
             path.write_text("testbench did not build\n")
-            return name, False, 0.0
+            return name, False, "0 s"
         code, elapsed = run(cmd, path, timeout)
         text = path.read_text(errors="replace")
         ok = code == 0 and (needle is None or needle in text)
         if ok and re.search(r"TEST FAILED|%Error|ERROR:", text):
             ok = False
-        return name, ok, elapsed
+        return name, ok, f"{elapsed:.0f} s"
 
-    log(f"running {len(checks)} {group} checks")
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, JOBS)) as pool:
-        for name, ok, elapsed in pool.map(one, checks):
-            if name in known:
-                state = "XPASS" if ok else "KNOWN"
-                log(f"{state:6} {name} ({elapsed:.0f} s): known issue, {known[name]}")
-                records.append({"name": name, "state": state})
-                continue
+    def record(name, ok, note):
+        nonlocal passed, failed
+        reason = known.get(name) or known.get(name.removeprefix("cov_"))
+        if reason is not None:
+            state = "XPASS" if ok else "KNOWN"
+            log(f"{state:6} {name} ({note}): known issue, {reason}")
+        else:
             state = "PASS" if ok else "FAIL"
             passed += ok
             failed += not ok
-            log(f"{state:6} {name} ({elapsed:.0f} s)")
-            records.append({"name": name, "state": state})
+            log(f"{state:6} {name} ({note})")
+        records.append({"name": name, "state": state})
+
+    log(f"running {len(checks)} {group} checks")
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, JOBS)) as pool:
+        for name, ok, note in pool.map(one, checks):
+            record(name, ok, note)
+    if after is not None:
+        for name, ok, note in after(records):
+            record(name, ok, note)
     RESULTS.mkdir(parents=True, exist_ok=True)
     (RESULTS / f"{group}.json").write_text(json.dumps(records, indent=1))
     log(f"{group}: {passed} passed, {failed} failed")
@@ -226,12 +373,13 @@ def summary(groups):
 def main():
     group = sys.argv[1] if len(sys.argv) > 1 else "test"
     if group == "summary":
-        sys.exit(1 if summary(sys.argv[2:] or ["lint", "test", "elab", "mutants"]) else 0)
+        sys.exit(1 if summary(sys.argv[2:] or ["lint", "test", "elab", "coverage", "mutants"]) else 0)
     makers = {
         "lint": check_lint,
         "elab": check_elab,
         "test": check_test,
         "formal": check_formal,
+        "coverage": check_coverage,
         "mutants": check_mutants,
     }
     try:
@@ -249,7 +397,8 @@ def main():
         (RESULTS / f"{group}.json").write_text(json.dumps([{"name": group, "state": "FAIL"}]))
         log(f"FAIL   {group}: nothing to run")
         sys.exit(1)
-    sys.exit(1 if execute(group, checks) else 0)
+    after = coverage_figures if group == "coverage" else None
+    sys.exit(1 if execute(group, checks, after) else 0)
 
 
 if __name__ == "__main__":
