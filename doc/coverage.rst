@@ -1,0 +1,204 @@
+=====================
+Coverage and mutants
+=====================
+
+Code coverage
+=============
+
+``make coverage`` builds every unit testbench and the top-level testbench a
+second time with Verilator line, branch and cover-point counters, runs the unit
+tests and every test of ``dv/tests/list.txt`` on those builds with the seeds of
+``make test``, and merges the data files with ``verilator_coverage``. The lines
+and branches of ``rtl/`` are summarized by ``lcov``. Each figure must reach
+90 %, and the target fails when a figure is lower, when the summary lacks a
+section or cannot be read, or when a run leaves no data file.
+
+You find the merged data in ``build/cov/merged.info`` and the cover-point
+report in ``build/cov/points.txt``. To see the uncovered lines of one file, run
+``genhtml`` on the merged file or read its ``DA`` records.
+
+The coverage builds are separate binaries under ``build/cov``. They never
+replace the binaries of ``make test``, and they use the same ccache directory.
+
+Exclusions
+----------
+
+Coverage is switched off only by ``coverage_off`` lines in
+``dv/coverage/exclusions.vlt``, each with its reason on the same line. The
+target fails on a line without a reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Files
+     - Reason
+   * - ``dv/``
+     - Testbench, reference model and stack model are not part of the design
+   * - ``rtl/*_checker.sv``
+     - Bound assertion checkers are never synthesized
+   * - ``rtl/lmc_cover_*.sv``
+     - Cover modules, whose points are reported by name
+
+No line or branch inside a design file is excluded.
+
+Cover points
+============
+
+The test plan's cover points are cover properties in ``rtl/lmc_cover_top.sv``,
+bound into ``lmc_top`` and listed in ``rtl/lmc_cover.f``, which only the
+coverage build reads. They watch the ports and the wires between units. The
+two points that need queue internals take them from the bind statement at the
+end of the file, so a rename inside the queue changes one line there.
+
+A bus beat is a lane with ``phy_wr_valid`` or ``phy_rd_valid`` set, within the
+lanes of the active rate. Slots count on across frames, and the owner of a slot
+follows the frame position given by ``phy_frame_start``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Point
+     - Hit when
+   * - ``c_owner_indep_layerN``, ``c_owner_merged_layerN``
+     - A beat is carried in a slot owned by layer N, in each organization
+       (16 points)
+   * - ``c_turn_read_write``, ``c_turn_write_read``
+     - The bus changes direction
+   * - ``c_turn_read_write_tight``, ``c_turn_write_read_tight``
+     - The change uses the smallest legal gap (G_rw or G_wr empty slots)
+   * - ``c_turn_read_write_last_slot``, ``c_turn_write_read_last_slot``
+     - The beat before the change sits in the last slot of a turn
+   * - ``c_queues_both_full``
+     - Both occupancy counts equal their queue depth in one cycle
+   * - ``c_forward_partial_write``
+     - A read is enqueued that forwards from a write entry still missing bytes
+   * - ``c_merge_open_entry``
+     - A write merges into an open write entry
+   * - ``c_fill_during_drain``
+     - A write command issues while a fill read is in flight
+   * - ``c_debt_minus8`` to ``c_debt_plus8``
+     - Some active layer's refresh debt has that value (17 points)
+   * - ``c_commit_fields``
+     - A commit without address map or timing-set change is applied
+   * - ``c_commit_address_map``
+     - An address-map commit is applied
+   * - ``c_commit_timing_switch``, ``c_commit_rate_switch``
+     - A timing-set switch is applied without and with a rate change
+   * - ``c_commit_spare_swap``
+     - A sparing copy completes and its table entry is swapped in
+   * - ``c_error_decerr``, ``c_error_ce``, ``c_error_ue``, ``c_error_phy``,
+       ``c_error_poison``, ``c_error_scrub_ce``, ``c_error_scrub_ue``
+     - An error event of that kind is raised
+   * - ``c_reset_core_traffic``
+     - ``rst_n`` falls while a queue holds a request or an AXI channel is valid
+   * - ``c_reset_core_commit_pending``
+     - ``rst_n`` falls while a commit is pending
+   * - ``c_reset_apb_transfer``
+     - ``preset_n`` falls during an APB transfer
+   * - ``c_reset_apb_core_traffic``
+     - ``preset_n`` falls while the core has traffic in flight
+
+``make coverage`` reports every point as a check named ``cover_`` and the
+point, with the tests that hit it. An unhit point fails unless it is listed in
+``dv/tests/known_failures.txt``.
+
+Results
+-------
+
+The table gives the figures that ``make coverage`` measured, and for each
+group of cover points the number of top-level tests that hit it and some of
+them. No unit test can hit a cover point, because the points are bound into
+``lmc_top``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Measure
+     - Result
+   * - Lines
+     - 99.2 % (3,469 of 3,497), target 90 %
+   * - Branches
+     - 97.0 % (8,933 of 9,213), target 90 %
+   * - Slot owners, independent, layers 0 to 3
+     - 30 to 32 tests
+   * - Slot owners, independent, layers 4 to 7
+     - ``random_indep8``, and ``slot_turnaround_last_slot`` for layer 7
+   * - Slot owners, merged, layers 0 to 3
+     - ``random_merged4``, ``random_merged4_half``, ``random_merged8``,
+       ``perf_read_latency``
+   * - Slot owners, merged, layers 4 to 7
+     - ``random_merged8``
+   * - Turnarounds, read to write (any gap, smallest gap, last slot)
+     - 32, 22 and 30 tests
+   * - Turnarounds, write to read (any gap, last slot)
+     - 34 and 32 tests
+   * - ``c_turn_write_read_tight``
+     - Not hit
+   * - ``c_queues_both_full``
+     - Not hit
+   * - ``c_forward_partial_write``, ``c_merge_open_entry``,
+       ``c_fill_during_drain``
+     - 25, 27 and 21 tests, among them the ordering tests
+   * - Refresh debt -8 to +5
+     - 20 to 36 tests
+   * - Refresh debt +6, +7, +8
+     - ``refresh_temperature_rate`` for all three
+   * - ``c_commit_fields``, ``c_commit_address_map``
+     - ``commit_sched_fields`` and two more, ``commit_addr_map``
+   * - ``c_commit_timing_switch``, ``c_commit_rate_switch``,
+       ``c_commit_spare_swap``
+     - Not hit
+   * - Error kinds DECERR, CE, UE, PHY, POISON
+     - 8, 4, 5, 3 and 2 tests
+   * - Error kinds SCRUB_CE, SCRUB_UE
+     - ``scrub_under_traffic``
+   * - ``c_reset_core_traffic``, ``c_reset_core_commit_pending``
+     - 11 and 8 tests, among them ``reset_core_mid_traffic``. A test that
+       boots the controller again while requests are queued also hits them
+   * - ``c_reset_apb_transfer``, ``c_reset_apb_core_traffic``
+     - 17 tests and ``reset_apb_mid_traffic``
+
+Mutants
+=======
+
+The mutant table ``dv/mutants/table.tsv`` holds deliberate one-line faults.
+Each row gives the file, line, old text, new text and the tests that must catch
+the fault, top-level test first. ``make mutants`` applies each row to a copy of
+the design under ``build/mutants`` and runs the tests in order until one fails.
+The product RTL is never changed.
+
+A mutant counts as killed only when a test reports ``TEST FAILED`` (including
+the testbench's cycle watchdog) or an assertion fails. A build error, a crash
+or the wall-clock limit is never a kill. A row whose tests do not pass on the
+product is not run and fails, and so does a row whose line can no longer be
+found or that no longer builds. Such a row is then removed from the table,
+which is the only way a row leaves it.
+
+Drawing rows
+------------
+
+``dv/mutants/draw.py`` adds rows. It pools the lines of every unit, leaves out
+comments, declarations, reset tests and the statements of reset branches, and
+lines already in the table, and shuffles the pool once with ``shuf`` from a
+seed file. It then takes lines in that order until half of the new rows are in
+control logic (a condition, a select or a valid, ready, state or enable
+signal). The fault of each line is the first operator of its fixed list that
+matches the code of the line. The table is committed before its new rows are
+run.
+
+To draw the next rows, run
+
+.. code-block:: console
+
+   python3 dv/mutants/draw.py --count 16 --seed dv/mutants/draw_seed_2.txt
+
+Add ``--dry-run`` to print the rows without writing the table.
+
+Waivers
+-------
+
+At most two surviving rows may be waived, each with its reason in
+``dv/mutants/waivers.txt``.

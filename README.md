@@ -46,7 +46,8 @@ The specification of every port, register and rule is
 [doc/interface.rst](doc/interface.rst). How the units divide the work is in
 [doc/microarchitecture.rst](doc/microarchitecture.rst), and the findings of
 the design review with their fixes are in
-[doc/design_review.rst](doc/design_review.rst). Software sees the block through
+[doc/design_review.rst](doc/design_review.rst). How coverage and the mutants are
+measured is in [doc/coverage.rst](doc/coverage.rst). Software sees the block through
 [sw/lmc_regs.h](sw/lmc_regs.h).
 
 ## Building and testing
@@ -69,6 +70,7 @@ objects are shared through ccache when it is installed.
 | `make lint` | Verilator `-Wall` and slang on the full-size and reduced builds |
 | `make test` | unit testbenches and the top-level tests of `dv/tests/list.txt` |
 | `make elab` | Yosys elaboration of the whole design, rejecting latches, loops and bad drivers |
+| `make coverage` | separate coverage builds of every testbench, line and branch figures of `rtl/` and the test plan's cover points |
 | `make mutants` | the deliberate faults of `dv/mutants/table.tsv` against their tests |
 
 Outside CI, `make model` runs the Murphi ordering models (Debian package
@@ -94,6 +96,11 @@ The timing-set switch and row-sparing targets are not measured yet at the top
 level. The sequencer's unit test measures its own switch overhead at 6 to 67
 cycles beyond tCKESR and tXS against its own models of the neighbouring
 units.
+
+`make coverage` measures 99.2 % of the design's lines (3,469 of 3,497) and
+97.0 % of its branches (8,933 of 9,213) over the unit tests and the top-level
+suite, against a target of 90 % for each. Of the 59 cover points of the test
+plan, 54 are hit. The five that are not are listed below.
 
 `make formal` runs bounded checks from reset: slot exclusivity of the slot
 engine at two layers in both organizations and both rates (72 cycles deep) and
@@ -165,13 +172,19 @@ every suite and are reported as `KNOWN`, not counted as failures.
   `lmc_refresh_power` has been laid out.
 - The queue accepts a request only while both queues keep a free entry, so the
   read and write queues are never full at the same time. This was seen in the
-  queue's formal harness and not analysed further.
+  queue's formal harness and not analysed further, and the cover point
+  `c_queues_both_full` is never hit.
 - Slot exclusivity relies on a scheduler rule (consecutive column commands
   keep their direction and change layer) that no checker asserts yet. The
   formal checks are bounded (72 and 24 cycles), not proofs.
 - Not yet covered by top-level tests, though built and covered by unit tests:
   the timing-set and rate switch, live row sparing, and two controllers on
-  one APB bus. No coverage is collected yet.
+  one APB bus. Their cover points (`c_commit_timing_switch`,
+  `c_commit_rate_switch`, `c_commit_spare_swap`) are not hit.
+- No test changes the bus from write to read at the smallest gap
+  (`c_turn_write_read_tight` is not hit). The cause was not analysed.
+- The functions of the three packages carry no Verilator line or branch
+  points, so `make coverage` does not measure them.
 - The address-map commit waits for four consecutive idle cycles of the host
   port, pipeline and queues rather than one exact empty signal.
 - The APB crossing resets its handshake flops with the AND of both resets, so
@@ -180,8 +193,12 @@ every suite and are reported as `KNOWN`, not counted as failures.
   write recovery and write-to-read, and applies tCCD across directions.
 - The queue is about 177,000 cells at full size, three times the plan's
   estimate, and the slot engine about 128,000.
-- The mutants run against unit tests only. CI takes longer than the
-  ten-minute aim, mostly in the scheduler and slot-engine unit tests and the
-  testbench builds. Two survivors (M05, M27) change the reset value of a flag
-  that is never read before it is loaded; they are waived as equivalent by
-  reading the code, not proved with eqy or mcy.
+- CI takes longer than the ten-minute aim, mostly in the scheduler and
+  slot-engine unit tests and the testbench builds, and every mutant now
+  rebuilds the top-level testbench for its top-level test.
+- Two survivors (M05, M27) change the reset value of a flag that is never read
+  before it is loaded. They are waived as equivalent by reading the code. eqy
+  on `lmc_slot_write` alone reports the flop of M05 as different in the reset
+  cycle, because only the queue's reset keeps its consumer quiet. The flag of
+  M27 drives an output of `lmc_regs` directly, so a proof on that unit alone
+  cannot succeed, and none was run.
