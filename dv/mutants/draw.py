@@ -42,12 +42,13 @@ OPERATORS = [
     (r"~", "", "drop_invert"),
 ]
 
-CONTROL_WORDS = re.compile(r"\b(if|case|valid|ready|state|pending|busy|grant|pick|enable|hold|full|empty|ok|stall|force)\w*",
+CONTROL_WORDS = re.compile(r"\b(if|case|valid|ready|state|pending|busy|grant|pick|enable|hold|full|empty|ok|stall|force|idle|fire|done|mode)\w*",
                            re.I)
 DECLARATION = re.compile(r"(input|output|inout|logic|wire|reg|bit|int|integer|genvar|localparam|parameter|typedef|"
                          r"module|endmodule|import|function|endfunction|package|endpackage|struct|enum)\b"
                          r"|(?!assign\b|else\b|return\b)\w+(::\w+)?\s+(\[[^]]*\]\s*)*\w+\s*(\[[^]]*\]\s*)*"
                          r"([;,]$|=)")
+MEMBER = re.compile(r"^\w+\s*:\s*[^;]*$")
 RESET_TEST = re.compile(r"\bif\s*\(\s*!\s*\w*(rst|reset)_n\w*\s*\)")
 
 
@@ -109,6 +110,10 @@ def candidate_lines(unit, taken):
                 in_block_comment = "*/" not in code
                 continue
             if not code or code.startswith("`") or index in in_reset or DECLARATION.match(code):
+                continue
+
+            # Members of an assignment pattern are constants, mostly register reset values
+            if MEMBER.match(code) and not code.endswith("begin"):
                 continue
             if (relative, text.strip()) in taken:
                 continue
