@@ -181,11 +181,11 @@ Drawing rows
 ------------
 
 ``dv/mutants/draw.py`` adds rows. It pools the lines of every unit, leaves out
-comments, declarations, reset tests and the statements of reset branches, and
-lines already in the table, and shuffles the pool once with ``shuf`` from a
+comments, declarations, reset tests, the statements of reset branches,
+members of constant assignment patterns and lines already in the table, and shuffles the pool once with ``shuf`` from a
 seed file. It then takes lines in that order until half of the new rows are in
-control logic (a condition, a select or a valid, ready, state or enable
-signal). The fault of each line is the first operator of its fixed list that
+control logic (an ``if`` or ``case`` line, or one that names a valid, ready,
+state, enable, idle or similar signal, alone or as part of a name). The fault of each line is the first operator of its fixed list that
 matches the code of the line. The table is committed before its new rows are
 run.
 

@@ -42,8 +42,10 @@ OPERATORS = [
     (r"~", "", "drop_invert"),
 ]
 
-CONTROL_WORDS = re.compile(r"\b(if|case|valid|ready|state|pending|busy|grant|pick|enable|hold|full|empty|ok|stall|force|idle|fire|done|mode)\w*",
-                           re.I)
+# A line is control logic when it is a condition or names a handshake, state or
+# enable signal, as a whole word or as one part of an underscored name
+CONTROL_WORDS = re.compile(r"(?<![A-Za-z0-9])(if|case|valid|ready|state|pending|busy|grant|pick|enable|hold|full|"
+                           r"empty|ok|stall|force|idle|fire|done|mode)(?![A-Za-z0-9])", re.I)
 DECLARATION = re.compile(r"(input|output|inout|logic|wire|reg|bit|int|integer|genvar|localparam|parameter|typedef|"
                          r"module|endmodule|import|function|endfunction|package|endpackage|struct|enum)\b"
                          r"|(?!assign\b|else\b|return\b)\w+(::\w+)?\s+(\[[^]]*\]\s*)*\w+\s*(\[[^]]*\]\s*)*"
