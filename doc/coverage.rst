@@ -181,13 +181,19 @@ Drawing rows
 ------------
 
 ``dv/mutants/draw.py`` adds rows. It pools the lines of every unit, leaves out
-comments, declarations, reset tests, the statements of reset branches,
-members of constant assignment patterns and lines already in the table, and shuffles the pool once with ``shuf`` from a
-seed file. It then takes lines in that order until half of the new rows are in
-control logic (an ``if`` or ``case`` line, or one that names a valid, ready,
-state, enable, idle or similar signal, alone or as part of a name). The fault of each line is the first operator of its fixed list that
-matches the code of the line. The table is committed before its new rows are
-run.
+comments, declarations, reset tests, the statements of reset branches, members
+of constant assignment patterns and lines already in the table, and shuffles
+the pool once with ``shuf`` from a seed file. It then takes lines in that order
+until half of the new rows are in control logic (an ``if`` or ``case`` line, or
+one that names a valid, ready, state, enable, idle or similar signal, alone or
+as part of a name). The fault of each line is the first operator of its fixed
+list that matches the code of the line, and its tests are the top-level test
+and the unit test that the script names for its unit. The table is committed
+before its new rows are run.
+
+Rows M01 to M30 come from an earlier draw whose pool still held reset tests and
+reset values. Thirteen of them (M02, M05, M07 to M10, M16, M24 to M29) fault a
+reset, and any test catches an inverted reset test. They stay in the table.
 
 To draw the next rows, run
 
