@@ -10,19 +10,27 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 
-# Units, their RTL files and the tests that run their faults, top-level test first
+# Units, their RTL files and the tests that run their faults, top-level tests first
 UNITS = {
-    "scheduler":     ("rtl/lmc_scheduler.sv rtl/lmc_sched_*.sv", "top_random_indep4,unit_scheduler"),
-    "slot_engine":   ("rtl/lmc_slot_*.sv rtl/lmc_ecc_*.sv", "top_random_merged4,unit_slot_engine"),
-    "cmd_queue":     ("rtl/lmc_cmd_queue.sv rtl/lmc_queue_*.sv", "top_ordering_merge_partial,unit_cmd_queue"),
-    "axi_host":      ("rtl/lmc_axi_host.sv rtl/lmc_host_*.sv", "top_random_indep4,unit_axi_host"),
-    "addr_map":      ("rtl/lmc_addr_map.sv rtl/lmc_map_*.sv", "top_random_indep8,unit_addr_map"),
-    "bank_timing":   ("rtl/lmc_bank_*.sv", "top_random_indep4,unit_bank_timing"),
-    "refresh_power": ("rtl/lmc_refresh_power.sv", "top_power_down_self_refresh,unit_refresh_power"),
+    "scheduler":     ("rtl/lmc_scheduler.sv rtl/lmc_sched_*.sv",
+                      "top_random_indep4,top_sched_write_stream_age_cap,unit_scheduler"),
+    "slot_engine":   ("rtl/lmc_slot_*.sv rtl/lmc_ecc_*.sv",
+                      "top_random_merged4,top_ecc_read_reports,unit_slot_engine"),
+    "cmd_queue":     ("rtl/lmc_cmd_queue.sv rtl/lmc_queue_*.sv",
+                      "top_ordering_merge_partial,top_random_indep4,unit_cmd_queue"),
+    "axi_host":      ("rtl/lmc_axi_host.sv rtl/lmc_host_*.sv",
+                      "top_random_indep4,top_ordering_many_ids,unit_axi_host"),
+    "addr_map":      ("rtl/lmc_addr_map.sv rtl/lmc_map_*.sv",
+                      "top_random_indep8,top_commit_addr_map,unit_addr_map"),
+    "bank_timing":   ("rtl/lmc_bank_*.sv", "top_random_indep4,top_random_merged8,unit_bank_timing"),
+    "refresh_power": ("rtl/lmc_refresh_power.sv",
+                      "top_power_down_self_refresh,top_refresh_temperature_rate,unit_refresh_power"),
     "scrub":         ("rtl/lmc_scrub.sv", "top_scrub_under_traffic,unit_scrub"),
-    "reconfig_seq":  ("rtl/lmc_reconfig_seq.sv rtl/lmc_seq_*.sv", "top_commit_addr_map,unit_reconfig_seq"),
-    "regs":          ("rtl/lmc_regs*.sv rtl/lmc_apb_cdc.sv", "top_error_log_overflow,unit_regs"),
-    "phy_if":        ("rtl/lmc_phy_if.sv", "top_phy_retrain_mid_traffic,unit_phy_if"),
+    "reconfig_seq":  ("rtl/lmc_reconfig_seq.sv rtl/lmc_seq_*.sv",
+                      "top_commit_addr_map,top_commit_sched_fields,unit_reconfig_seq"),
+    "regs":          ("rtl/lmc_regs*.sv rtl/lmc_apb_cdc.sv",
+                      "top_error_log_overflow,top_reset_apb_mid_traffic,unit_regs"),
+    "phy_if":        ("rtl/lmc_phy_if.sv", "top_phy_retrain_mid_traffic,top_random_indep4,unit_phy_if"),
 }
 
 # Fixed operator list: pattern, replacement, name. The first that matches the

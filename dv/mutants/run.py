@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 # Apply each mutant to a copy of the design and run the test that must catch it
 
+import argparse
 import concurrent.futures
 import json
 import os
@@ -14,8 +15,10 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 BUILD = ROOT / os.environ.get("BUILD", "build")
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
+EQUIVALENCE = ROOT / "dv" / "mutants" / "equivalence"
 JOBS = int(os.environ.get("JOBS", os.cpu_count() or 2))
 WALL_LIMIT = 1200
+PROOF_LIMIT = 3600
 
 
 def load_rows():
@@ -60,6 +63,29 @@ def waivers():
     return table
 
 
+def prove_equivalent(row, work):
+    # Compare the product RTL with the faulted copy in eqy, when the row has a configuration
+    config = EQUIVALENCE / f"{row['id']}.eqy"
+    if not config.exists():
+        return None
+    proof = work / "eqy"
+    proof.mkdir()
+    (proof / "gold").symlink_to(ROOT / "rtl")
+    (proof / "gate").symlink_to(work / "rtl")
+    files = (ROOT / "rtl" / "lmc.f").read_text()
+    for side in ("gold", "gate"):
+        (proof / f"{side}.f").write_text(re.sub(r"^rtl/", f"{side}/", files, flags=re.M))
+    shutil.copy(config, proof / "equivalence.eqy")
+    try:
+        run = subprocess.run(["eqy", "-j", "2", "-f", "equivalence.eqy"], cwd=proof, capture_output=True,
+                             text=True, timeout=PROOF_LIMIT)
+        output = run.stdout + run.stderr
+    except subprocess.TimeoutExpired as expired:
+        output = f"{expired.stdout or ''}{expired.stderr or ''}\nwall-clock limit reached\n"
+    (work / "eqy.log").write_text(output)
+    return "DONE (PASS, rc=0)" in output
+
+
 def run_one(row):
     work = BUILD / "mutants" / row["id"]
     if work.exists():
@@ -86,9 +112,15 @@ def run_one(row):
     lines[number] = lines[number].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
 
+    # An equivalent fault cannot be caught, so a proof settles the row without tests
+    proved = prove_equivalent(row, work)
+    if proved:
+        return row, "equivalent", "proved equivalent by eqy"
+    tried = []
+    unproved = "eqy found no proof, " if proved is False else ""
+
     # Every copy shares the product build's compiler cache
     env = dict(os.environ, CCACHE_DIR=str(BUILD / "ccache"))
-    tried = []
     for test in row["tests"]:
         if test.startswith("unit_"):
             binary = f"build/unit/{test[len('unit_'):]}/Vtb"
@@ -114,11 +146,14 @@ def run_one(row):
         if code not in (None, 0) and re.search(r"TEST FAILED|Assertion failed|%Error: .*(assert|Assertion)", output):
             return row, "killed", f"killed by {test}" + (f" after {', '.join(tried)} passed" if tried else "")
         tried.append(test if code is not None else f"{test} (wall-clock limit)")
-    return row, "survived", f"{', '.join(tried)} passed"
+    return row, "survived", f"{unproved}{', '.join(tried)} passed"
 
 
 def main():
-    rows = load_rows()
+    parser = argparse.ArgumentParser(description="Run the mutant table against its tests")
+    parser.add_argument("ids", nargs="*", help="rows to run, all when none is given")
+    args = parser.parse_args()
+    rows = [row for row in load_rows() if not args.ids or row["id"] in args.ids]
     passing = passing_tests()
     waived = waivers()
     # Run each mutant against those of its tests that pass on the product
@@ -126,7 +161,7 @@ def main():
     results = []
     for row in rows:
         row["tests"] = [test for test in row["tests"] if test in passing]
-        if row["tests"]:
+        if row["tests"] or (EQUIVALENCE / f"{row['id']}.eqy").exists():
             runnable.append(row)
             continue
         print(f"FAIL   mutant_{row['id']} {row['unit']}: not run, none of {row['test']} passes on the product",
@@ -136,7 +171,7 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, JOBS // 2)) as pool:
         for row, state, note in pool.map(run_one, runnable):
             ident = row["id"]
-            if state == "killed":
+            if state in ("killed", "equivalent"):
                 verdict = "PASS"
             elif state == "survived" and ident in waived:
                 verdict = "WAIVED"
