@@ -25,7 +25,7 @@ UNITS = {
     "bank_timing":   ("rtl/lmc_bank_*.sv", "top_random_indep4,top_random_merged8,unit_bank_timing"),
     "refresh_power": ("rtl/lmc_refresh_power.sv",
                       "top_power_down_self_refresh,top_refresh_temperature_rate,unit_refresh_power"),
-    "scrub":         ("rtl/lmc_scrub.sv", "top_scrub_under_traffic,unit_scrub"),
+    "scrub":         ("rtl/lmc_scrub.sv", "top_scrub_under_traffic,top_scrub_poison_pattern,unit_scrub"),
     "reconfig_seq":  ("rtl/lmc_reconfig_seq.sv rtl/lmc_seq_*.sv",
                       "top_commit_addr_map,top_commit_sched_fields,unit_reconfig_seq"),
     "regs":          ("rtl/lmc_regs*.sv rtl/lmc_apb_cdc.sv",
