@@ -166,9 +166,11 @@ Mutants
 
 The mutant table ``dv/mutants/table.tsv`` holds deliberate one-line faults.
 Each row gives the file, line, old text, new text and the tests that must catch
-the fault, top-level test first. ``make mutants`` applies each row to a copy of
+the fault, top-level tests first. ``make mutants`` applies each row to a copy of
 the design under ``build/mutants`` and runs the tests in order until one fails.
-The product RTL is never changed.
+The copy builds its own testbench, and every top-level test of a row runs on
+that one binary before a unit testbench is built. The product RTL is never
+changed.
 
 A mutant counts as killed only when a test reports ``TEST FAILED`` (including
 the testbench's cycle watchdog) or an assertion fails. A build error, a crash
@@ -176,6 +178,12 @@ or the wall-clock limit is never a kill. A row whose tests do not pass on the
 product is not run and fails, and so does a row whose line can no longer be
 found or that no longer builds. Such a row is then removed from the table,
 which is the only way a row leaves it.
+
+To run some rows only, name them:
+
+.. code-block:: console
+
+   python3 dv/mutants/run.py M31 M32
 
 Drawing rows
 ------------
@@ -203,8 +211,48 @@ To draw the next rows, run
 
 Add ``--dry-run`` to print the rows without writing the table.
 
+Equivalent mutants
+------------------
+
+A fault that no input sequence can observe cannot be caught by a test. Such a
+row gets an ``eqy`` configuration in ``dv/mutants/equivalence`` under its own
+name, and the runner compares the product RTL with the faulted copy before it
+runs any test. A proof counts as a pass. A failed or undecided proof falls
+through to the tests.
+
+Each configuration reads ``lmc_top`` and turns every unit that the argument
+does not need into a black box. The outputs of a black box are free and equal
+on both sides, so the kept units see a wider environment than the real one and
+a proof holds in the real design too. The flops on which the argument rests,
+and the wires between them, are left out of matching, so that one partition
+holds all of them. The ``sat`` strategy settles the partitions that are the
+same on both sides, and ``sby`` proves the others.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Row
+     - Kept units
+     - Argument
+   * - M05
+     - Queue, slot engine and its write side, with 16 read and 16 write
+       entries
+     - The line flag of the slot engine is reloaded every cycle, and its only
+       reader ANDs it with the queue's line valid, which the same reset clears.
+       At 64 entries the queue's merge logic makes one partition too large for
+       the solver, and the flops of the argument do not depend on the depth
+   * - M27
+     - Register block, APB crossing and its synchronizers
+     - The response error flag is loaded together with the acknowledge, and
+       the APB side reads it only while the synchronized acknowledge is high
+       and the core is out of reset. Both clocks are free inputs
+       (``clk2fflogic``), so the proof holds for any ratio and phase of
+       ``clk`` and ``pclk``. Induction cannot find the invariant, so the
+       ``sby`` strategy runs PDR
+
 Waivers
 -------
 
 At most two surviving rows may be waived, each with its reason in
-``dv/mutants/waivers.txt``.
+``dv/mutants/waivers.txt``. No row is waived.

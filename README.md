@@ -196,9 +196,8 @@ every suite and are reported as `KNOWN`, not counted as failures.
 - CI takes longer than the ten-minute aim, mostly in the scheduler and
   slot-engine unit tests and the testbench builds, and every mutant now
   rebuilds the top-level testbench for its top-level test.
-- Two survivors (M05, M27) change the reset value of a flag that is never read
-  before it is loaded. They are waived as equivalent by reading the code. eqy
-  on `lmc_slot_write` alone reports the flop of M05 as different in the reset
-  cycle, because only the queue's reset keeps its consumer quiet. The flag of
-  M27 drives an output of `lmc_regs` directly, so a proof on that unit alone
-  cannot succeed, and none was run.
+- The two survivors of the first draw (M05, M27) change the reset value of a
+  flag that is never read before it is loaded. `make mutants` now proves both
+  equivalent with eqy, so no row is waived. The proof of M05 reads the queue
+  at 16 read and 16 write entries, because at 64 entries its merge logic is
+  too large for the solver.
