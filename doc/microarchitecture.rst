@@ -79,6 +79,22 @@ The command issued in cycle ``j+1`` is not counted, because stage 2 masks it.
 Bank vectors are indexed by ``{layer, bank}``, and the merged organization uses
 layer index 0.
 
+Both engines compute these vectors from their registered timers and the
+command in the issue register, so every timer, the four-activate window, the
+turnaround distances and the slot windows report legality one cycle ahead.
+Row commands that do not come from a queue entry (refresh, idle precharge,
+maintenance commands) and the idle fast path are decided in stage 2. They use
+a copy of the vectors registered in the scheduler, masked against the issue
+register in the same way.
+
+Because the vectors do not count the column command of the cycle before,
+stage 2 also drops every column candidate of the other direction while a
+column command is in the issue register. Back-to-back column commands
+therefore keep their direction, and go to different layers in the independent
+organization. The merged rank takes no back-to-back column commands at half
+rate. The slot engine relies on this rule, and the scheduler checker asserts
+it (``a_col_back_to_back``).
+
 Queue view
 ==========
 
@@ -89,19 +105,25 @@ makes it unschedulable (a merge or fill still pending, a pin, its issue). Stage
 2 ands its stage-1 candidates with the ``valid`` bits of the current cycle.
 
 The occupancy counts ``queue_sched_rd_count`` and ``queue_sched_wr_count`` are
-registers that equal the number of valid entries of each queue. The queue also
-registers ``queue_sched_rd_free``, the read entry that the next accepted read
-will take.
+registers that equal the number of allocated entries of each queue. A write
+entry that has issued but is still pinned by a forward stays in the count until
+it frees. The queue also registers ``queue_sched_rd_free``, the read entry that
+the next accepted read will take. It is meaningful while ``queue_map_rd_ready``
+is high.
 
 ``sched_queue_wr_closed`` is the scheduler's registered set of write entries
-that stage 2 may select for a column command in the current cycle. The queue
-merges no request into such an entry in that cycle or later, so a write never
-merges into an entry in the cycle the entry is selected.
+that stage 2 may select for a column command in the current cycle, fill reads
+included. The queue merges no request into such an entry in that cycle or
+later, so a write never merges into an entry in the cycle the entry is
+selected. Every write or fill pick must name an entry of the set.
 
 ``sched_queue_pick`` is combinational from stage 2 and names the entry behind
 the command loaded into the issue register at the end of the same cycle. Its
 ``fast`` bit marks a pick of the read entry that is being enqueued in that same
-cycle.
+cycle. A fast pick is legal only in a cycle in which a read moves into the
+queue (``map_queue_valid`` and ``queue_map_rd_ready`` high with a read kind)
+and both counts are zero. The queue then allocates ``queue_sched_rd_free``
+already selected, and the entry never appears in the view.
 
 Request path
 ============
@@ -127,9 +149,10 @@ When both occupancy counts are zero and stage 1 holds no candidate, the
 scheduler offers a read in the address-map output register to stage 2
 directly, in the cycle the read is enqueued, on readiness registered from the
 previous cycle and masked like any other stage-2 candidate. A pick made this
-way sets ``fast`` and names ``queue_sched_rd_free``. If the read does not
-issue, the fast path offers the same entry again each cycle until it issues or
-stage 1 holds it. An idle read therefore issues in the cycle after the map
+way sets ``fast`` and names ``queue_sched_rd_free``. Only a read that hits
+the open row of its bank is offered. If the read does not issue, the fast
+path offers the same entry again each cycle until it issues or stage 1 holds
+it, which is from the second cycle after the enqueue. An idle read therefore issues in the cycle after the map
 stage, or in the first cycle that tXP and its layer's slot allow.
 
 Safe point of a commit
@@ -185,6 +208,22 @@ priority, and a quiesce input. While any quiesce input is high the scheduler
 opens no row, lets issued bursts finish, closes every bank and then raises
 ``sched_all_quiesced``. Refresh requests come one per layer, or one for the
 merged rank, and a forced request blocks new activates to its bank.
+
+A request counts as queued for its bank from the cycle it sits in the
+address-map output register, so a polite refresh never starts on a bank with
+a request on its way to the queue. When a refresh becomes forced the
+scheduler marks the entries queued for its bank, and the request then in the
+address-map register once it is enqueued, as its snapshot. Only snapshot
+entries that would pass the age cap before the refresh ends are served first,
+so later arrivals cannot hold the refresh off. Such an entry also counts as
+past the cap for the direction switch, because a read that is due while the
+scheduler stays in write mode would otherwise miss the service window and then
+wait out the whole refresh.
+
+Each layer has a counter that is loaded with the refresh time whenever a
+refresh of the layer is in the issue register. A polite refresh of the layer
+waits for it to reach zero, so the bank pointer never moves faster than
+requests to the next bank can reach the address-map register.
 
 Register crossing
 =================

@@ -197,7 +197,8 @@ module lmc_top
   // Request pipeline to queues
   lmc_req_t          map_queue_req;
   logic              map_queue_valid;
-  logic              queue_map_ready;
+  logic              queue_map_rd_ready;
+  logic              queue_map_wr_ready;
 
   // Queue responses
   logic              queue_host_wr_ack;
@@ -217,6 +218,9 @@ module lmc_top
   logic [WR_ENTRIES-1:0][WR_ENTRIES-1:0]             queue_sched_wr_older;
   logic [6:0]                                        queue_sched_wr_count;
   lmc_pick_t                                         sched_queue_pick;
+  logic [WR_ENTRIES-1:0]                             sched_queue_wr_closed;
+  logic [6:0]                                        queue_sched_rd_count;
+  logic [$clog2(RD_ENTRIES)-1:0]                     queue_sched_rd_free;
 
   // Issued commands
   lmc_cmd_issue_t    sched_all_cmd;
@@ -431,7 +435,8 @@ module lmc_top
     .map_seq_restart_col  (map_seq_restart_col),
     .map_queue_req        (map_queue_req),
     .map_queue_valid      (map_queue_valid),
-    .queue_map_ready      (queue_map_ready),
+    .queue_map_rd_ready   (queue_map_rd_ready),
+    .queue_map_wr_ready   (queue_map_wr_ready),
     .map_seq_idle         (map_seq_idle)
   );
 
@@ -445,7 +450,8 @@ module lmc_top
     .cfg                   (regs_all_cfg),
     .map_queue_req         (map_queue_req),
     .map_queue_valid       (map_queue_valid),
-    .queue_map_ready       (queue_map_ready),
+    .queue_map_rd_ready    (queue_map_rd_ready),
+    .queue_map_wr_ready    (queue_map_wr_ready),
     .queue_host_wr_ack     (queue_host_wr_ack),
     .queue_all_fwd         (queue_all_fwd),
     .host_queue_fwd_ready  (host_queue_fwd_ready),
@@ -455,7 +461,10 @@ module lmc_top
     .queue_sched_wr_due    (queue_sched_wr_due),
     .queue_sched_rd_older  (queue_sched_rd_older),
     .queue_sched_wr_older  (queue_sched_wr_older),
+    .queue_sched_rd_count  (queue_sched_rd_count),
     .queue_sched_wr_count  (queue_sched_wr_count),
+    .queue_sched_rd_free   (queue_sched_rd_free),
+    .sched_queue_wr_closed (sched_queue_wr_closed),
     .sched_queue_pick      (sched_queue_pick),
     .sched_all_cmd         (sched_all_cmd),
     .bank_all_open         (bank_all_open),
@@ -484,8 +493,14 @@ module lmc_top
     .queue_sched_wr_due   (queue_sched_wr_due),
     .queue_sched_rd_older (queue_sched_rd_older),
     .queue_sched_wr_older (queue_sched_wr_older),
+    .queue_sched_rd_count (queue_sched_rd_count),
     .queue_sched_wr_count (queue_sched_wr_count),
+    .queue_sched_rd_free  (queue_sched_rd_free),
+    .map_queue_req        (map_queue_req),
+    .map_queue_valid      (map_queue_valid),
+    .queue_map_rd_ready   (queue_map_rd_ready),
     .sched_queue_pick     (sched_queue_pick),
+    .sched_queue_wr_closed(sched_queue_wr_closed),
     .bank_sched_act_ok    (bank_sched_act_ok),
     .bank_sched_pre_ok    (bank_sched_pre_ok),
     .bank_sched_rd_ok     (bank_sched_rd_ok),
@@ -494,6 +509,7 @@ module lmc_top
     .bank_sched_refab_ok  (bank_sched_refab_ok),
     .bank_sched_chan_ok   (bank_sched_chan_ok),
     .bank_all_open        (bank_all_open),
+    .bank_all_open_row    (bank_all_open_row),
     .bank_all_closed      (bank_all_closed),
     .slot_sched_rd_ok     (slot_sched_rd_ok),
     .slot_sched_wr_ok     (slot_sched_wr_ok),

@@ -135,14 +135,19 @@ slack at WC and +15 ps of hold slack at BC.
 Tests that fail today are listed in `dv/tests/known_failures.txt`. They run in
 every suite and are reported as `KNOWN`, not counted as failures.
 
-- `sched_refresh_age_cap` fails: a request to a bank near a refresh waits 136
-  cycles against the bound of `AGE_CAP` + 64 = 128. After a forced refresh the
-  polite REFPBs of a layer go out every two to three cycles, and each new
-  pointer bank's reads are still in the request pipeline, so they pile up on
-  one layer. A minimum gap between polite refreshes, or counting requests in
-  the address-map stage as queued, would fix it. Neither is specified yet.
-- `refresh_all_bank_mode` fails for the same reason around all-bank
-  refreshes (312 cycles against 192 seen with four merged layers).
+- `sched_refresh_age_cap` fails: a read to the bank at the refresh pointer
+  waits 141 cycles against the bound of `AGE_CAP` + 64 = 128. The scheduler
+  now counts the request in the address-map output register as queued and
+  serves only the snapshot of a forced refresh first, but the test still sees
+  polite refreshes go to a bank with requests that arrived four or more cycles
+  before, and the long waits occur with no refresh to the read's own bank.
+- `refresh_all_bank_mode` fails around all-bank refreshes: reads wait 220 and
+  writes 224 cycles against 192 with four independent layers, 286 and 342
+  with four merged layers.
+- The slot-engine unit test is listed while its testbench moves to the
+  look-ahead readiness. Its rule checks against the model pass.
+- `scrub_under_traffic` fails on the address-map checker assertion
+  `a_internal_needs_room` since the per-direction queue ready was merged.
 - Read latency with eight independent layers at half rate is 19 cycles beyond
   RL, because the burst's spread alone is 12 to 15 cycles. The target applies
   at full rate, where all four configurations meet it.
@@ -162,13 +167,9 @@ every suite and are reported as `KNOWN`, not counted as failures.
   the scheduler in some direct runs, and the flow run of the scheduler takes
   over 30 minutes. `lmc_top` has not been synthesized, and only
   `lmc_refresh_power` has been laid out.
-- The queue accepts a request only while both queues keep a free entry, so the
-  read and write queues are never full at the same time. This was seen in the
-  queue's formal harness and not analysed further, and the cover point
-  `c_queues_both_full` is never hit.
-- Slot exclusivity relies on a scheduler rule (consecutive column commands
-  keep their direction and change layer) that no checker asserts yet. The
-  formal checks are bounded (72 and 24 cycles), not proofs.
+- The formal checks are bounded (72 and 24 cycles), not proofs.
+- No top-level test holds 64 reads and 64 writes outstanding at once, so the
+  cover point `c_queues_both_full` is not hit.
 - Not yet covered by top-level tests, though built and covered by unit tests:
   the timing-set and rate switch, live row sparing, and two controllers on
   one APB bus. Their cover points (`c_commit_timing_switch`,
@@ -177,8 +178,6 @@ every suite and are reported as `KNOWN`, not counted as failures.
   (`c_turn_write_read_tight` is not hit). The cause was not analysed.
 - The functions of the three packages carry no Verilator line or branch
   points, so `make coverage` does not measure them.
-- The bank engine is one cycle more conservative than the specification for
-  write recovery and write-to-read, and applies tCCD across directions.
 - The queue is about 177,000 cells at full size, three times the plan's
   estimate, and the slot engine about 129,000.
 - CI takes longer than the ten-minute aim, mostly in the scheduler and
