@@ -202,7 +202,8 @@ before its new rows are run.
 Rows M01 to M30 come from an earlier draw whose pool still held reset tests and
 reset values. Thirteen of them (M02, M05, M07 to M10, M16, M24 to M29) fault a
 reset, and any test catches an inverted reset test. They stay in the table.
-M04 and M29 have left it, because the read-return change removed their lines.
+M04 and M29 have left it, because the read-return change removed their lines,
+and M13, because the address map no longer has its grant line.
 
 To draw the next rows, run
 
