@@ -392,6 +392,15 @@ def main():
         sys.exit(1)
     if group == "mutants":
         sys.exit(1 if run_mutants() else 0)
+
+    # Run only the named checks, when some are named
+    names = sys.argv[2:]
+    if names:
+        unknown = sorted(set(names) - {check[0] for check in checks})
+        if unknown:
+            log(f"FAIL   {group}: no check named {', '.join(unknown)}")
+            sys.exit(1)
+        checks = [check for check in checks if check[0] in names]
     if not checks:
         RESULTS.mkdir(parents=True, exist_ok=True)
         (RESULTS / f"{group}.json").write_text(json.dumps([{"name": group, "state": "FAIL"}]))

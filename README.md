@@ -73,6 +73,9 @@ objects are shared through ccache when it is installed.
 | `make coverage` | separate coverage builds of every testbench, line and branch figures of `rtl/` and the test plan's cover points |
 | `make mutants` | the deliberate faults of `dv/mutants/table.tsv` against their tests |
 
+To run some checks only, name them after the group, for example
+`python3 dv/run_suite.py test top_random_indep4 unit_regs`.
+
 Outside CI, `make model` runs the Murphi ordering models (Debian package
 `rumur`), `make formal` the SymbiYosys checks, `make synth` the per-unit
 synthesis and timing at the ASAP7 slow corner, and `make pnr` the layout of a
