@@ -195,8 +195,8 @@ the pool once with ``shuf`` from a seed file. It then takes lines in that order
 until half of the new rows are in control logic (an ``if`` or ``case`` line, or
 one that names a valid, ready, state, enable, idle or similar signal, alone or
 as part of a name). The fault of each line is the first operator of its fixed
-list that matches the code of the line, and its tests are the top-level test
-and the unit test that the script names for its unit. The table is committed
+list that matches the code of the line, and its tests are the two top-level
+tests and the unit test that the script names for its unit. The table is committed
 before its new rows are run.
 
 Rows M01 to M30 come from an earlier draw whose pool still held reset tests and
@@ -205,7 +205,8 @@ reset, and any test catches an inverted reset test. They stay in the table.
 M04 and M29 have left it, because the read-return change removed their lines,
 and M13, because the address map no longer has its grant line.
 
-To draw the next rows, run
+Rows M31 to M46 were drawn on the merged design with this command, and a
+later draw takes a seed file of its own:
 
 .. code-block:: console
 
