@@ -149,8 +149,9 @@ every suite and are reported as `KNOWN`, not counted as failures.
   with four merged layers.
 - The slot-engine unit test is listed while its testbench moves to the
   look-ahead readiness. Its rule checks against the model pass.
-- `scrub_under_traffic` fails on the address-map checker assertion
-  `a_internal_needs_room` since the per-direction queue ready was merged.
+- `commit_sched_fields` fails on the merge of the scheduler, queue and
+  periphery branches: no power-down entry follows the commit of `PD_ENABLE`
+  (no PDE over 4,183 column commands). The cause was not analysed.
 - Read latency with eight independent layers at half rate is 19 cycles beyond
   RL, because the burst's spread alone is 12 to 15 cycles. The target applies
   at full rate, where all four configurations meet it.
