@@ -46,7 +46,8 @@ The specification of every port, register and rule is
 [doc/interface.rst](doc/interface.rst). How the units divide the work is in
 [doc/microarchitecture.rst](doc/microarchitecture.rst), and the findings of
 the design review with their fixes are in
-[doc/design_review.rst](doc/design_review.rst). Software sees the block through
+[doc/design_review.rst](doc/design_review.rst). How coverage and the mutants are
+measured is in [doc/coverage.rst](doc/coverage.rst). Software sees the block through
 [sw/lmc_regs.h](sw/lmc_regs.h).
 
 ## Building and testing
@@ -69,12 +70,16 @@ objects are shared through ccache when it is installed.
 | `make lint` | Verilator `-Wall` and slang on the full-size and reduced builds |
 | `make test` | unit testbenches and the top-level tests of `dv/tests/list.txt` |
 | `make elab` | Yosys elaboration of the whole design, rejecting latches, loops and bad drivers |
+| `make coverage` | separate coverage builds of every testbench, line and branch figures of `rtl/` and the test plan's cover points |
 | `make mutants` | the deliberate faults of `dv/mutants/table.tsv` against their tests |
 | `make formal` | the SymbiYosys proofs, bounded checks and cover runs of `formal/` |
 
 Tests whose names begin with `dual_` run on a second testbench, built as
 `build/dual/Vtb`, in which two controllers share one APB bus with a select
 each and have their own AXI traffic and stack model.
+
+To run some checks only, name them after the group, for example
+`python3 dv/run_suite.py test top_random_indep4 unit_regs`.
 
 Outside CI, `make model` runs the Murphi ordering models (Debian package
 `rumur`), `make synth` the per-unit
@@ -129,6 +134,16 @@ counted to the first column command of its direction to its line after its
 handshake, or to its first R beat when it is forwarded. Copy commands to the
 spared row can close the wait of a host request to the same line early, so
 the `sparing_live` figure is exact only for the other rows.
+`make coverage` measures 99.2 % of the design's lines (3,469 of 3,497) and
+97.0 % of its branches (8,933 of 9,213) over the unit tests and the top-level
+suite, against a target of 90 % for each. Of the 59 cover points of the test
+plan, 54 are hit. The five that are not are listed below.
+
+`make formal` runs bounded checks from reset: slot exclusivity of the slot
+engine at two layers in both organizations and both rates (72 cycles deep) and
+queue conservation at two read and two write entries (24 cycles deep), each
+with a cover run that reaches every cover point. No check is an unbounded
+proof yet. The commit point has its own proof and cover run.
 
 `make synth` gives these figures at the slow corner (WC) with a 3.0 ns clock
 and 40 % of the period as input and output delay. The queue and scheduler rows
@@ -261,6 +276,12 @@ every suite and are reported as `KNOWN`, not counted as failures.
   leave no earlier than four cycles after the AR handshake. At half rate the
   independent organizations miss as the architecture predicts for eight
   layers.
+- `commit_sched_fields` fails on the merge of the scheduler, queue and
+  periphery branches: no power-down entry follows the commit of `PD_ENABLE`
+  (no PDE over 4,183 column commands). The cause was not analysed.
+- Read latency with eight independent layers at half rate is 19 cycles beyond
+  RL, because the burst's spread alone is 12 to 15 cycles. The target applies
+  at full rate, where all four configurations meet it.
 - Timing at 3.0 ns is not met (see the `make synth` table). The scheduler's
   pick is combinational from the queue's entries to `sched_queue_pick` and
   the command. A registered candidate snapshot checked against the commands
@@ -329,10 +350,21 @@ every suite and are reported as `KNOWN`, not counted as failures.
   layer at a quarter of the traffic. An earlier version sent 30 % to the row
   and put about half of the column commands on one layer, which no scheduler
   can serve within the bound.
+- No top-level test holds 64 reads and 64 writes outstanding at once, so the
+  cover point `c_queues_both_full` is not hit.
+  one APB bus. Their cover points (`c_commit_timing_switch`,
+  `c_commit_rate_switch`, `c_commit_spare_swap`) are not hit.
+- No test changes the bus from write to read at the smallest gap
+  (`c_turn_write_read_tight` is not hit). The cause was not analysed.
+- The functions of the three packages carry no Verilator line or branch
+  points, so `make coverage` does not measure them.
 - The queue is about 177,000 cells at full size, three times the plan's
   estimate, and the slot engine about 129,000.
-- The mutants run against unit tests only. CI takes longer than the
-  ten-minute aim, mostly in the scheduler and slot-engine unit tests and the
-  testbench builds. Two survivors (M05, M27) change the reset value of a flag
-  that is never read before it is loaded; they are waived as equivalent by
-  reading the code, not proved with eqy or mcy.
+- CI takes longer than the ten-minute aim, mostly in the scheduler and
+  slot-engine unit tests and the testbench builds, and every mutant now
+  rebuilds the top-level testbench for its top-level test.
+- The two survivors of the first draw (M05, M27) change the reset value of a
+  flag that is never read before it is loaded. `make mutants` now proves both
+  equivalent with eqy, so no row is waived. The proof of M05 reads the queue
+  at 16 read and 16 write entries, because at 64 entries its merge logic is
+  too large for the solver.
