@@ -1,3 +1,5 @@
+# Loimaa-MC timing constraints
+
 # Core clock 333 MHz, APB clock 200 MHz, asynchronous to each other
 set core_period 3000
 set apb_period  5000
@@ -9,26 +11,94 @@ if {[llength [get_ports -quiet pclk]] > 0} {
   set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
 }
 
-# Port budgets: 40 % of the period outside the block, 20 ps hold margin
+# Hold margins in ps, the same for every port
+set input_min  20
+set output_min 20
+
+# Default budget of a port: 40 % of the period outside the block
+set outside_share 0.4
+
+# Interfaces between units that get their own split of the core period. Each row
+# names the ports and the share of the period used on the driving side (clock edge
+# to the port). A block that drives the port must deliver it within that share, and
+# a block that receives it gets the rest, so both layouts add up to one period.
+set interfaces {
+  {cfg* 0.05
+    "The cfg bus comes straight from the active configuration registers and changes
+     only at a commit, with the request path empty, so it is timed as leaving a flop."}
+  {regs_all_cfg* 0.05
+    "Same bus at its source. Its output budget checks that it is driven from flops."}
+  {sched_all_cmd* 0.1
+    "The issue register drives the PHY pins directly, so the receivers get all but
+     its clock-to-output delay and the wire across the channel."}
+  {sched_queue_pick* 0.6
+    "Stage 2 of the scheduler decides the pick combinationally in the cycle that loads
+     the issue register. The masks, the oldest-first pick and the field multiplexer
+     need the larger share. The queue only decodes the entry to free it and updates
+     row-hit bits."}
+  {{map_queue_req* map_queue_valid} 0.1
+    "The address-map output register feeds the enqueue and, on the idle fast path,
+     stage 2 directly. The scheduler gets nearly the whole period for the fast-path
+     compare and pick."}
+  {{queue_map_rd_ready queue_map_wr_ready queue_map_ready} 0.1
+    "Per-direction ready is registered in the queue."}
+  {{queue_sched_rd_ent* queue_sched_wr_ent* queue_sched_rd_count* queue_sched_wr_count*
+    queue_sched_rd_free* queue_sched_rd_older* queue_sched_wr_older* queue_sched_rd_due*
+    queue_sched_wr_due*} 0.1
+    "Every field of the queue view is a register, so stage 1 of the scheduler gets the
+     period less the fan-out of the 64-entry bus."}
+  {sched_queue_wr_closed* 0.1
+    "The closed set of write entries is a scheduler register."}
+  {{bank_sched_*_ok* bank_sched_chan_ok*} 0.1
+    "The bank readiness vectors are registers in the bank engine."}
+  {phy_slot_rd_beat* 0.1
+    "The read lanes come from the capture register of the PHY interface."}
+  {slot_all_cpl* 0.6
+    "The completion is decoded combinationally from the capture register in the cycle
+     of the last beat, so the slot engine takes the larger share for SECDED decode and
+     routing. The host port only needs the rest to load the R register."}
+  {{host_seq_idle map_seq_idle queue_seq_empty scrub_seq_idle} 0.1
+    "The safe-point flags are registers in their units."}
+}
+
+# Time ports against the clock at one register of the block, so that after clock tree
+# synthesis they see the same insertion delay at every corner as a neighbouring block would
+proc port_budget { clock period share inputs outputs } {
+  global input_min output_min
+  set reference [lindex [all_registers -clock $clock -clock_pins] 0]
+  if {[llength $inputs] > 0} {
+    set_input_delay -max [expr {$share * $period}] -clock $clock -reference_pin $reference \
+      $inputs
+    set_input_delay -min $input_min -clock $clock -reference_pin $reference $inputs
+  }
+  if {[llength $outputs] > 0} {
+    set_output_delay -max [expr {(1.0 - $share) * $period}] -clock $clock \
+      -reference_pin $reference $outputs
+    set_output_delay -min $output_min -clock $clock -reference_pin $reference $outputs
+  }
+}
+
+# Split the ports by clock
 set in_ports  [delete_from_list [all_inputs] [get_ports -quiet {clk pclk rst_n preset_n}]]
 set out_ports [all_outputs]
 set core_in   [delete_from_list $in_ports $apb_ports]
 set core_out  [delete_from_list $out_ports $apb_ports]
 
-# Time ports against the clock at one register of the block, so that after clock tree
-# synthesis they see the same insertion delay at every corner as a neighbouring block would
-proc port_budget { clock period inputs outputs } {
-  set reference [lindex [all_registers -clock $clock -clock_pins] 0]
-  set_input_delay  -max [expr {0.4 * $period}] -clock $clock -reference_pin $reference $inputs
-  set_input_delay  -min 20 -clock $clock -reference_pin $reference $inputs
-  set_output_delay -max [expr {0.4 * $period}] -clock $clock -reference_pin $reference $outputs
-  set_output_delay -min 20 -clock $clock -reference_pin $reference $outputs
+# Give every port the default budget first
+port_budget clk $core_period $outside_share $core_in {}
+port_budget clk $core_period [expr {1.0 - $outside_share}] {} $core_out
+if {[llength $apb_ports] > 0} {
+  port_budget pclk $apb_period $outside_share [delete_from_list $apb_ports $out_ports] {}
+  port_budget pclk $apb_period [expr {1.0 - $outside_share}] {} \
+    [delete_from_list $apb_ports $in_ports]
 }
 
-port_budget clk $core_period $core_in $core_out
-if {[llength $apb_ports] > 0} {
-  port_budget pclk $apb_period [delete_from_list $apb_ports $out_ports] \
-    [delete_from_list $apb_ports $in_ports]
+# Replace it on the interfaces between units
+foreach interface $interfaces {
+  lassign $interface patterns share
+  set ports [get_ports -quiet $patterns]
+  port_budget clk $core_period $share [delete_from_list $ports $out_ports] \
+    [delete_from_list $ports $in_ports]
 }
 
 # Drive inputs from a small buffer and load outputs with about four BUFx4f inputs
