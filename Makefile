@@ -18,7 +18,7 @@ CCACHE_BASEDIR ?= $(CURDIR)
 export OBJCACHE CCACHE_DIR CCACHE_BASEDIR
 export CCACHE_NOHASHDIR := 1
 
-.PHONY: all ci lint elab test unit top model mutants formal synth pnr clean
+.PHONY: all ci lint elab test unit top model mutants formal synth pnr gls clean
 
 all: lint test elab
 
@@ -71,6 +71,10 @@ synth:
 # Unit-by-unit layout, outside CI
 pnr:
 	bash syn/run pnr $(BUILD)/pnr
+
+# Gate-level reset check of the synthesized top, outside CI
+gls:
+	bash syn/gls $(BUILD)/synth $(BUILD)/gls
 
 clean:
 	rm -rf $(BUILD)

@@ -32,15 +32,9 @@ export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDER_MAP_FILE     :=
 
-# Floorplan
+# Floorplan. The layout script lowers the utilization of pin-bound units.
 export CORE_UTILIZATION   ?= 40
 export PLACE_DENSITY      ?= 0.60
-
-# Give pin-bound units a die large enough for their ports
-ifneq ($(filter lmc_scrub lmc_refresh_power,$(DESIGN_NAME)),)
-export CORE_UTILIZATION    = 10
-export PLACE_DENSITY       = 0.40
-endif
 
 # Accept the beat ring of the slot engine (32 x 151 bits) as flops, because all four
 # lanes write and read it in one cycle and no register-file macro has that many ports

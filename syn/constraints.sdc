@@ -106,5 +106,17 @@ foreach interface $interfaces {
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $in_ports
 set_load 3.9 $out_ports
 
-# Reset release is synchronized inside the block
-set_false_path -from [get_ports -quiet {rst_n preset_n}]
+# Resets. At the top the reset ports only clear the two reset synchronizers, whose
+# release is timed from their own flops, so the ports are false paths. A unit gets its
+# reset from a synchronizer flop, so its release is timed like any other flop output
+# and the layout checks recovery and removal.
+set reset_ports [get_ports -quiet {rst_n preset_n}]
+if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) == "lmc_top"} {
+  set_false_path -from $reset_ports
+} else {
+  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $reset_ports
+  port_budget clk $core_period 0.1 [get_ports -quiet rst_n] {}
+  if {[llength [get_ports -quiet pclk]] > 0} {
+    port_budget pclk $apb_period 0.1 [get_ports -quiet preset_n] {}
+  }
+}

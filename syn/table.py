@@ -1,0 +1,168 @@
+#!/usr/bin/env python3
+"""Loimaa-MC timing and layout tables."""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+MARKERS = {
+    "synth": ("<!-- synth table begin -->", "<!-- synth table end -->"),
+    "pnr": ("<!-- pnr table begin -->", "<!-- pnr table end -->"),
+}
+
+
+class ReportError(Exception):
+    pass
+
+
+def nickname(entry):
+    return "_".join(entry.split())
+
+
+def run_units(mode):
+    """Read the unit lists of the run script, so that the table follows it."""
+    text = (ROOT / "syn" / "run").read_text()
+    arrays = ["synth_units", "full_units"] if mode == "synth" else ["pnr_units"]
+    units = []
+    for array in arrays:
+        body = re.search(rf"^{array}=\(\n(.*?)^\)", text, re.S | re.M)
+        if not body:
+            raise ReportError(f"no {array} list in syn/run")
+        units += re.findall(r'^\s*"([^"]+)"', body.group(1), re.M)
+    return units
+
+
+def find(pattern, text, what, path):
+    match = re.search(pattern, text, re.M)
+    if not match:
+        raise ReportError(f"{path}: no {what}")
+    return match.groups() if len(match.groups()) > 1 else match.group(1)
+
+
+def commit_of(folder):
+    path = folder / "commit"
+    if not path.is_file() or not path.read_text().strip():
+        raise ReportError(f"{path}: missing")
+    return path.read_text().strip()
+
+
+def corner(text, name, check, path):
+    block = find(rf"^Corner {name} {check}\n((?:  .*\n)+)", text, f"{name} {check}", path)
+    wns = find(r"^  WNS (-?[0-9.]+) ps", block, f"{name} {check} WNS", path)
+    failing = find(r"failing endpoints (\d+)$", block.splitlines()[0], f"{name} {check} count", path)
+    return float(wns), int(failing)
+
+
+def size(text, path):
+    cells, macros = find(r"^Cells (\d+), of which macros (\d+)$", text, "cell count", path)
+    area = find(r"^Area of standard cells ([0-9.]+) um\^2", text, "cell area", path)
+    return int(cells), int(macros), float(area)
+
+
+def worst_path(text, path):
+    row = find(r"^Ten worst setup paths at WC\n.*\n\s*(-?[0-9.]+)\s+(\d+)\s+(\S+)\s+(.*)$",
+               text, "worst setup path", path)
+    return f"{row[3]} ({row[2]}, {row[1]} levels)"
+
+
+def synth_row(build, entry):
+    folder = build / nickname(entry)
+    path = folder / "synth.rpt"
+    if not path.is_file():
+        raise ReportError(f"{path}: missing")
+    text = path.read_text()
+    cells, macros, area = size(text, path)
+    wns, failing = corner(text, "WC", "setup", path)
+    internal = float(find(r"^  register-to-register WNS (-?[0-9.]+) ps", text,
+                          "register-to-register WNS", path))
+    words = entry.split()
+    entries = f"{words[2]}+{words[4]}" if len(words) >= 5 else ""
+    return [f"`{words[0]}`", entries, commit_of(folder), f"{cells:,}", f"{wns:+,.0f}",
+            str(failing), f"{internal:+,.0f}", worst_path(text, path)]
+
+
+def pnr_row(build, entry):
+    folder = build / nickname(entry)
+    path = folder / "final.rpt"
+    if not path.is_file():
+        raise ReportError(f"{path}: missing")
+    text = path.read_text()
+    cells, macros, area = size(text, path)
+    setup_wc, _ = corner(text, "WC", "setup", path)
+    setup_bc, _ = corner(text, "BC", "setup", path)
+    hold_wc, _ = corner(text, "WC", "hold", path)
+    hold_bc, _ = corner(text, "BC", "hold", path)
+    unrouted = int(find(r"^Unrouted signal nets (\d+)$", text, "unrouted count", path))
+    drc = int(find(r"^Router DRC violations (\d+)$", text, "DRC count", path))
+    verdict = find(r"^Layout check (passed|failed.*)$", text, "layout verdict", path)
+    words = entry.split()
+    params = ", ".join(f"{words[i]} {words[i + 1]}" for i in range(1, len(words) - 1, 2))
+    return [f"`{words[0]}`", params, commit_of(folder), f"{cells:,}", f"{area:,.0f}",
+            f"{setup_wc:+,.0f}", f"{setup_bc:+,.0f}", f"{hold_wc:+,.0f}", f"{hold_bc:+,.0f}",
+            str(unrouted), str(drc), verdict]
+
+
+HEADERS = {
+    "synth": ["Unit", "Entries", "Commit", "Cells", "Worst slack", "Failing endpoints",
+              "Register to register", "Worst path"],
+    "pnr": ["Unit", "Parameters", "Commit", "Cells", "Cell area (um^2)", "Setup WC",
+            "Setup BC", "Hold WC", "Hold BC", "Unrouted nets", "DRC", "Check"],
+}
+
+
+def markdown(header, rows):
+    lines = ["| " + " | ".join(header) + " |", "|" + "---|" * len(header)]
+    lines += ["| " + " | ".join(row) + " |" for row in rows]
+    return "\n".join(lines)
+
+
+def update_readme(readme, mode, table):
+    begin, end = MARKERS[mode]
+    text = readme.read_text()
+    pattern = re.compile(re.escape(begin) + r"\n.*?" + re.escape(end), re.S)
+    if not pattern.search(text):
+        raise ReportError(f"{readme}: no {begin} marker")
+    readme.write_text(pattern.sub(lambda _: f"{begin}\n{table}\n{end}", text))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("mode", choices=["synth", "pnr"])
+    parser.add_argument("build", type=Path, help="folder that make synth or make pnr wrote")
+    parser.add_argument("units", nargs="*", help="nicknames to report, default every unit")
+    parser.add_argument("--readme", type=Path, help="replace the table in this README")
+    args = parser.parse_args()
+
+    units = run_units(args.mode)
+    if args.units:
+        units = [unit for unit in units if nickname(unit) in args.units
+                 or unit.split()[0] in args.units]
+        if not units:
+            print("table: no unit matches", file=sys.stderr)
+            return 1
+
+    rows, errors = [], []
+    for unit in units:
+        print(f"table: reading {nickname(unit)}", file=sys.stderr)
+        try:
+            rows.append((synth_row if args.mode == "synth" else pnr_row)(args.build, unit))
+        except ReportError as error:
+            errors.append(str(error))
+            print(f"table: {error}", file=sys.stderr)
+
+    table = markdown(HEADERS[args.mode], rows)
+    print(table)
+    if errors:
+        print(f"table: {len(errors)} of {len(units)} reports missing or unparsed",
+              file=sys.stderr)
+        return 1
+    if args.readme:
+        update_readme(args.readme, args.mode, table)
+        print(f"table: updated {args.readme}", file=sys.stderr)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
