@@ -23,10 +23,11 @@ set outside_share 0.4
 # to the port). A block that drives the port must deliver it within that share, and
 # a block that receives it gets the rest, so both layouts add up to one period.
 set interfaces {
-  {cfg* 0.05
+  {cfg* 0.1
     "The cfg bus comes straight from the active configuration registers and changes
-     only at a commit, with the request path empty, so it is timed as leaving a flop."}
-  {regs_all_cfg* 0.05
+     only at a commit, with the request path empty, so it is timed as leaving a flop
+     and crossing the channel."}
+  {regs_all_cfg* 0.1
     "Same bus at its source. Its output budget checks that it is driven from flops."}
   {sched_all_cmd* 0.1
     "The issue register drives the PHY pins directly, so the receivers get all but

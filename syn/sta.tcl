@@ -216,6 +216,43 @@ if { $stage == "synth" } {
   print_ports "Worst setup path to each output bus" [all_outputs] -to
 }
 
+# Time the paths that cross unit boundaries in the whole top, by the unit of the launching
+# and the capturing register
+if { $stage == "synth" && $::env(DESIGN_NAME) == "lmc_top" } {
+  set unit_registers [dict create]
+  foreach register [all_registers] {
+    set unit [lindex [split [get_full_name $register] .] 0]
+    dict lappend unit_registers $unit $register
+  }
+  set crossings {
+    {u_scheduler u_cmd_queue "stage-2 issue to the queue"}
+    {u_scheduler u_bank_timing "stage-2 issue to the bank engine"}
+    {u_scheduler u_slot_engine "stage-2 issue to the slot engine"}
+    {u_addr_map u_scheduler "idle fast path"}
+    {u_cmd_queue u_scheduler "queue view to stage 1"}
+    {u_bank_timing u_scheduler "bank readiness to the scheduler"}
+    {u_phy_if u_axi_host "read completion to the R register"}
+    {u_phy_if u_cmd_queue "read completion to the queue"}
+  }
+  puts "\nWorst setup path between units at WC"
+  puts [format "%9s %6s  %-36s %s" "slack/ps" "levels" "crossing" "startpoint -> endpoint"]
+  foreach crossing $crossings {
+    lassign $crossing from to title
+    if { ![dict exists $unit_registers $from] || ![dict exists $unit_registers $to] } {
+      puts [format "%9s %6s  %-36s %s" "-" "-" $title "no registers in $from or $to"]
+      continue
+    }
+    set rows [find_rows -corner WC -path_delay max -group_path_count 1 -endpoint_path_count 1 \
+      -from [dict get $unit_registers $from] -to [dict get $unit_registers $to]]
+    if { [llength $rows] == 0 } {
+      puts [format "%9s %6s  %-36s %s" "-" "-" $title "no path"]
+      continue
+    }
+    lassign [lindex $rows 0] slack levels kind start end
+    puts [format "%9.1f %6d  %-36s %s -> %s" $slack $levels $title $start $end]
+  }
+}
+
 # Report electrical limits after placement
 if { $stage != "synth" } {
   puts "\nSlew, capacitance and fanout violations"
