@@ -168,6 +168,12 @@ module tb_reset_x;
       qualified_unknown = 1'b1;
   endfunction
 
+  int errors    = 0;
+  int checked   = 0;
+  int row_cmds  = 0;
+  int col_cmds  = 0;
+  bit checking  = 1'b0;
+
   // Answer a training request after a few cycles
   always @(posedge clk) begin
     phy_train_ack  <= phy_train_req;
@@ -184,17 +190,18 @@ module tb_reset_x;
     @(posedge pclk);
     apb_penable <= 1'b1;
     @(posedge pclk);
-    while (apb_pready !== 1'b1) @(posedge pclk);
+    for (int wait_cycles = 0; apb_pready !== 1'b1; wait_cycles++) begin
+      if (wait_cycles == 100) begin
+        $display("gls: APB write to 0x%03h got no PREADY", address);
+        errors++;
+        break;
+      end
+      @(posedge pclk);
+    end
     apb_psel    <= 1'b0;
     apb_penable <= 1'b0;
     apb_pwrite  <= 1'b0;
   endtask
-
-  int errors    = 0;
-  int checked   = 0;
-  int row_cmds  = 0;
-  int col_cmds  = 0;
-  bit checking  = 1'b0;
 
   // Check every control output at each falling edge once reset is released
   always @(negedge clk) begin
@@ -203,7 +210,7 @@ module tb_reset_x;
       if (^control === 1'bx || qualified_unknown()) begin
         errors++;
         if (errors <= 10)
-          $display("gls: unknown control output at %0t ns: %b", $realtime, control);
+          $display("gls: unknown control output at %t: %b", $realtime, control);
       end
       if (phy_row_valid[0] === 1'b1) row_cmds++;
       if (phy_row_valid[1] === 1'b1) row_cmds++;
@@ -212,6 +219,7 @@ module tb_reset_x;
   end
 
   initial begin
+    $timeformat(-9, 1, " ns", 0);
     $display("gls: reset asserted with every register unknown");
     repeat (10) @(posedge clk);
     #0.2;
@@ -219,12 +227,12 @@ module tb_reset_x;
     preset_n = 1'b1;
     @(negedge clk);
     checking = 1'b1;
-    $display("gls: reset released at %0t ns, checking control outputs", $realtime);
+    $display("gls: reset released at %t, checking control outputs", $realtime);
 
     // Start initialization and let the PHY report ready
     repeat (20) @(posedge clk);
     apb_write(12'h010, 32'h1);
-    $display("gls: initialization started at %0t ns", $realtime);
+    $display("gls: initialization started at %t", $realtime);
     repeat (50) @(posedge clk);
     phy_init_done = 1'b1;
 

@@ -72,9 +72,8 @@ objects are shared through ccache when it is installed.
 | `make mutants` | the deliberate faults of `dv/mutants/table.tsv` against their tests |
 
 Outside CI, `make model` runs the Murphi ordering models (Debian package
-`rumur`), `make formal` the SymbiYosys checks, `make synth` the per-unit
-synthesis and timing at the ASAP7 slow corner, and `make pnr` the layout of a
-unit to global route (`LMC_UNITS` and `LMC_PNR_STOP` choose what runs).
+`rumur`) and `make formal` the SymbiYosys checks. The sign-off targets are
+described under "Synthesis and layout".
 
 ## Measured results
 
@@ -101,27 +100,89 @@ queue conservation at two read and two write entries (24 cycles deep), each
 with a cover run that reaches every cover point. No check is an unbounded
 proof yet. The commit point has its own proof and cover run.
 
-`make synth` gives these figures at the slow corner (WC) with a 3.0 ns clock
-and 40 % of the period as input and output delay. The queue and scheduler rows
-were measured before the queue's enqueue-view change and the scheduler's
-registered bank copy, and have not been re-timed since. Slack is in ps.
+## Synthesis and layout
 
-| Unit | Entries | Cells | Worst slack | Register to register | Worst path |
-|---|---|---|---|---|---|
-| `lmc_slot_engine` | | 127,776 | -261 | +1,482 | read beat input to `slot_all_cpl` |
-| `lmc_cmd_queue` | 64+64 | 176,772 | -888 | +609 | `map_queue_req` to `queue_sched_wr_ent` |
-| `lmc_scheduler` | 16+16 | 44,672 | -1,844 | +308 | entry inputs to `sched_queue_pick`, 49 levels |
-| `lmc_addr_map` | | 29,303 | -847 | +1,516 | `cfg` to `map_host_rd_ready`, 27 levels |
-| `lmc_bank_timing` | | 80,852 | +898 | +2,105 | |
-| `lmc_axi_host` | | 59,380 | +473 | +1,764 | |
-| `lmc_reconfig_seq` | | 17,125 | +104 | +2,400 | |
-| `lmc_regs` | | 16,349 | +999 | +1,991 | |
-| `lmc_scrub` | | 5,201 | +1,145 | +2,167 | |
-| `lmc_phy_if` | | 3,421 | +215 | +2,548 | |
-| `lmc_refresh_power` | | 2,175 | +419 | +1,659 | |
+Synthesis and layout use the stock OpenROAD flow on ASAP7, with one flow
+configuration (`syn/config.mk`) and one constraint file
+(`syn/constraints.sdc`) for every block. You need OpenROAD-flow-scripts with
+`FLOW_HOME` naming its `flow` folder, Icarus Verilog and Verilator. Each
+target writes under `build/` and prints its progress as it runs.
 
-`make pnr` took `lmc_refresh_power` to global route with +144 ps of setup
-slack at WC and +15 ps of hold slack at BC.
+| Target | What it runs |
+|---|---|
+| `make synth` | every unit and `lmc_top` at full size (64+64 entries, eight layers), timed at the slow corner (WC) |
+| `make pnr` | layout of each unit, or of the submodules of a large unit, through detailed route, timed at WC and BC |
+| `make gls` | the synthesized `lmc_top` from an unknown state through reset in Icarus, and one top-level test on the netlist in Verilator |
+
+`LMC_UNITS` selects blocks by module name or build name, and `NUM_CORES`
+sets the threads of each flow step (2 by default). A layout passes when every
+signal net is routed, the router reports no DRC violation, and setup and hold
+slack are not negative at WC and BC. Each build records the commit it ran on.
+`python3 syn/table.py synth build/synth --readme README.md` and
+`python3 syn/table.py pnr build/pnr --readme README.md` rewrite the tables
+below from the flow reports, and fail on a report that is missing or that they
+cannot parse.
+
+### Timing constraints
+
+The core clock `clk` has a period of 3.0 ns and the APB clock `pclk` 5.0 ns,
+and the two are asynchronous. A port not listed below is given 40 % of the
+period outside the block, as input or output delay. Every input also has a
+minimum delay of 20 ps and every output a hold margin of 20 ps. Inputs are
+driven by a `BUFx2` and outputs load 3.9 fF.
+
+The interfaces between units get their own split of the period. For each
+group the table gives the share used on the driving side, from the clock edge
+to the port. The driving unit must deliver the signal within that share and
+the receiving unit gets the rest, so the layouts on both sides of a path add up
+to one period. Paths that cross a unit boundary combinationally are also timed
+whole in the synthesis of `lmc_top`.
+
+| Ports | Driving side | Reason |
+|---|---|---|
+| `cfg`, `regs_all_cfg` | 10 % | Active configuration registers, changed only at a commit with the request path empty |
+| `sched_all_cmd` | 10 % | The issue register, which also drives the PHY pins |
+| `sched_queue_pick` | 60 % | Stage 2 of the scheduler picks combinationally in the cycle that loads the issue register, and the queue only decodes the entry |
+| `map_queue_req`, `map_queue_valid` | 10 % | Address-map output register, which feeds stage 2 directly on the idle fast path |
+| `queue_map_*_ready`, `queue_sched_*` | 10 % | Registers in the queue (per-direction ready and every field of the queue view) |
+| `sched_queue_wr_closed` | 10 % | Register in the scheduler |
+| `bank_sched_*_ok` | 10 % | Readiness registers in the bank engine |
+| `phy_slot_rd_beat` | 10 % | Read capture register of the PHY interface |
+| `slot_all_cpl` | 60 % | Decoded combinationally from the capture register in the cycle of the last beat, and the host port only loads the R register |
+| `host_seq_idle`, `map_seq_idle`, `queue_seq_empty`, `scrub_seq_idle` | 10 % | Safe-point flags, registered in their units |
+| `rst_n`, `preset_n` of a unit | 10 % | Driven by a reset synchronizer in `lmc_top`, so the layout checks recovery and removal |
+
+At `lmc_top` the reset ports are false paths, because they only clear the two
+reset synchronizers.
+
+### Synthesis
+
+<!-- synth table begin -->
+<!-- synth table end -->
+
+### Layout
+
+`make pnr` lays out the units in the order below, smallest and most settled
+first. Units above about 50,000 cells are laid out as their submodules, and
+the scheduler at reduced depth:
+
+| Unit | Laid out as |
+|---|---|
+| `lmc_refresh_power`, `lmc_phy_if`, `lmc_apb_cdc`, `lmc_scrub`, `lmc_regs`, `lmc_reconfig_seq`, `lmc_addr_map` | the whole unit |
+| `lmc_axi_host` | `lmc_host_read_split`, `lmc_host_read_tags`, `lmc_host_read_data`, `lmc_host_write` |
+| `lmc_bank_timing` | `lmc_bank_layer` with the tCCD logic of layer 0 (eight instances in the unit) |
+| `lmc_slot_engine` | `lmc_slot_write`, `lmc_slot_read` |
+| `lmc_scheduler` | the whole unit at 16 read and 16 write entries |
+| `lmc_cmd_queue` | `lmc_queue_rd_entries`, `lmc_queue_wr_entries`, `lmc_queue_fill`, `lmc_queue_forward`, `lmc_queue_data_buffer` |
+
+The glue logic of a unit laid out as submodules (for example the channel
+timers of the bank engine) is covered only by the synthesis of the unit and of
+`lmc_top`. The die of each layout is sized from its cell area at 40 %
+utilization, or larger where the ports need more edge than that gives (about
+0.1 um per port bit).
+
+<!-- pnr table begin -->
+<!-- pnr table end -->
 
 ## Known issues
 
