@@ -157,7 +157,16 @@ reset synchronizers.
 
 ### Synthesis
 
+`make synth` gives these figures at WC, with slack in ps. A unit not listed
+has not been synthesized with the present constraints.
+
 <!-- synth table begin -->
+| Unit | Entries | Commit | Cells | Worst slack | Failing endpoints | Register to register | Worst path |
+|---|---|---|---|---|---|---|---|
+| `lmc_refresh_power` |  | a4ccda3 | 2,203 | +381 | 0 | +1,628 | init_all_done -> pwr_init_debt_clear (in2out, 5 levels) |
+| `lmc_phy_if` |  | a4ccda3 | 3,357 | +169 | 0 | +2,543 | g_rd_lane[0].rd_valid_q$_DFF_PN0_/QN -> phy_slot_rd_beat[146] (reg2out, 2 levels) |
+| `lmc_apb_cdc` |  | a4ccda3 | 345 | +1,655 | 0 | +2,760 | cdc_regs_req$_DFFE_PN0P_/QN -> cdc_regs_req (reg2out, 1 levels) |
+| `lmc_scrub` |  | a4ccda3 | 5,253 | +754 | 0 | +2,175 | slot_all_cpl[529] -> block_q[27]$_DFFE_PN0P_/D (in2reg, 11 levels) |
 <!-- synth table end -->
 
 ### Layout
@@ -182,7 +191,15 @@ utilization, or larger where the ports need more edge than that gives (about
 0.1 um per port bit).
 
 <!-- pnr table begin -->
+| Unit | Parameters | Commit | Cells | Cell area (um^2) | Setup WC | Setup BC | Hold WC | Hold BC | Unrouted nets | DRC | Check |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `lmc_refresh_power` |  | 9c1ae03 | 2,478 | 282 | +321 | +475 | +6 | +10 | 0 | 0 | passed |
 <!-- pnr table end -->
+
+Slack is in ps. `lmc_regs` and `lmc_phy_if` reached global route on commit
+9c1ae03 with no negative slack (setup +86 and +102 at WC, hold +4 and +18),
+and their detailed routes had not finished. Every other layout unit has not
+been run with the present constraints.
 
 ## Known issues
 
@@ -211,19 +228,13 @@ every suite and are reported as `KNOWN`, not counted as failures.
   leave no earlier than four cycles after the AR handshake. At half rate the
   independent organizations miss as the architecture predicts for eight
   layers.
-- Timing at 3.0 ns is not met (see the `make synth` table). The scheduler's
-  pick is combinational from the queue's entries to `sched_queue_pick` and
-  the command. A registered candidate snapshot checked against the commands
-  issued since was tried and backed out, because every readiness change then
-  reaches the pick a cycle late and the write-stream wait rose to 205 against
-  192. The queue at 16+16 still misses by 580 ps on the row state of the
-  entry being enqueued, and at 64+64 by about 1 ns (popcounts over 64 entries,
-  age-matrix update, first-free search). The slot engine misses by 261 ps from
-  the read beat through decode to the completion, and the address map by
-  847 ps from `cfg` to its ready outputs. The yosys-abc mapping step crashed on
-  the scheduler in some direct runs, and the flow run of the scheduler takes
-  over 30 minutes. `lmc_top` has not been synthesized, and only
-  `lmc_refresh_power` has been laid out.
+- Timing at 3.0 ns is not shown yet for the units that are being pipelined
+  (scheduler, queue, address map, bank engine and slot engine) or for
+  `lmc_top`. They have not been synthesized with the present constraints, and
+  the layouts of the host port, the bank engine, the slot engine, the
+  scheduler and the queue have not been run.
+- `make gls` has not been run on a synthesized `lmc_top`, because no netlist
+  of the top was available yet.
 - The queue accepts a request only while both queues keep a free entry, so the
   read and write queues are never full at the same time. This was seen in the
   queue's formal harness and not analysed further.
