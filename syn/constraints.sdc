@@ -54,10 +54,12 @@ set interfaces {
     "The bank readiness vectors are registers in the bank engine."}
   {phy_slot_rd_beat* 0.1
     "The read lanes come from the capture register of the PHY interface."}
-  {slot_all_cpl* 0.6
-    "The completion is decoded combinationally from the capture register in the cycle
-     of the last beat, so the slot engine takes the larger share for SECDED decode and
-     routing. The host port only needs the rest to load the R register."}
+  {{slot_all_cpl* slot_scrub_addr*} 0.5
+    "The completion is decoded combinationally from the PHY capture register in the
+     cycle of the last beat and loaded straight into the R register, so the path is
+     timed whole at the top. The slot engine needs about 850 ps for capture, SECDED
+     decode and line assembly, and the host port about 1,050 ps from the tag to the
+     head of its read tags, so the period is split evenly."}
   {{host_seq_idle map_seq_idle queue_seq_empty scrub_seq_idle} 0.1
     "The safe-point flags are registers in their units."}
 }

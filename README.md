@@ -148,7 +148,7 @@ whole in the synthesis of `lmc_top`.
 | `sched_queue_wr_closed` | 10 % | Register in the scheduler |
 | `bank_sched_*_ok` | 10 % | Readiness registers in the bank engine |
 | `phy_slot_rd_beat` | 10 % | Read capture register of the PHY interface |
-| `slot_all_cpl` | 60 % | Decoded combinationally from the capture register in the cycle of the last beat, and the host port only loads the R register |
+| `slot_all_cpl`, `slot_scrub_addr` | 50 % | Decoded combinationally from the capture register in the cycle of the last beat and loaded straight into the R register. The slot engine needs about 850 ps and the host port about 1,050 ps (tag to the head of its read tags) |
 | `host_seq_idle`, `map_seq_idle`, `queue_seq_empty`, `scrub_seq_idle` | 10 % | Safe-point flags, registered in their units |
 | `rst_n`, `preset_n` of a unit | 10 % | Driven by a reset synchronizer in `lmc_top`, so the layout checks recovery and removal |
 
