@@ -16,6 +16,12 @@ export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc
 export ABC_CLOCK_PERIOD_IN_PS = 3000
 
+# Keep the units of the top apart so that abc maps them one at a time. A flat
+# full-size top spent over 1.5 hours in abc.
+ifeq ($(DESIGN_NAME),lmc_top)
+export SYNTH_HIERARCHICAL ?= 1
+endif
+
 # Keep to a share of the machine
 export NUM_CORES          ?= 2
 

@@ -221,7 +221,7 @@ if { $stage == "synth" } {
 if { $stage == "synth" && $::env(DESIGN_NAME) == "lmc_top" } {
   set unit_registers [dict create]
   foreach register [all_registers] {
-    set unit [lindex [split [get_full_name $register] .] 0]
+    regexp {^[^/.]+} [get_full_name $register] unit
     dict lappend unit_registers $unit $register
   }
   set crossings {
