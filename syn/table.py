@@ -10,7 +10,9 @@ ROOT = Path(__file__).resolve().parent.parent
 MARKERS = {
     "synth": ("<!-- synth table begin -->", "<!-- synth table end -->"),
     "pnr": ("<!-- pnr table begin -->", "<!-- pnr table end -->"),
+    "crossings": ("<!-- crossing table begin -->", "<!-- crossing table end -->"),
 }
+TOP = "lmc_top RD_ENTRIES 64 WR_ENTRIES 64"
 
 
 class ReportError(Exception):
@@ -67,6 +69,48 @@ def worst_path(text, path):
     return f"{row[3]} ({row[2]}, {row[1]} levels)"
 
 
+def synth_minutes(folder, entry):
+    """Add up the elapsed times that the flow logged for the synthesis steps."""
+    logs = sorted((folder / "logs" / "asap7" / nickname(entry) / "base").glob("1_*.log"))
+    seconds = 0.0
+    found = False
+    for log in logs:
+        pattern = r"^Elapsed time: ([0-9:.]+)\[h:\]min:sec"
+        for match in re.finditer(pattern, log.read_text(), re.M):
+            parts = [float(part) for part in match.group(1).split(":")]
+            value = 0.0
+            for part in parts:
+                value = value * 60 + part
+            seconds += value
+            found = True
+    if not found:
+        raise ReportError(f"{folder}: no elapsed time in the synthesis logs")
+    return f"{seconds / 60:.0f}"
+
+
+def crossing_rows(build):
+    """Read the worst paths between units from the top synthesis report."""
+    folder = build / nickname(TOP)
+    path = folder / "synth.rpt"
+    if not path.is_file():
+        raise ReportError(f"{path}: missing")
+    text = path.read_text()
+    block = find(r"^Worst setup path between units at WC\n.*\n((?:.+\n?)+)", text,
+                 "paths between units", path)
+    rows = []
+    for line in block.splitlines():
+        missing = re.match(r"^\s*-\s+-  (.{36}) (.*)$", line)
+        if missing:
+            rows.append([missing.group(1).strip(), "none", "-", missing.group(2), ""])
+            continue
+        match = re.match(r"^\s*(-?[0-9.]+)\s+(\d+)  (.{36}) (\S+) -> (\S+)$", line)
+        if not match:
+            raise ReportError(f"{path}: unparsed crossing line: {line.strip()}")
+        slack, levels, title, start, end = match.groups()
+        rows.append([title.strip(), f"{float(slack):+,.0f}", levels, f"`{start}`", f"`{end}`"])
+    return rows
+
+
 def synth_row(build, entry):
     folder = build / nickname(entry)
     path = folder / "synth.rpt"
@@ -80,7 +124,8 @@ def synth_row(build, entry):
     words = entry.split()
     entries = f"{words[2]}+{words[4]}" if len(words) >= 5 else ""
     return [f"`{words[0]}`", entries, commit_of(folder), f"{cells:,}", f"{wns:+,.0f}",
-            str(failing), f"{internal:+,.0f}", worst_path(text, path)]
+            str(failing), f"{internal:+,.0f}", synth_minutes(folder, entry),
+            worst_path(text, path)]
 
 
 def pnr_row(build, entry):
@@ -106,7 +151,8 @@ def pnr_row(build, entry):
 
 HEADERS = {
     "synth": ["Unit", "Entries", "Commit", "Cells", "Worst slack", "Failing endpoints",
-              "Register to register", "Worst path"],
+              "Register to register", "Minutes", "Worst path"],
+    "crossings": ["Path", "Slack", "Levels", "Startpoint", "Endpoint"],
     "pnr": ["Unit", "Parameters", "Commit", "Cells", "Cell area (um^2)", "Setup WC",
             "Setup BC", "Hold WC", "Hold BC", "Unrouted nets", "DRC", "Check"],
 }
@@ -154,12 +200,26 @@ def main():
 
     table = markdown(HEADERS[args.mode], rows)
     print(table)
+
+    # Add the paths between units when the full-size top was read
+    crossings = None
+    if args.mode == "synth" and TOP in units:
+        print("table: reading the paths between units", file=sys.stderr)
+        try:
+            crossings = markdown(HEADERS["crossings"], crossing_rows(args.build))
+            print(crossings)
+        except ReportError as error:
+            errors.append(str(error))
+            print(f"table: {error}", file=sys.stderr)
+
     if errors:
         print(f"table: {len(errors)} of {len(units)} reports missing or unparsed",
               file=sys.stderr)
         return 1
     if args.readme:
         update_readme(args.readme, args.mode, table)
+        if crossings:
+            update_readme(args.readme, "crossings", crossings)
         print(f"table: updated {args.readme}", file=sys.stderr)
     return 0
 
