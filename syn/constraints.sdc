@@ -60,6 +60,10 @@ set interfaces {
      timed whole at the top. The slot engine needs about 850 ps for capture, SECDED
      decode and line assembly, and the host port about 1,050 ps from the tag to the
      head of its read tags, so the period is split evenly."}
+  {split_tags_* 0.65
+    "Inside the host port, the read splitter works out each access from the AR channel
+     combinationally and the read tags only write it into the allocated tag, so the
+     splitter gets the larger share of the period after the AXI input delay."}
   {{host_seq_idle map_seq_idle queue_seq_empty scrub_seq_idle} 0.1
     "The safe-point flags are registers in their units."}
 }

@@ -149,6 +149,7 @@ whole in the synthesis of `lmc_top`.
 | `bank_sched_*_ok` | 10 % | Readiness registers in the bank engine |
 | `phy_slot_rd_beat` | 10 % | Read capture register of the PHY interface |
 | `slot_all_cpl`, `slot_scrub_addr` | 50 % | Decoded combinationally from the capture register in the cycle of the last beat and loaded straight into the R register. The slot engine needs about 850 ps and the host port about 1,050 ps (tag to the head of its read tags) |
+| `split_tags_*` | 65 % | Inside the host port, the read splitter decodes each access from the AR channel combinationally, and the read tags only write it into the allocated tag |
 | `host_seq_idle`, `map_seq_idle`, `queue_seq_empty`, `scrub_seq_idle` | 10 % | Safe-point flags, registered in their units |
 | `rst_n`, `preset_n` of a unit | 10 % | Driven by a reset synchronizer in `lmc_top`, so the layout checks recovery and removal |
 
@@ -157,8 +158,17 @@ reset synchronizers.
 
 ### Synthesis
 
-`make synth` gives these figures at WC, with slack in ps. A unit not listed
-has not been synthesized with the present constraints.
+Each unit is synthesized flat. `lmc_top` is synthesized hierarchically
+(`SYNTH_HIERARCHICAL`), so that abc maps each unit on its own, because a flat
+full-size top spent over 1.5 hours in abc. Modules below 1,000 gate
+equivalents are still flattened into their parent. The hierarchical netlist
+is timed whole with the same constraint file, so a path between units is timed
+from its launching to its capturing register and the port budgets apply only
+at the pins of `lmc_top`.
+
+`make synth` gives these figures at WC, with slack in ps. Minutes are the
+elapsed time of the synthesis steps, which depends on the load of the machine.
+A unit not listed has not been synthesized with the present constraints.
 
 <!-- synth table begin -->
 | Unit | Entries | Commit | Cells | Worst slack | Failing endpoints | Register to register | Worst path |
@@ -168,6 +178,12 @@ has not been synthesized with the present constraints.
 | `lmc_apb_cdc` |  | a4ccda3 | 345 | +1,655 | 0 | +2,760 | cdc_regs_req$_DFFE_PN0P_/QN -> cdc_regs_req (reg2out, 1 levels) |
 | `lmc_scrub` |  | a4ccda3 | 5,253 | +754 | 0 | +2,175 | slot_all_cpl[529] -> block_q[27]$_DFFE_PN0P_/D (in2reg, 11 levels) |
 <!-- synth table end -->
+
+The worst path of each combinational crossing between units, from the
+synthesis of the full-size `lmc_top`:
+
+<!-- crossing table begin -->
+<!-- crossing table end -->
 
 ### Layout
 
