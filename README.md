@@ -168,19 +168,23 @@ at the pins of `lmc_top`.
 
 `make synth` gives these figures at WC, with slack in ps. Minutes are the
 elapsed time of the synthesis steps, which depends on the load of the machine.
-A unit not listed has not been synthesized with the present constraints.
+A unit not listed has not been synthesized with the present constraints. A
+commit written as `pnr@694a495+queue@74254bc+periph@26ebf5a` names an exported
+copy of those three branches merged.
 
 <!-- synth table begin -->
-| Unit | Entries | Commit | Cells | Worst slack | Failing endpoints | Register to register | Worst path |
-|---|---|---|---|---|---|---|---|
-| `lmc_refresh_power` |  | a4ccda3 | 2,203 | +381 | 0 | +1,628 | init_all_done -> pwr_init_debt_clear (in2out, 5 levels) |
-| `lmc_phy_if` |  | a4ccda3 | 3,357 | +169 | 0 | +2,543 | g_rd_lane[0].rd_valid_q$_DFF_PN0_/QN -> phy_slot_rd_beat[146] (reg2out, 2 levels) |
-| `lmc_apb_cdc` |  | a4ccda3 | 345 | +1,655 | 0 | +2,760 | cdc_regs_req$_DFFE_PN0P_/QN -> cdc_regs_req (reg2out, 1 levels) |
-| `lmc_scrub` |  | a4ccda3 | 5,253 | +754 | 0 | +2,175 | slot_all_cpl[529] -> block_q[27]$_DFFE_PN0P_/D (in2reg, 11 levels) |
+| Unit | Entries | Commit | Cells | Worst slack | Failing endpoints | Register to register | Minutes | Worst path |
+|---|---|---|---|---|---|---|---|---|
+| `lmc_refresh_power` |  | pnr@694a495+queue@74254bc+periph@26ebf5a | 2,203 | +381 | 0 | +1,628 | 2 | init_all_done -> pwr_init_debt_clear (in2out, 5 levels) |
+| `lmc_phy_if` |  | pnr@694a495+queue@74254bc+periph@26ebf5a | 3,357 | +169 | 0 | +2,543 | 1 | g_rd_lane[0].rd_valid_q$_DFF_PN0_/QN -> phy_slot_rd_beat[146] (reg2out, 2 levels) |
+| `lmc_apb_cdc` |  | pnr@694a495+queue@74254bc+periph@26ebf5a | 346 | +1,655 | 0 | +2,760 | 1 | cdc_regs_req$_DFFE_PN0P_/QN -> cdc_regs_req (reg2out, 1 levels) |
+| `lmc_scrub` |  | pnr@694a495+queue@74254bc+periph@26ebf5a | 3,430 | +177 | 0 | +2,197 | 2 | state_q[0]$_DFF_PN1_/QN -> scrub_seq_idle (reg2out, 1 levels) |
+| `lmc_regs` |  | pnr@694a495+queue@74254bc+periph@26ebf5a | 16,349 | +107 | 0 | +1,991 | 8 | u_config.active_timing_sel_q$_DFFE_PN0P_/QN -> regs_all_cfg[682] (reg2out, 2 levels) |
+| `lmc_reconfig_seq` |  | pnr@694a495+queue@74254bc+periph@26ebf5a | 17,220 | +140 | 0 | +2,403 | 6 | map_seq_copy_ready -> seq_map_spare_wr[45] (in2out, 10 levels) |
 <!-- synth table end -->
 
-The worst path of each combinational crossing between units, from the
-synthesis of the full-size `lmc_top`:
+The worst path of each combinational crossing between units comes from the
+synthesis of the full-size `lmc_top`. It has not finished yet.
 
 <!-- crossing table begin -->
 <!-- crossing table end -->
@@ -212,10 +216,12 @@ utilization, or larger where the ports need more edge than that gives (about
 | `lmc_refresh_power` |  | 9c1ae03 | 2,478 | 282 | +321 | +475 | +6 | +10 | 0 | 0 | passed |
 <!-- pnr table end -->
 
-Slack is in ps. `lmc_regs` and `lmc_phy_if` reached global route on commit
-9c1ae03 with no negative slack (setup +86 and +102 at WC, hold +4 and +18),
-and their detailed routes had not finished. Every other layout unit has not
-been run with the present constraints.
+Slack is in ps. The `lmc_refresh_power` row is from an earlier commit with the
+same constraints. On pnr@694a495+queue@74254bc+periph@26ebf5a, `lmc_phy_if`
+reached global route with setup slack of +102 at WC and +205 at BC, and hold
+slack of +21 at WC and +18 at BC, and its detailed route had not finished.
+Every other layout unit has not been run to the end with the present
+constraints.
 
 ## Known issues
 
