@@ -251,6 +251,20 @@ if { $stage == "synth" && $::env(DESIGN_NAME) == "lmc_top" } {
     lassign [lindex $rows 0] slack levels kind start end
     puts [format "%9.1f %6d  %-36s %s -> %s" $slack $levels $title $start $end]
   }
+
+  # Time the worst path that ends in each unit, wherever it starts
+  puts "\nWorst setup path into each unit at WC"
+  puts [format "%9s %6s  %-36s %s" "slack/ps" "levels" "unit" "startpoint -> endpoint"]
+  foreach unit [lsort [dict keys $unit_registers]] {
+    set rows [find_rows -corner WC -path_delay max -group_path_count 1 -endpoint_path_count 1 \
+      -to [dict get $unit_registers $unit]]
+    if { [llength $rows] == 0 } {
+      puts [format "%9s %6s  %-36s %s" "-" "-" $unit "no path"]
+      continue
+    }
+    lassign [lindex $rows 0] slack levels kind start end
+    puts [format "%9.1f %6d  %-36s %s -> %s" $slack $levels $unit $start $end]
+  }
 }
 
 # Report electrical limits after placement

@@ -11,6 +11,11 @@ MARKERS = {
     "synth": ("<!-- synth table begin -->", "<!-- synth table end -->"),
     "pnr": ("<!-- pnr table begin -->", "<!-- pnr table end -->"),
     "crossings": ("<!-- crossing table begin -->", "<!-- crossing table end -->"),
+    "top units": ("<!-- top unit table begin -->", "<!-- top unit table end -->"),
+}
+SECTIONS = {
+    "crossings": "Worst setup path between units at WC",
+    "top units": "Worst setup path into each unit at WC",
 }
 TOP = "lmc_top RD_ENTRIES 64 WR_ENTRIES 64"
 
@@ -88,15 +93,14 @@ def synth_minutes(folder, entry):
     return f"{seconds / 60:.0f}"
 
 
-def crossing_rows(build):
-    """Read the worst paths between units from the top synthesis report."""
+def top_section_rows(build, title):
+    """Read one section of the top synthesis report that lists a path per line."""
     folder = build / nickname(TOP)
     path = folder / "synth.rpt"
     if not path.is_file():
         raise ReportError(f"{path}: missing")
     text = path.read_text()
-    block = find(r"^Worst setup path between units at WC\n.*\n((?:.+\n?)+)", text,
-                 "paths between units", path)
+    block = find(rf"^{title}\n.*\n((?:.+\n?)+)", text, title.lower(), path)
     rows = []
     for line in block.splitlines():
         missing = re.match(r"^\s*-\s+-  (.{36}) (.*)$", line)
@@ -105,9 +109,9 @@ def crossing_rows(build):
             continue
         match = re.match(r"^\s*(-?[0-9.]+)\s+(\d+)  (.{36}) (\S+) -> (\S+)$", line)
         if not match:
-            raise ReportError(f"{path}: unparsed crossing line: {line.strip()}")
-        slack, levels, title, start, end = match.groups()
-        rows.append([title.strip(), f"{float(slack):+,.0f}", levels, f"`{start}`", f"`{end}`"])
+            raise ReportError(f"{path}: unparsed line in {title.lower()}: {line.strip()}")
+        slack, levels, name, start, end = match.groups()
+        rows.append([name.strip(), f"{float(slack):+,.0f}", levels, f"`{start}`", f"`{end}`"])
     return rows
 
 
@@ -153,6 +157,7 @@ HEADERS = {
     "synth": ["Unit", "Entries", "Commit", "Cells", "Worst slack", "Failing endpoints",
               "Register to register", "Minutes", "Worst path"],
     "crossings": ["Path", "Slack", "Levels", "Startpoint", "Endpoint"],
+    "top units": ["Unit instance", "Slack", "Levels", "Startpoint", "Endpoint"],
     "pnr": ["Unit", "Parameters", "Commit", "Cells", "Cell area (um^2)", "Setup WC",
             "Setup BC", "Hold WC", "Hold BC", "Unrouted nets", "DRC", "Check"],
 }
@@ -201,16 +206,17 @@ def main():
     table = markdown(HEADERS[args.mode], rows)
     print(table)
 
-    # Add the paths between units when the full-size top was read
-    crossings = None
+    # Add the paths between and into units when the full-size top was read
+    sections = {}
     if args.mode == "synth" and TOP in units:
-        print("table: reading the paths between units", file=sys.stderr)
-        try:
-            crossings = markdown(HEADERS["crossings"], crossing_rows(args.build))
-            print(crossings)
-        except ReportError as error:
-            errors.append(str(error))
-            print(f"table: {error}", file=sys.stderr)
+        for key, title in SECTIONS.items():
+            print(f"table: reading {title.lower()}", file=sys.stderr)
+            try:
+                sections[key] = markdown(HEADERS[key], top_section_rows(args.build, title))
+                print(sections[key])
+            except ReportError as error:
+                errors.append(str(error))
+                print(f"table: {error}", file=sys.stderr)
 
     if errors:
         print(f"table: {len(errors)} of {len(units)} reports missing or unparsed",
@@ -218,8 +224,8 @@ def main():
         return 1
     if args.readme:
         update_readme(args.readme, args.mode, table)
-        if crossings:
-            update_readme(args.readme, "crossings", crossings)
+        for key, section in sections.items():
+            update_readme(args.readme, key, section)
         print(f"table: updated {args.readme}", file=sys.stderr)
     return 0
 

@@ -183,11 +183,15 @@ copy of those three branches merged.
 | `lmc_reconfig_seq` |  | pnr@694a495+queue@74254bc+periph@26ebf5a | 17,220 | +140 | 0 | +2,403 | 6 | map_seq_copy_ready -> seq_map_spare_wr[45] (in2out, 10 levels) |
 <!-- synth table end -->
 
-The worst path of each combinational crossing between units comes from the
-synthesis of the full-size `lmc_top`. It has not finished yet.
+The synthesis of the full-size `lmc_top` also gives the worst path of each
+combinational crossing between units, and the worst path that ends in each
+unit instance wherever it starts. It has not finished yet.
 
 <!-- crossing table begin -->
 <!-- crossing table end -->
+
+<!-- top unit table begin -->
+<!-- top unit table end -->
 
 ### Layout
 
