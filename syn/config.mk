@@ -38,6 +38,10 @@ export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDER_MAP_FILE     :=
 
+# Repair hold with a margin, because detailed-route parasitics can take a
+# picosecond from the slack that repair leaves after clock tree synthesis
+export HOLD_SLACK_MARGIN   = 15
+
 # Floorplan. The layout script lowers the utilization of pin-bound units.
 export CORE_UTILIZATION   ?= 40
 export PLACE_DENSITY      ?= 0.60
