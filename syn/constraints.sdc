@@ -52,14 +52,20 @@ set interfaces {
     "The closed set of write entries is a scheduler register."}
   {{bank_sched_*_ok* bank_sched_chan_ok*} 0.1
     "The bank readiness vectors are registers in the bank engine."}
-  {phy_slot_rd_beat* 0.1
-    "The read lanes come from the capture register of the PHY interface."}
+  {phy_slot_rd_beat* 0.45
+    "The PHY interface passes the read lanes from its pins to the slot engine through
+     one gate, so the driving side holds the pins' own 40 % and that gate. The slot
+     engine decodes the lanes at its input and registers the decoded beats."}
+  {slot_host_early_cpl* 0.7
+    "The last beat of a burst is decoded at the PHY pins and assembled into the line
+     that the host port loads into its R register in the same cycle, so the path is
+     timed whole at the top. The slot engine needs about 850 ps after the pins' 40 %,
+     and the host port gets the rest."}
   {{slot_all_cpl* slot_scrub_addr*} 0.5
-    "The completion is decoded combinationally from the PHY capture register in the
-     cycle of the last beat and loaded straight into the R register, so the path is
-     timed whole at the top. The slot engine needs about 850 ps for capture, SECDED
-     decode and line assembly, and the host port about 1,050 ps from the tag to the
-     head of its read tags, so the period is split evenly."}
+    "The completion is assembled from the decoded capture register of the slot engine
+     and loaded into the R register, the queue and the scrubber. The host port needs
+     about 1,050 ps from the tag to the head of its read tags, so the period is split
+     evenly."}
   {split_tags_* 0.65
     "Inside the host port, the read splitter works out each access from the AR channel
      combinationally and the read tags only write it into the allocated tag, so the

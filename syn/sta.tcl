@@ -231,9 +231,16 @@ if { $stage == "synth" && $::env(DESIGN_NAME) == "lmc_top" } {
     {u_addr_map u_scheduler "idle fast path"}
     {u_cmd_queue u_scheduler "queue view to stage 1"}
     {u_bank_timing u_scheduler "bank readiness to the scheduler"}
-    {u_phy_if u_axi_host "read completion to the R register"}
-    {u_phy_if u_cmd_queue "read completion to the queue"}
+    {phy_rd u_axi_host "PHY read pins to the R register"}
+    {phy_rd u_slot_engine "PHY read pins to the read capture"}
+    {u_slot_engine u_axi_host "read completion to the R register"}
+    {u_slot_engine u_cmd_queue "read completion to the queue"}
   }
+
+  # Name the PHY read pins as a source of their own, because the read lanes reach the
+  # slot engine and the host port without a register in the PHY interface
+  dict set unit_registers phy_rd [get_ports -quiet {phy_rd_data* phy_rd_check* phy_rd_valid*}]
+
   puts "\nWorst setup path between units at WC"
   puts [format "%9s %6s  %-36s %s" "slack/ps" "levels" "crossing" "startpoint -> endpoint"]
   foreach crossing $crossings {
@@ -256,6 +263,9 @@ if { $stage == "synth" && $::env(DESIGN_NAME) == "lmc_top" } {
   puts "\nWorst setup path into each unit at WC"
   puts [format "%9s %6s  %-36s %s" "slack/ps" "levels" "unit" "startpoint -> endpoint"]
   foreach unit [lsort [dict keys $unit_registers]] {
+    if { $unit == "phy_rd" } {
+      continue
+    }
     set rows [find_rows -corner WC -path_delay max -group_path_count 1 -endpoint_path_count 1 \
       -to [dict get $unit_registers $unit]]
     if { [llength $rows] == 0 } {

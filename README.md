@@ -147,8 +147,9 @@ whole in the synthesis of `lmc_top`.
 | `queue_map_*_ready`, `queue_sched_*` | 10 % | Registers in the queue (per-direction ready and every field of the queue view) |
 | `sched_queue_wr_closed` | 10 % | Register in the scheduler |
 | `bank_sched_*_ok` | 10 % | Readiness registers in the bank engine |
-| `phy_slot_rd_beat` | 10 % | Read capture register of the PHY interface |
-| `slot_all_cpl`, `slot_scrub_addr` | 50 % | Decoded combinationally from the capture register in the cycle of the last beat and loaded straight into the R register. The slot engine needs about 850 ps and the host port about 1,050 ps (tag to the head of its read tags) |
+| `phy_slot_rd_beat` | 45 % | Passed from the PHY pins through one gate in the PHY interface, and decoded and registered in the slot engine |
+| `slot_host_early_cpl` | 70 % | The last beat of a burst, decoded at the PHY pins and assembled into the line that the host port loads into its R register in the same cycle. The slot engine needs about 850 ps after the 40 % of the pins |
+| `slot_all_cpl`, `slot_scrub_addr` | 50 % | Assembled from the decoded capture register of the slot engine and loaded into the R register, the queue and the scrubber. The host port needs about 1,050 ps from the tag to the head of its read tags |
 | `split_tags_*` | 65 % | Inside the host port, the read splitter decodes each access from the AR channel combinationally, and the read tags only write it into the allocated tag |
 | `host_seq_idle`, `map_seq_idle`, `queue_seq_empty`, `scrub_seq_idle` | 10 % | Safe-point flags, registered in their units |
 | `rst_n`, `preset_n` of a unit | 10 % | Driven by a reset synchronizer in `lmc_top`, so the layout checks recovery and removal |
