@@ -16,6 +16,12 @@ export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc
 export ABC_CLOCK_PERIOD_IN_PS = 3000
 
+# Keep the units of the top apart so that abc maps them one at a time. A flat
+# full-size top spent over 1.5 hours in abc.
+ifeq ($(DESIGN_NAME),lmc_top)
+export SYNTH_HIERARCHICAL ?= 1
+endif
+
 # Keep to a share of the machine
 export NUM_CORES          ?= 2
 
@@ -32,15 +38,13 @@ export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDER_MAP_FILE     :=
 
-# Floorplan
+# Repair hold with a margin, because detailed-route parasitics can take a
+# picosecond from the slack that repair leaves after clock tree synthesis
+export HOLD_SLACK_MARGIN   = 15
+
+# Floorplan. The layout script lowers the utilization of pin-bound units.
 export CORE_UTILIZATION   ?= 40
 export PLACE_DENSITY      ?= 0.60
-
-# Give pin-bound units a die large enough for their ports
-ifneq ($(filter lmc_scrub lmc_refresh_power,$(DESIGN_NAME)),)
-export CORE_UTILIZATION    = 10
-export PLACE_DENSITY       = 0.40
-endif
 
 # Accept the beat ring of the slot engine (32 x 151 bits) as flops, because all four
 # lanes write and read it in one cycle and no register-file macro has that many ports

@@ -1,3 +1,5 @@
+# Loimaa-MC timing constraints
+
 # Core clock 333 MHz, APB clock 200 MHz, asynchronous to each other
 set core_period 3000
 set apb_period  5000
@@ -9,26 +11,107 @@ if {[llength [get_ports -quiet pclk]] > 0} {
   set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
 }
 
-# Port budgets: 40 % of the period outside the block, 20 ps hold margin
+# Hold margins in ps, the same for every port
+set input_min  20
+set output_min 20
+
+# Default budget of a port: 40 % of the period outside the block
+set outside_share 0.4
+
+# Interfaces between units that get their own split of the core period. Each row
+# names the ports and the share of the period used on the driving side (clock edge
+# to the port). A block that drives the port must deliver it within that share, and
+# a block that receives it gets the rest, so both layouts add up to one period.
+set interfaces {
+  {cfg* 0.1
+    "The cfg bus comes straight from the active configuration registers and changes
+     only at a commit, with the request path empty, so it is timed as leaving a flop
+     and crossing the channel."}
+  {regs_all_cfg* 0.1
+    "Same bus at its source. Its output budget checks that it is driven from flops."}
+  {sched_all_cmd* 0.1
+    "The issue register drives the PHY pins directly, so the receivers get all but
+     its clock-to-output delay and the wire across the channel."}
+  {sched_queue_pick* 0.6
+    "Stage 2 of the scheduler decides the pick combinationally in the cycle that loads
+     the issue register. The masks, the oldest-first pick and the field multiplexer
+     need the larger share. The queue only decodes the entry to free it and updates
+     row-hit bits."}
+  {{map_queue_req* map_queue_valid} 0.1
+    "The address-map output register feeds the enqueue and, on the idle fast path,
+     stage 2 directly. The scheduler gets nearly the whole period for the fast-path
+     compare and pick."}
+  {{queue_map_rd_ready queue_map_wr_ready queue_map_ready} 0.1
+    "Per-direction ready is registered in the queue."}
+  {{queue_sched_rd_ent* queue_sched_wr_ent* queue_sched_rd_count* queue_sched_wr_count*
+    queue_sched_rd_free* queue_sched_rd_older* queue_sched_wr_older* queue_sched_rd_due*
+    queue_sched_wr_due*} 0.1
+    "Every field of the queue view is a register, so stage 1 of the scheduler gets the
+     period less the fan-out of the 64-entry bus."}
+  {sched_queue_wr_closed* 0.1
+    "The closed set of write entries is a scheduler register."}
+  {{bank_sched_*_ok* bank_sched_chan_ok*} 0.1
+    "The bank readiness vectors are registers in the bank engine."}
+  {phy_slot_rd_beat* 0.45
+    "The PHY interface passes the read lanes from its pins to the slot engine through
+     one gate, so the driving side holds the pins' own 40 % and that gate. The slot
+     engine decodes the lanes at its input and registers the decoded beats."}
+  {slot_host_early_cpl* 0.7
+    "The last beat of a burst is decoded at the PHY pins and assembled into the line
+     that the host port loads into its R register in the same cycle, so the path is
+     timed whole at the top. The slot engine needs about 850 ps after the pins' 40 %,
+     and the host port gets the rest."}
+  {{slot_all_cpl* slot_scrub_addr*} 0.5
+    "The completion is assembled from the decoded capture register of the slot engine
+     and loaded into the R register, the queue and the scrubber. The host port needs
+     about 1,050 ps from the tag to the head of its read tags, so the period is split
+     evenly."}
+  {split_tags_* 0.65
+    "Inside the host port, the read splitter works out each access from the AR channel
+     combinationally and the read tags only write it into the allocated tag, so the
+     splitter gets the larger share of the period after the AXI input delay."}
+  {{host_seq_idle map_seq_idle queue_seq_empty scrub_seq_idle} 0.1
+    "The safe-point flags are registers in their units."}
+}
+
+# Time ports against the clock at one register of the block, so that after clock tree
+# synthesis they see the same insertion delay at every corner as a neighbouring block would
+proc port_budget { clock period share inputs outputs } {
+  global input_min output_min
+  set reference [lindex [all_registers -clock $clock -clock_pins] 0]
+  if {[llength $inputs] > 0} {
+    set_input_delay -max [expr {$share * $period}] -clock $clock -reference_pin $reference \
+      $inputs
+    set_input_delay -min $input_min -clock $clock -reference_pin $reference $inputs
+  }
+  if {[llength $outputs] > 0} {
+    set_output_delay -max [expr {(1.0 - $share) * $period}] -clock $clock \
+      -reference_pin $reference $outputs
+    set_output_delay -min $output_min -clock $clock -reference_pin $reference $outputs
+  }
+}
+
+# Split the ports by clock
 set in_ports  [delete_from_list [all_inputs] [get_ports -quiet {clk pclk rst_n preset_n}]]
 set out_ports [all_outputs]
 set core_in   [delete_from_list $in_ports $apb_ports]
 set core_out  [delete_from_list $out_ports $apb_ports]
 
-# Time ports against the clock at one register of the block, so that after clock tree
-# synthesis they see the same insertion delay at every corner as a neighbouring block would
-proc port_budget { clock period inputs outputs } {
-  set reference [lindex [all_registers -clock $clock -clock_pins] 0]
-  set_input_delay  -max [expr {0.4 * $period}] -clock $clock -reference_pin $reference $inputs
-  set_input_delay  -min 20 -clock $clock -reference_pin $reference $inputs
-  set_output_delay -max [expr {0.4 * $period}] -clock $clock -reference_pin $reference $outputs
-  set_output_delay -min 20 -clock $clock -reference_pin $reference $outputs
+# Give every port the default budget first
+port_budget clk $core_period $outside_share $core_in {}
+port_budget clk $core_period [expr {1.0 - $outside_share}] {} $core_out
+if {[llength $apb_ports] > 0} {
+  port_budget pclk $apb_period $outside_share [delete_from_list $apb_ports $out_ports] {}
+  port_budget pclk $apb_period [expr {1.0 - $outside_share}] {} \
+    [delete_from_list $apb_ports $in_ports]
 }
 
-port_budget clk $core_period $core_in $core_out
-if {[llength $apb_ports] > 0} {
-  port_budget pclk $apb_period [delete_from_list $apb_ports $out_ports] \
-    [delete_from_list $apb_ports $in_ports]
+# Replace it on the interfaces between units
+foreach interface $interfaces {
+  lassign $interface patterns share
+  set ports [get_ports -quiet $patterns]
+  port_budget clk $core_period $share [delete_from_list $ports $out_ports] \
+    [delete_from_list $ports $in_ports]
 }
 
 # Drive inputs from a small buffer and load outputs with about four BUFx4f inputs
@@ -36,5 +119,17 @@ if {[llength $apb_ports] > 0} {
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $in_ports
 set_load 3.9 $out_ports
 
-# Reset release is synchronized inside the block
-set_false_path -from [get_ports -quiet {rst_n preset_n}]
+# Resets. At the top the reset ports only clear the two reset synchronizers, whose
+# release is timed from their own flops, so the ports are false paths. A unit gets its
+# reset from a synchronizer flop, so its release is timed like any other flop output
+# and the layout checks recovery and removal.
+set reset_ports [get_ports -quiet {rst_n preset_n}]
+if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) == "lmc_top"} {
+  set_false_path -from $reset_ports
+} else {
+  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $reset_ports
+  port_budget clk $core_period 0.1 [get_ports -quiet rst_n] {}
+  if {[llength [get_ports -quiet pclk]] > 0} {
+    port_budget pclk $apb_period 0.1 [get_ports -quiet preset_n] {}
+  }
+}

@@ -85,6 +85,8 @@ Outside CI, `make model` runs the Murphi ordering models (Debian package
 `rumur`), `make synth` the per-unit
 synthesis and timing at the ASAP7 slow corner, and `make pnr` the layout of a
 unit to global route (`LMC_UNITS` and `LMC_PNR_STOP` choose what runs).
+`rumur`) and `make formal` the SymbiYosys checks. The sign-off targets are
+described under "Synthesis and layout".
 
 ## Measured results
 
@@ -145,10 +147,7 @@ queue conservation at two read and two write entries (24 cycles deep), each
 with a cover run that reaches every cover point. No check is an unbounded
 proof yet. The commit point has its own proof and cover run.
 
-`make synth` gives these figures at the slow corner (WC) with a 3.0 ns clock
-and 40 % of the period as input and output delay. The queue and scheduler rows
-were measured before the queue's enqueue-view change and the scheduler's
-registered bank copy, and have not been re-timed since. Slack is in ps.
+## Synthesis and layout
 
 | Unit | Entries | Cells | Worst slack | Register to register | Worst path |
 |---|---|---|---|---|---|
@@ -163,9 +162,131 @@ registered bank copy, and have not been re-timed since. Slack is in ps.
 | `lmc_scrub` | | 5,201 | +1,145 | +2,167 | |
 | `lmc_phy_if` | | 3,421 | +215 | +2,548 | |
 | `lmc_refresh_power` | | 2,175 | +419 | +1,659 | |
+Synthesis and layout use the stock OpenROAD flow on ASAP7, with one flow
+configuration (`syn/config.mk`) and one constraint file
+(`syn/constraints.sdc`) for every block. You need OpenROAD-flow-scripts with
+`FLOW_HOME` naming its `flow` folder, Icarus Verilog and Verilator. Each
+target writes under `build/` and prints its progress as it runs.
 
-`make pnr` took `lmc_refresh_power` to global route with +144 ps of setup
-slack at WC and +15 ps of hold slack at BC.
+| Target | What it runs |
+|---|---|
+| `make synth` | every unit and `lmc_top` at full size (64+64 entries, eight layers), timed at the slow corner (WC) |
+| `make pnr` | layout of each unit, or of the submodules of a large unit, through detailed route, timed at WC and BC |
+| `make gls` | the synthesized `lmc_top` from an unknown state through reset in Icarus, and one top-level test on the netlist in Verilator |
+
+`LMC_UNITS` selects blocks by module name or build name, and `NUM_CORES`
+sets the threads of each flow step (2 by default). A layout passes when every
+signal net is routed, the router reports no DRC violation, and setup and hold
+slack are not negative at WC and BC. Each build records the commit it ran on.
+`python3 syn/table.py synth build/synth --readme README.md` and
+`python3 syn/table.py pnr build/pnr --readme README.md` rewrite the tables
+below from the flow reports, and fail on a report that is missing or that they
+cannot parse.
+
+### Timing constraints
+
+The core clock `clk` has a period of 3.0 ns and the APB clock `pclk` 5.0 ns,
+and the two are asynchronous. A port not listed below is given 40 % of the
+period outside the block, as input or output delay. Every input also has a
+minimum delay of 20 ps and every output a hold margin of 20 ps. Inputs are
+driven by a `BUFx2` and outputs load 3.9 fF.
+
+The interfaces between units get their own split of the period. For each
+group the table gives the share used on the driving side, from the clock edge
+to the port. The driving unit must deliver the signal within that share and
+the receiving unit gets the rest, so the layouts on both sides of a path add up
+to one period. Paths that cross a unit boundary combinationally are also timed
+whole in the synthesis of `lmc_top`.
+
+| Ports | Driving side | Reason |
+|---|---|---|
+| `cfg`, `regs_all_cfg` | 10 % | Active configuration registers, changed only at a commit with the request path empty |
+| `sched_all_cmd` | 10 % | The issue register, which also drives the PHY pins |
+| `sched_queue_pick` | 60 % | Stage 2 of the scheduler picks combinationally in the cycle that loads the issue register, and the queue only decodes the entry |
+| `map_queue_req`, `map_queue_valid` | 10 % | Address-map output register, which feeds stage 2 directly on the idle fast path |
+| `queue_map_*_ready`, `queue_sched_*` | 10 % | Registers in the queue (per-direction ready and every field of the queue view) |
+| `sched_queue_wr_closed` | 10 % | Register in the scheduler |
+| `bank_sched_*_ok` | 10 % | Readiness registers in the bank engine |
+| `phy_slot_rd_beat` | 45 % | Passed from the PHY pins through one gate in the PHY interface, and decoded and registered in the slot engine |
+| `slot_host_early_cpl` | 70 % | The last beat of a burst, decoded at the PHY pins and assembled into the line that the host port loads into its R register in the same cycle. The slot engine needs about 850 ps after the 40 % of the pins |
+| `slot_all_cpl`, `slot_scrub_addr` | 50 % | Assembled from the decoded capture register of the slot engine and loaded into the R register, the queue and the scrubber. The host port needs about 1,050 ps from the tag to the head of its read tags |
+| `split_tags_*` | 65 % | Inside the host port, the read splitter decodes each access from the AR channel combinationally, and the read tags only write it into the allocated tag |
+| `host_seq_idle`, `map_seq_idle`, `queue_seq_empty`, `scrub_seq_idle` | 10 % | Safe-point flags, registered in their units |
+| `rst_n`, `preset_n` of a unit | 10 % | Driven by a reset synchronizer in `lmc_top`, so the layout checks recovery and removal |
+
+At `lmc_top` the reset ports are false paths, because they only clear the two
+reset synchronizers.
+
+### Synthesis
+
+Each unit is synthesized flat. `lmc_top` is synthesized hierarchically
+(`SYNTH_HIERARCHICAL`), so that abc maps each unit on its own, because a flat
+full-size top spent over 1.5 hours in abc. Modules below 1,000 gate
+equivalents are still flattened into their parent. The hierarchical netlist
+is timed whole with the same constraint file, so a path between units is timed
+from its launching to its capturing register and the port budgets apply only
+at the pins of `lmc_top`.
+
+`make synth` gives these figures at WC, with slack in ps. Minutes are the
+elapsed time of the synthesis steps, which depends on the load of the machine.
+A unit not listed has not been synthesized with the present constraints. A
+commit written as `pnr@694a495+queue@74254bc+periph@26ebf5a` names an exported
+copy of those three branches merged.
+
+<!-- synth table begin -->
+| Unit | Entries | Commit | Cells | Worst slack | Failing endpoints | Register to register | Minutes | Worst path |
+|---|---|---|---|---|---|---|---|---|
+| `lmc_refresh_power` |  | pnr@694a495+queue@74254bc+periph@26ebf5a | 2,203 | +381 | 0 | +1,628 | 2 | init_all_done -> pwr_init_debt_clear (in2out, 5 levels) |
+| `lmc_phy_if` |  | pnr@694a495+queue@74254bc+periph@26ebf5a | 3,357 | +169 | 0 | +2,543 | 1 | g_rd_lane[0].rd_valid_q$_DFF_PN0_/QN -> phy_slot_rd_beat[146] (reg2out, 2 levels) |
+| `lmc_apb_cdc` |  | pnr@694a495+queue@74254bc+periph@26ebf5a | 346 | +1,655 | 0 | +2,760 | 1 | cdc_regs_req$_DFFE_PN0P_/QN -> cdc_regs_req (reg2out, 1 levels) |
+| `lmc_scrub` |  | pnr@694a495+queue@74254bc+periph@26ebf5a | 3,430 | +177 | 0 | +2,197 | 2 | state_q[0]$_DFF_PN1_/QN -> scrub_seq_idle (reg2out, 1 levels) |
+| `lmc_regs` |  | pnr@694a495+queue@74254bc+periph@26ebf5a | 16,349 | +107 | 0 | +1,991 | 8 | u_config.active_timing_sel_q$_DFFE_PN0P_/QN -> regs_all_cfg[682] (reg2out, 2 levels) |
+| `lmc_reconfig_seq` |  | pnr@694a495+queue@74254bc+periph@26ebf5a | 17,220 | +140 | 0 | +2,403 | 6 | map_seq_copy_ready -> seq_map_spare_wr[45] (in2out, 10 levels) |
+<!-- synth table end -->
+
+The synthesis of the full-size `lmc_top` also gives the worst path of each
+combinational crossing between units, and the worst path that ends in each
+unit instance wherever it starts. It has not finished yet.
+
+<!-- crossing table begin -->
+<!-- crossing table end -->
+
+<!-- top unit table begin -->
+<!-- top unit table end -->
+
+### Layout
+
+`make pnr` lays out the units in the order below, smallest and most settled
+first. Units above about 50,000 cells are laid out as their submodules, and
+the scheduler at reduced depth:
+
+| Unit | Laid out as |
+|---|---|
+| `lmc_refresh_power`, `lmc_phy_if`, `lmc_apb_cdc`, `lmc_scrub`, `lmc_regs`, `lmc_reconfig_seq`, `lmc_addr_map` | the whole unit |
+| `lmc_axi_host` | `lmc_host_read_split`, `lmc_host_read_tags`, `lmc_host_read_data`, `lmc_host_write` |
+| `lmc_bank_timing` | `lmc_bank_layer` with the tCCD logic of layer 0 (eight instances in the unit) |
+| `lmc_slot_engine` | `lmc_slot_write`, `lmc_slot_read` |
+| `lmc_scheduler` | the whole unit at 16 read and 16 write entries |
+| `lmc_cmd_queue` | `lmc_queue_rd_entries`, `lmc_queue_wr_entries`, `lmc_queue_fill`, `lmc_queue_forward`, `lmc_queue_data_buffer` |
+
+The glue logic of a unit laid out as submodules (for example the channel
+timers of the bank engine) is covered only by the synthesis of the unit and of
+`lmc_top`. The die of each layout is sized from its cell area at 40 %
+utilization, or larger where the ports need more edge than that gives (about
+0.1 um per port bit).
+
+<!-- pnr table begin -->
+| Unit | Parameters | Commit | Cells | Cell area (um^2) | Setup WC | Setup BC | Hold WC | Hold BC | Unrouted nets | DRC | Check |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `lmc_refresh_power` |  | 9c1ae03 | 2,478 | 282 | +321 | +475 | +6 | +10 | 0 | 0 | passed |
+<!-- pnr table end -->
+
+Slack is in ps. The `lmc_refresh_power` row is from an earlier commit with the
+same constraints. On pnr@694a495+queue@74254bc+periph@26ebf5a, `lmc_phy_if`
+reached global route with setup slack of +102 at WC and +205 at BC, and hold
+slack of +21 at WC and +18 at BC, and its detailed route had not finished.
+Every other layout unit has not been run to the end with the present
+constraints.
 
 ## Formal verification
 
@@ -311,6 +432,19 @@ every suite and are reported as `KNOWN`, not counted as failures.
   the command history it was still not inductive, because the harness's own
   direction-gap tracker then needs the same treatment. One such attempt takes
   about 10 minutes.
+- Timing at 3.0 ns is not shown yet for the units that are being pipelined
+  (scheduler, queue, address map, bank engine and slot engine) or for
+  `lmc_top`. They have not been synthesized with the present constraints, and
+  the layouts of the host port, the bank engine, the slot engine, the
+  scheduler and the queue have not been run.
+- `make gls` has not been run on a synthesized `lmc_top`, because no netlist
+  of the top was available yet.
+- The queue accepts a request only while both queues keep a free entry, so the
+  read and write queues are never full at the same time. This was seen in the
+  queue's formal harness and not analysed further.
+- Slot exclusivity relies on a scheduler rule (consecutive column commands
+  keep their direction and change layer) that no checker asserts yet. The
+  formal checks are bounded (72 and 24 cycles), not proofs.
 - Not yet covered by top-level tests, though built and covered by unit tests:
   the timing-set and rate switch, live row sparing, and two controllers on
   one APB bus. No coverage is collected yet.
