@@ -58,6 +58,9 @@
     virtual function real slot_use(input int layer); \
       return STACK.slot_use(layer); \
     endfunction \
+    virtual function longint data_slots(input int unsigned layer); \
+      return STACK.data_slots(layer); \
+    endfunction \
     virtual function longint command_count(input lmc_row_op_e op); \
       return STACK.command_count(op); \
     endfunction \
