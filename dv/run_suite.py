@@ -71,6 +71,10 @@ def rtl_files():
     return ["-f", "rtl/lmc.f"]
 
 
+def checker_files():
+    return ["-f", "rtl/lmc.f", "-f", "rtl/lmc_checkers.f"]
+
+
 def check_lint():
     tool("verilator")
     tool("slang")
@@ -82,6 +86,12 @@ def check_lint():
         checks.append((f"lint_slang_{build}",
                        ["slang", "--top", "lmc_top", "-Irtl", *SLANG_WAIVERS.keys(),
                         "--error-limit", "50", *rtl_files(), *params], "0 errors, 0 warnings"))
+        checks.append((f"lint_checkers_verilator_{build}",
+                       ["verilator", "--lint-only", "-Wall", "-Werror-IMPLICIT", "-Irtl", "rtl/lint_waivers.vlt",
+                        "rtl/lint_checker_waivers.vlt", *checker_files(), "--top-module", "lmc_top", *params], None))
+        checks.append((f"lint_checkers_slang_{build}",
+                       ["slang", "--top", "lmc_top", "-Irtl", "-Werror=unused-implicit-net", *SLANG_WAIVERS.keys(),
+                        "--error-limit", "50", *checker_files(), *params], "0 errors, 0 warnings"))
     return [(name, cmd, 600, needle, None) for name, cmd, needle in checks]
 
 
