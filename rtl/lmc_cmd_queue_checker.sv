@@ -212,6 +212,9 @@ module lmc_cmd_queue_checker
   end
 
   // Input handshake per direction
+  a_accept_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> map_queue_valid);
+
   a_mirror_gap :
   assert property (@(posedge clk) disable iff (!rst_n)
     accept && map_queue_req.mirror &&
