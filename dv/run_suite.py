@@ -97,7 +97,8 @@ def check_lint():
 
 def check_elab():
     tool("yosys")
-    return [("elab_yosys", ["yosys", "-q", "-l", str(BUILD / "elab" / "yosys.log"), "-s", "syn/elab.ys"],
+    return [("elab_yosys", ["yosys", "-q", "-l", str(BUILD / "elab" / "yosys.log"), "-p",
+                            f"script syn/elab.ys; tee -o {BUILD / 'elab' / 'stat.txt'} stat"],
              1200, None, None)]
 
 

@@ -10,4 +10,3 @@ select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
 
 # Reject combinational loops, undriven and multiply driven nets
 check -assert
-tee -o build/elab/stat.txt stat
