@@ -66,7 +66,7 @@ objects are shared through ccache when it is installed.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the full-size and reduced builds |
+| `make lint` | Verilator `-Wall` and slang on the full-size and reduced builds, once on the design and once with its bound checkers (implicit nets are errors) |
 | `make test` | unit testbenches and the top-level tests of `dv/tests/list.txt` |
 | `make elab` | Yosys elaboration of the whole design, rejecting latches, loops and bad drivers |
 | `make mutants` | the deliberate faults of `dv/mutants/table.tsv` against their tests |
