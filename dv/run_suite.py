@@ -76,6 +76,10 @@ def rtl_files():
     return ["-f", "rtl/lmc.f"]
 
 
+def checker_files():
+    return ["-f", "rtl/lmc.f", "-f", "rtl/lmc_checkers.f"]
+
+
 def check_lint():
     tool("verilator")
     tool("slang")
@@ -87,12 +91,19 @@ def check_lint():
         checks.append((f"lint_slang_{build}",
                        ["slang", "--top", "lmc_top", "-Irtl", *SLANG_WAIVERS.keys(),
                         "--error-limit", "50", *rtl_files(), *params], "0 errors, 0 warnings"))
+        checks.append((f"lint_checkers_verilator_{build}",
+                       ["verilator", "--lint-only", "-Wall", "-Werror-IMPLICIT", "-Irtl", "rtl/lint_waivers.vlt",
+                        "rtl/lint_checker_waivers.vlt", *checker_files(), "--top-module", "lmc_top", *params], None))
+        checks.append((f"lint_checkers_slang_{build}",
+                       ["slang", "--top", "lmc_top", "-Irtl", "-Werror=unused-implicit-net", *SLANG_WAIVERS.keys(),
+                        "--error-limit", "50", *checker_files(), *params], "0 errors, 0 warnings"))
     return [(name, cmd, 600, needle, None) for name, cmd, needle in checks]
 
 
 def check_elab():
     tool("yosys")
-    return [("elab_yosys", ["yosys", "-q", "-l", str(BUILD / "elab" / "yosys.log"), "-s", "syn/elab.ys"],
+    return [("elab_yosys", ["yosys", "-q", "-l", str(BUILD / "elab" / "yosys.log"), "-p",
+                            f"script syn/elab.ys; tee -o {BUILD / 'elab' / 'stat.txt'} stat"],
              1200, None, None)]
 
 
