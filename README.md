@@ -83,7 +83,7 @@ Figures come from `make test` (the top-level tests named below, printed as
 
 | Target | Test | Measured | Requirement |
 |---|---|---|---|
-| Slot use, four independent layers, random 64-byte reads, 64 outstanding, refresh on | `perf_slot_use` | 88.6 % | at least 85 %, met |
+| Slot use, four independent layers, random 64-byte reads, 64 outstanding, refresh on | `perf_slot_use` | 89.2 % | at least 85 %, met |
 | Idle row-hit read latency beyond RL, four independent layers, full rate, from power-down | `perf_read_latency` | 9 cycles | at most 12, met |
 | Same, eight independent layers, full rate | `perf_read_latency` | 13 cycles | at most 12, missed |
 | Same, merged four and eight layers, full rate | `perf_read_latency` | 6 and 7 cycles | at most 12, met |
@@ -128,12 +128,10 @@ slack at WC and +15 ps of hold slack at BC.
 Tests that fail today are listed in `dv/tests/known_failures.txt`. They run in
 every suite and are reported as `KNOWN`, not counted as failures.
 
-- `sched_refresh_age_cap` fails: a read to the bank at the refresh pointer
-  waits 141 cycles against the bound of `AGE_CAP` + 64 = 128. The scheduler
-  now counts the request in the address-map output register as queued and
-  serves only the snapshot of a forced refresh first, but the test still sees
-  polite refreshes go to a bank with requests that arrived four or more cycles
-  before, and the long waits occur with no refresh to the read's own bank.
+- `sched_refresh_age_cap` fails on its own polite-refresh check. The wait
+  bound holds (worst 73 cycles against 128), but the test counts the
+  refreshes made at debt 5 as polite, and the specification forces a refresh
+  at debt 5.
 - `refresh_all_bank_mode` fails around all-bank refreshes: reads wait 220 and
   writes 224 cycles against 192 with four independent layers, 286 and 342
   with four merged layers.
