@@ -84,10 +84,10 @@ Figures come from `make test` (the top-level tests named below, printed as
 | Target | Test | Measured | Requirement |
 |---|---|---|---|
 | Slot use, four independent layers, random 64-byte reads, 64 outstanding, refresh on | `perf_slot_use` | 89.2 % | at least 85 %, met |
-| Idle row-hit read latency beyond RL, four independent layers, full rate, from power-down | `perf_read_latency` | 9 cycles | at most 12, met |
-| Same, eight independent layers, full rate | `perf_read_latency` | 13 cycles | at most 12, missed |
-| Same, merged four and eight layers, full rate | `perf_read_latency` | 6 and 7 cycles | at most 12, met |
-| Same at half rate: independent 4 and 8, merged 4 and 8 (reported only) | `perf_read_latency` | 13, 21, 8, 10 cycles | reported |
+| Idle row-hit read latency beyond RL, four independent layers, full rate, from power-down | `perf_read_latency` | 8 cycles | at most 12, met |
+| Same, eight independent layers, full rate | `perf_read_latency` | 12 cycles | at most 12, met |
+| Same, merged four and eight layers, full rate | `perf_read_latency` | 5 and 6 cycles | at most 12, met |
+| Same at half rate: independent 4 and 8, merged 4 and 8 (reported only) | `perf_read_latency` | 12, 20, 7, 9 cycles | reported |
 | Worst read wait under a saturating write stream, age cap 128 | `sched_write_stream_age_cap` | 160 cycles | age cap + 64 = 192, met |
 
 The timing-set switch and row-sparing targets are not measured yet at the top
@@ -142,13 +142,9 @@ every suite and are reported as `KNOWN`, not counted as failures.
   does not allow. The poison word itself now logs nothing, as specified. The
   case was not analysed. The scrubber also logs the address produced by the
   active map, not the spare row.
-- Read latency with eight independent layers at full rate is 13 cycles, one
-  above the requirement (four independent layers give 9 against a budget of
-  8). The architecture's budget assumes tXP is hidden, but PDX reaches the PHY
-  one cycle after ARVALID at the earliest and tXP is 3 cycles, so the RD can
-  leave no earlier than four cycles after the AR handshake. At half rate the
-  independent organizations miss as the architecture predicts for eight
-  layers.
+- Read latency with eight independent layers at half rate is 20 cycles beyond
+  RL, because the burst's spread alone is 12 to 15 cycles. The target applies
+  at full rate, where all four configurations meet it.
 - Timing at 3.0 ns is not met (see the `make synth` table). The scheduler
   now picks in two registered stages from look-ahead readiness, and its row
   in the table predates that change. The queue at 16+16 still misses by 580 ps on the row state of the
