@@ -114,6 +114,7 @@ Figures come from `make test` (the top-level tests named below, printed as
 | Same, random reads within one open row of each bank (reported only) | `perf_slot_use_merged4` | 100.0 % | reported |
 | Reads and writes held outstanding together in self-refresh | `queue_outstanding_64_64` | 64 reads, 64 writes | 64 and 64, met |
 | Commands issued later than the timing rules allow, in directed pairs of both organizations | `timing_exact_pairs` | 8 of 134 late | none late, missed |
+| Slot use, four independent layers, random 64-byte reads, 64 outstanding, refresh on | `perf_slot_use` | 89.2 % | at least 85 %, met |
 
 With four merged layers every random read across the capacity needs an ACT
 to the one rank, so tFAW (four activates in 10 cycles) bounds slot use at
@@ -151,13 +152,13 @@ proof yet. The commit point has its own proof and cover run.
 
 | Unit | Entries | Cells | Worst slack | Register to register | Worst path |
 |---|---|---|---|---|---|
-| `lmc_slot_engine` | | 146,729 | -504 | +1,647 | `cfg` to `slot_host_early_cpl`, 27 levels; read pins to `slot_host_early_cpl` -298, 20 levels |
+| `lmc_slot_engine` | | 127,776 | -261 | +1,482 | read beat input to `slot_all_cpl` |
 | `lmc_cmd_queue` | 64+64 | 176,772 | -888 | +609 | `map_queue_req` to `queue_sched_wr_ent` |
 | `lmc_scheduler` | 16+16 | 44,672 | -1,844 | +308 | entry inputs to `sched_queue_pick`, 49 levels |
 | `lmc_addr_map` | | 29,303 | -847 | +1,516 | `cfg` to `map_host_rd_ready`, 27 levels |
 | `lmc_bank_timing` | | 80,852 | +898 | +2,105 | |
-| `lmc_axi_host` | | 60,378 | +475 | +1,784 | |
-| `lmc_reconfig_seq` | | 17,220 | +140 | +2,403 | |
+| `lmc_axi_host` | | 59,380 | +473 | +1,764 | |
+| `lmc_reconfig_seq` | | 17,125 | +104 | +2,400 | |
 | `lmc_regs` | | 16,349 | +999 | +1,991 | |
 | `lmc_scrub` | | 5,201 | +1,145 | +2,167 | |
 | `lmc_phy_if` | | 3,421 | +215 | +2,548 | |
@@ -367,6 +368,19 @@ every suite and are reported as `KNOWN`, not counted as failures.
 - `refresh_all_bank_mode` fails around all-bank refreshes: reads wait 226 and
   writes 261 cycles against 192 with four independent layers, 309 and 360
   with four merged layers.
+- `sched_refresh_age_cap` fails on its own polite-refresh check. The wait
+  bound holds (worst 73 cycles against 128), but the test counts the
+  refreshes made at debt 5 as polite, and the specification forces a refresh
+  at debt 5.
+- `refresh_all_bank_mode` fails around all-bank refreshes: reads wait 220 and
+  writes 224 cycles against 192 with four independent layers, 286 and 342
+- `scrub_under_traffic` fails on the address-map checker assertion
+  `a_internal_needs_room` since the per-direction queue ready was merged.
+- `scrub_poison_pattern` fails: a host read logs a CE event on a line that the
+  scrubber read while the line was being written, which the reference model
+  does not allow. The poison word itself now logs nothing, as specified. The
+  case was not analysed. The scrubber also logs the address produced by the
+  active map, not the spare row.
 - Read latency with eight independent layers at half rate is 20 cycles beyond
   RL, because the burst's spread alone is 12 to 15 cycles. The target applies
   at full rate, where all four configurations meet it.
@@ -410,16 +424,9 @@ every suite and are reported as `KNOWN`, not counted as failures.
   reaches the pick a cycle late and the write-stream wait rose to 205 against
   192. The queue at 16+16 still misses by 580 ps on the row state of the
   entry being enqueued, and at 64+64 by about 1 ns (popcounts over 64 entries,
-  age-matrix update, first-free search). The address map misses by 847 ps
-  from `cfg` to its ready outputs. The slot engine fails only on paths from
-  one input to one output. Its completion bus starts at registers, and the
-  early completion (`slot_host_early_cpl`) runs from the read pins through
-  decode to the R register of the host port, which is timed whole at the top.
-  After the 1,200 ps input budget of the PHY the slot engine needs about
-  900 ps of it. The early tag starts at registers, and the host port needs
-  about 1,000 ps from it to its per-ID table. The constraints do not yet
-  split these paths by interface, and `lmc_top` has not been timed, so
-  whether they meet 3.0 ns is not shown. The yosys-abc mapping step crashed on
+  age-matrix update, first-free search). The slot engine misses by 261 ps from
+  the read beat through decode to the completion, and the address map by
+  847 ps from `cfg` to its ready outputs. The yosys-abc mapping step crashed on
   the scheduler in some direct runs, and the flow run of the scheduler takes
   over 30 minutes. `lmc_top` has not been synthesized, and only
   `lmc_refresh_power` has been laid out.
@@ -502,3 +509,9 @@ every suite and are reported as `KNOWN`, not counted as failures.
   equivalent with eqy, so no row is waived. The proof of M05 reads the queue
   at 16 read and 16 write entries, because at 64 entries its merge logic is
   too large for the solver.
+  estimate, and the slot engine about 128,000.
+- The mutants run against unit tests only. CI takes longer than the
+  ten-minute aim, mostly in the scheduler and slot-engine unit tests and the
+  testbench builds. Two survivors (M05, M27) change the reset value of a flag
+  that is never read before it is loaded; they are waived as equivalent by
+  reading the code, not proved with eqy or mcy.
