@@ -223,8 +223,8 @@ every suite and are reported as `KNOWN`, not counted as failures.
 - On the current RTL, `slot_placement_half` was stopped after 20 minutes at
   61 of its 72 cycles, with no failure found, and has not been rerun. The
   placement runs took 163 to 344 s each before the two-stage scheduler was
-  merged, but on the busy machine they now pass the 600 s limit of `make
-  formal`, which then counts them as failed.
+  merged. On the busy machine `slot_placement` now takes 1,065 s and passes
+  the 600 s limit of `make formal`, which then counts it as failed.
 - The slot engine's lane placement is a bounded check (72 cycles), not a
   proof. It needs invariants that tie the write calendar, the beat ring and
   the read expectations to the command history entry by entry. abc pdr was
