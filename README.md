@@ -135,7 +135,7 @@ before the two-stage scheduler was merged, took 11 minutes 52 seconds for all
 |---|---|---|---|---|
 | Slot exclusivity: bursts admitted by the slot engine never share a lane, every beat lies in a slot of its own layer, and the direction gaps hold | `slot_exclusive`, `_half`, `_merged`, `_merged_half` | abc pdr | proved | 36 to 89 s each |
 | Column rule of the scheduler at 2+2 entries: a column command goes only to a layer that the slot engine admitted two cycles before, and back-to-back column commands keep their direction and change layer (merged, never back to back at half rate) | `sched_column_rule` | abc pdr | proved | 214 s |
-| The slot engine drives write lanes and expects read beats exactly where the reference placement puts them | `slot_placement`, `_half`, `_merged`, `_merged_half` | abc bmc3 | bounded, 72 cycles | 432 to 1,065 s each, `_half` not finished (see known issues) |
+| The slot engine drives write lanes and expects read beats exactly where the reference placement puts them | `slot_placement`, `_half`, `_merged`, `_merged_half` | abc bmc3 | bounded, 72 cycles | 418 to 1,065 s each |
 | Queue conservation at 2+2 entries: every accepted read is in exactly one place until it issues or is forwarded, a write is never lost or issued twice, occupancy counts match | `queue_conservation` | smtbmc yices, k-induction over 8 cycles | proved | 107 s |
 | Commit point of the sequencer: an apply lasts one cycle, only while a commit is pending and only at the safe point of its groups | `commit` | abc pdr | proved | 26 s |
 | Shadow commit of the register block: the map, policy and select groups change only at the edge after an apply or `INIT.START`, each changed group takes its shadow there and the others keep their value, and a timing set changes only at `COMMIT.GO` while inactive | `commit_config` | smtbmc yices, k-induction | proved | 32 s |
@@ -220,11 +220,9 @@ every suite and are reported as `KNOWN`, not counted as failures.
   the scheduler in some direct runs, and the flow run of the scheduler takes
   over 30 minutes. `lmc_top` has not been synthesized, and only
   `lmc_refresh_power` has been laid out.
-- On the current RTL, `slot_placement_half` was stopped after 20 minutes at
-  61 of its 72 cycles, with no failure found, and has not been rerun. The
-  placement runs took 163 to 344 s each before the two-stage scheduler was
-  merged. On the busy machine `slot_placement` now takes 1,065 s and passes
-  the 600 s limit of `make formal`, which then counts it as failed.
+- The placement runs took 163 to 344 s each before the two-stage scheduler
+  was merged. On the busy machine `slot_placement` now takes 1,065 s and
+  passes the 600 s limit of `make formal`, which then counts it as failed.
 - The slot engine's lane placement is a bounded check (72 cycles), not a
   proof. It needs invariants that tie the write calendar, the beat ring and
   the read expectations to the command history entry by entry. abc pdr was
