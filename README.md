@@ -83,23 +83,23 @@ Figures come from `make test` (the top-level tests named below, printed as
 
 | Target | Test | Measured | Requirement |
 |---|---|---|---|
-| Slot use, four independent layers, random 64-byte reads, 64 outstanding, refresh on | `perf_slot_use` | 90.0 % | at least 85 %, met |
+| Slot use, four independent layers, random 64-byte reads, 64 outstanding, refresh on | `perf_slot_use` | 90.3 % | at least 85 %, met |
 | Idle row-hit read latency beyond RL, four independent layers, full rate, from power-down | `perf_read_latency` | 8 cycles | at most 12, met |
 | Same, eight independent layers, full rate | `perf_read_latency` | 12 cycles | at most 12, met |
 | Same, merged four and eight layers, full rate | `perf_read_latency` | 5 and 6 cycles | at most 12, met |
 | Same at half rate: independent 4 and 8, merged 4 and 8 (reported only) | `perf_read_latency` | 12, 20, 7, 9 cycles | reported |
-| Worst read wait under a saturating write stream, age cap 128 | `sched_write_stream_age_cap` | 203 cycles | age cap + 64 = 192, missed |
-| Slot use, four merged layers, random 64-byte reads across the capacity, 64 outstanding, refresh on (reported only) | `perf_slot_use_merged4` | 38.6 % | reported, tFAW bound 40 % |
+| Worst read wait under a saturating write stream, age cap 128 | `sched_write_stream_age_cap` | 160 cycles | age cap + 64 = 192, met |
+| Slot use, four merged layers, random 64-byte reads across the capacity, 64 outstanding, refresh on (reported only) | `perf_slot_use_merged4` | 38.7 % | reported, tFAW bound 40 % |
 | Same, random reads within one open row of each bank (reported only) | `perf_slot_use_merged4` | 100.0 % | reported |
 | Reads and writes held outstanding together in self-refresh | `queue_outstanding_64_64` | 64 reads, 64 writes | 64 and 64, met |
-| Commands issued later than the timing rules allow, in directed pairs of both organizations | `timing_exact_pairs` | 8 of 134 late | none late, missed |
+| Commands issued later than the timing rules allow, in directed pairs of both organizations | `timing_exact_pairs` | 6 of 134 late | none late, missed |
 
 With four merged layers every random read across the capacity needs an ACT
 to the one rank, so tFAW (four activates in 10 cycles) bounds slot use at
 40 %. A lost cycle per column command would still allow 50 %, so that figure
 cannot show it. The second merged figure keeps the reads within one open row
 of each bank, where only the column command rate limits slot use. Both merged
-figures were the same before and after the two-stage scheduler was merged.
+figures were within 0.1 % of these before the two-stage scheduler was merged.
 
 The timing-set switch and row-sparing targets are not measured yet at the top
 level. The sequencer's unit test measures its own switch overhead at 6 to 67
@@ -139,15 +139,14 @@ slack at WC and +15 ps of hold slack at BC.
 Tests that fail today are listed in `dv/tests/known_failures.txt`. They run in
 every suite and are reported as `KNOWN`, not counted as failures.
 
-- `sched_refresh_age_cap` fails: a read to the bank at the refresh pointer
-  waits 137 cycles against the bound of `AGE_CAP` + 64 = 128. The scheduler
-  now counts the request in the address-map output register as queued and
-  serves only the snapshot of a forced refresh first, but the test still sees
-  polite refreshes go to a bank with requests that arrived four or more cycles
-  before, and the long waits occur with no refresh to the read's own bank.
-- `refresh_all_bank_mode` fails around all-bank refreshes: reads wait 226 and
-  writes 261 cycles against 192 with four independent layers, 309 and 360
+- `sched_refresh_age_cap` fails: 89 polite refreshes of layer 0 go below a
+  debt of 6 to a bank with queued requests. No request waits longer than
+  `AGE_CAP` + 64 = 128 cycles in the same run.
+- `refresh_all_bank_mode` fails around all-bank refreshes: reads wait 202 and
+  writes 218 cycles against 192 with four independent layers, 284 and 304
   with four merged layers.
+- `commit_sched_fields` fails: no power-down is entered in the idle gaps
+  after `PD_ENABLE` is committed with closed page and all-bank refresh.
 - Read latency with eight independent layers at half rate is 20 cycles beyond
   RL, because the burst's spread alone is 12 to 15 cycles. The target applies
   at full rate, where all four configurations meet it.
@@ -173,7 +172,7 @@ every suite and are reported as `KNOWN`, not counted as failures.
   the timing-set and rate switch, live row sparing, and two controllers on
   one APB bus. No coverage is collected yet.
 - `timing_exact_pairs` fails: an ACT or PRE that follows a power-down exit
-  issues one cycle after tXP allows, seven times in both organizations, and
+  issues one cycle after tXP allows, five times in both organizations, and
   one PRE in the merged rank nine cycles after. Every other pair, write
   recovery, write-to-read and a WR after an RD under the rule that bursts keep
   their command order on the bus included, issues at its exact minimum.
