@@ -102,6 +102,7 @@ Figures come from `make test` (the top-level tests named below, printed as
 | Same at half rate: independent 4 and 8, merged 4 and 8 (reported only) | `perf_read_latency` | 13, 21, 8, 10 cycles | reported |
 | Worst read wait under a saturating write stream, age cap 128 | `sched_write_stream_age_cap` | 160 cycles | age cap + 64 = 192, met |
 | Slot use, four independent layers, random 64-byte reads, 64 outstanding, refresh on | `perf_slot_use` | 89.8 % | at least 85 %, met |
+| Slot use, four independent layers, random 64-byte reads, 64 outstanding, refresh on | `perf_slot_use` | 90.3 % | at least 85 %, met |
 | Idle row-hit read latency beyond RL, four independent layers, full rate, from power-down | `perf_read_latency` | 8 cycles | at most 12, met |
 | Same, eight independent layers, full rate | `perf_read_latency` | 12 cycles | at most 12, met |
 | Same, merged four and eight layers, full rate | `perf_read_latency` | 5 and 6 cycles | at most 12, met |
@@ -109,12 +110,13 @@ Figures come from `make test` (the top-level tests named below, printed as
 | Worst read wait under a saturating write stream, age cap 128 | `sched_write_stream_age_cap` | 168 cycles | age cap + 64 = 192, met |
 | Slot use, four independent layers, random 64-byte reads, 64 outstanding, refresh on | `perf_slot_use` | 90.0 % | at least 85 %, met |
 | Same at half rate: independent 4 and 8, merged 4 and 8 (reported only) | `perf_read_latency` | 12, 20, 7, 9 cycles | reported |
-| Worst read wait under a saturating write stream, age cap 128 | `sched_write_stream_age_cap` | 203 cycles | age cap + 64 = 192, missed |
-| Slot use, four merged layers, random 64-byte reads across the capacity, 64 outstanding, refresh on (reported only) | `perf_slot_use_merged4` | 38.6 % | reported, tFAW bound 40 % |
+| Worst read wait under a saturating write stream, age cap 128 | `sched_write_stream_age_cap` | 160 cycles | age cap + 64 = 192, met |
+| Slot use, four merged layers, random 64-byte reads across the capacity, 64 outstanding, refresh on (reported only) | `perf_slot_use_merged4` | 38.7 % | reported, tFAW bound 40 % |
 | Same, random reads within one open row of each bank (reported only) | `perf_slot_use_merged4` | 100.0 % | reported |
 | Reads and writes held outstanding together in self-refresh | `queue_outstanding_64_64` | 64 reads, 64 writes | 64 and 64, met |
 | Commands issued later than the timing rules allow, in directed pairs of both organizations | `timing_exact_pairs` | 8 of 134 late | none late, missed |
 | Slot use, four independent layers, random 64-byte reads, 64 outstanding, refresh on | `perf_slot_use` | 89.2 % | at least 85 %, met |
+| Commands issued later than the timing rules allow, in directed pairs of both organizations | `timing_exact_pairs` | 6 of 134 late | none late, missed |
 
 With four merged layers every random read across the capacity needs an ACT
 to the one rank, so tFAW (four activates in 10 cycles) bounds slot use at
@@ -130,6 +132,7 @@ figures were the same before and after the two-stage scheduler was merged.
 | Copy reads of one column that a host writes every cycle during its copy | `sparing_restart_limit` | 0 at the PHY (the others are forwarded) | at most 5, met |
 | Sibling completions in a 14,000-cycle window while the other instance switches timing sets twice, commits a map and spares a row | `dual_sibling_throughput` | 4346, equal to the quiet run in all 14 bins, before the address-map assertion below | equal in every 1,000-cycle bin, met |
 | Switch overhead of the reconfigured instance in that run, set 0 to 1 and back | `dual_sibling_throughput` | 28 and 135 cycles | at most 300, met |
+figures were within 0.1 % of these before the two-stage scheduler was merged.
 
 The switch overhead is counted from the cycle after the `COMMIT.GO` write
 completes to the first ACT, RD or WR after SRX. The wait of a request is
@@ -381,6 +384,13 @@ every suite and are reported as `KNOWN`, not counted as failures.
   does not allow. The poison word itself now logs nothing, as specified. The
   case was not analysed. The scrubber also logs the address produced by the
   active map, not the spare row.
+- `sched_refresh_age_cap` fails: 89 polite refreshes of layer 0 go below a
+  debt of 6 to a bank with queued requests. No request waits longer than
+  `AGE_CAP` + 64 = 128 cycles in the same run.
+- `refresh_all_bank_mode` fails around all-bank refreshes: reads wait 202 and
+  writes 218 cycles against 192 with four independent layers, 284 and 304
+- `commit_sched_fields` fails: no power-down is entered in the idle gaps
+  after `PD_ENABLE` is committed with closed page and all-bank refresh.
 - Read latency with eight independent layers at half rate is 20 cycles beyond
   RL, because the burst's spread alone is 12 to 15 cycles. The target applies
   at full rate, where all four configurations meet it.
@@ -465,7 +475,7 @@ every suite and are reported as `KNOWN`, not counted as failures.
 - The bank engine is one cycle more conservative than the specification for
   write recovery and write-to-read, and applies tCCD across directions.
 - `timing_exact_pairs` fails: an ACT or PRE that follows a power-down exit
-  issues one cycle after tXP allows, seven times in both organizations, and
+  issues one cycle after tXP allows, five times in both organizations, and
   one PRE in the merged rank nine cycles after. Every other pair, write
   recovery, write-to-read and a WR after an RD under the rule that bursts keep
   their command order on the bus included, issues at its exact minimum.
