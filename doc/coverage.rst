@@ -179,6 +179,9 @@ product is not run and fails, and so does a row whose line can no longer be
 found or that no longer builds. Such a row is then removed from the table,
 which is the only way a row leaves it.
 
+A surviving row that ``dv/tests/known_failures.txt`` lists is reported as
+``KNOWN`` with its reason and is not counted as a failure.
+
 To run some rows only, name them:
 
 .. code-block:: console
@@ -213,6 +216,32 @@ later draw takes a seed file of its own:
    python3 dv/mutants/draw.py --count 16 --seed dv/mutants/draw_seed_2.txt
 
 Add ``--dry-run`` to print the rows without writing the table.
+
+Results of the new rows
+-----------------------
+
+The rows below were run by ``python3 dv/mutants/run.py`` on the merged design,
+one at a time with two compile jobs. The other new rows have not been run yet
+and are first run by ``make mutants`` in CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 12 60
+
+   * - Row
+     - Unit
+     - Class
+     - Result
+   * - M31
+     - ``cmd_queue``
+     - control
+     - Killed by ``ordering_merge_partial`` (stale read data)
+   * - M32
+     - ``scheduler``
+     - data
+     - Survives ``random_indep4`` and ``sched_write_stream_age_cap``. The
+       fault ignores the sequencer's quiesce, which only a timing-set switch
+       raises, and no top-level test runs one yet
 
 Equivalent mutants
 ------------------

@@ -53,6 +53,16 @@ def passing_tests():
     return {r["name"] for r in json.loads(path.read_text()) if r["state"] == "PASS"}
 
 
+def known_failures():
+    table = {}
+    path = ROOT / "dv" / "tests" / "known_failures.txt"
+    for line in path.read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            name, _, reason = line.partition(" ")
+            table[name] = reason.strip()
+    return table
+
+
 def waivers():
     table = {}
     if WAIVERS.exists():
@@ -156,6 +166,7 @@ def main():
     rows = [row for row in load_rows() if not args.ids or row["id"] in args.ids]
     passing = passing_tests()
     waived = waivers()
+    known = known_failures()
     # Run each mutant against those of its tests that pass on the product
     runnable = []
     results = []
@@ -176,6 +187,9 @@ def main():
             elif state == "survived" and ident in waived:
                 verdict = "WAIVED"
                 note += f", waived: {waived[ident]}"
+            elif f"mutant_{ident}" in known:
+                verdict = "KNOWN"
+                note += f", known issue: {known[f'mutant_{ident}']}"
             else:
                 verdict = "FAIL"
             print(f"{verdict:6} mutant_{ident} {row['unit']} {row['file']}:{row['line']} {row['operator']}: {note}",

@@ -100,10 +100,22 @@ level. The sequencer's unit test measures its own switch overhead at 6 to 67
 cycles beyond tCKESR and tXS against its own models of the neighbouring
 units.
 
-`make coverage` measures 99.2 % of the design's lines (3,469 of 3,497) and
+`make coverage` measured 99.2 % of the design's lines (3,469 of 3,497) and
 97.0 % of its branches (8,933 of 9,213) over the unit tests and the top-level
 suite, against a target of 90 % for each. Of the 59 cover points of the test
-plan, 54 are hit. The five that are not are listed below.
+plan, 54 were hit, and the five that were not are listed below. These figures
+come from the design before the two-stage scheduler and the queue rework were
+merged, and they have not been measured again since.
+
+`make mutants` settles M05 and M27 by eqy proofs of equivalence, which took
+20.5 and 4.5 minutes with two jobs on a shared machine. Every other row builds
+the top-level testbench again for its copy. The first build of the merged
+testbench took 21 minutes with two compile jobs on that machine, and a mutant
+build whose testbench objects were already in the compiler cache took about
+2.5 minutes. The top-level suite itself runs in about 4 minutes with two tests
+at a time. Of the new rows M31 to M46, M31 is killed by
+`ordering_merge_partial`, M32 survives its two top-level tests, and the rest
+have not been run yet.
 
 `make formal` runs bounded checks from reset: slot exclusivity of the slot
 engine at two layers in both organizations and both rates (72 cycles deep) and
@@ -184,9 +196,13 @@ every suite and are reported as `KNOWN`, not counted as failures.
   points, so `make coverage` does not measure them.
 - The queue is about 177,000 cells at full size, three times the plan's
   estimate, and the slot engine about 129,000.
-- CI takes longer than the ten-minute aim, mostly in the scheduler and
-  slot-engine unit tests and the testbench builds, and every mutant now
-  rebuilds the top-level testbench for its top-level test.
+- CI takes longer than the half-hour aim. Every mutant rebuilds the
+  top-level testbench, and the proof of M05 alone takes about 20 minutes. The
+  coverage stage was not timed on the merged design.
+- Mutant M32 (the scheduler ignores the sequencer's quiesce) survives
+  `random_indep4` and `sched_write_stream_age_cap`. Only a timing-set switch
+  raises that quiesce, and no top-level test runs one yet. Its unit test has
+  not been tried on it.
 - The two survivors of the first draw (M05, M27) change the reset value of a
   flag that is never read before it is loaded. `make mutants` now proves both
   equivalent with eqy, so no row is waived. The proof of M05 reads the queue
