@@ -242,6 +242,14 @@ and are first run by ``make mutants`` in CI.
      - Survives ``random_indep4`` and ``sched_write_stream_age_cap``. The
        fault ignores the sequencer's quiesce, which only a timing-set switch
        raises, and no top-level test runs one yet
+   * - M33
+     - ``cmd_queue``
+     - control
+     - Killed by ``ordering_merge_partial`` (stale read data)
+   * - M34
+     - ``scheduler``
+     - data
+     - Killed by ``random_indep4`` (checker assertion ``a_row1_parity``)
 
 Equivalent mutants
 ------------------

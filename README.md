@@ -113,9 +113,9 @@ the top-level testbench again for its copy. The first build of the merged
 testbench took 21 minutes with two compile jobs on that machine, and a mutant
 build whose testbench objects were already in the compiler cache took about
 2.5 minutes. The top-level suite itself runs in about 4 minutes with two tests
-at a time. Of the new rows M31 to M46, M31 is killed by
-`ordering_merge_partial`, M32 survives its two top-level tests, and the rest
-have not been run yet.
+at a time. Of the new rows M31 to M46, M31 and M33 are killed by
+`ordering_merge_partial` and M34 by `random_indep4`, M32 survives its two
+top-level tests, and M35 to M46 have not been run yet.
 
 `make formal` runs bounded checks from reset: slot exclusivity of the slot
 engine at two layers in both organizations and both rates (72 cycles deep) and
