@@ -50,8 +50,11 @@ set interfaces {
      period less the fan-out of the 64-entry bus."}
   {sched_queue_wr_closed* 0.1
     "The closed set of write entries is a scheduler register."}
-  {{bank_sched_*_ok* bank_sched_chan_ok*} 0.1
-    "The bank readiness vectors are registers in the bank engine."}
+  {{bank_sched_*_ok* bank_sched_chan_ok*} 0.45
+    "The bank engine decodes readiness combinationally from its timers, the active
+     timing set and the command in the issue register, for the cycle in which stage 2
+     uses it, and stage 1 of the scheduler registers it per entry. The bank engine
+     needs about 1,250 ps of the period."}
   {phy_slot_rd_beat* 0.45
     "The PHY interface passes the read lanes from its pins to the slot engine through
      one gate, so the driving side holds the pins' own 40 % and that gate. The slot

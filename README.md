@@ -146,7 +146,7 @@ whole in the synthesis of `lmc_top`.
 | `map_queue_req`, `map_queue_valid` | 10 % | Address-map output register, which feeds stage 2 directly on the idle fast path |
 | `queue_map_*_ready`, `queue_sched_*` | 10 % | Registers in the queue (per-direction ready and every field of the queue view) |
 | `sched_queue_wr_closed` | 10 % | Register in the scheduler |
-| `bank_sched_*_ok` | 10 % | Readiness registers in the bank engine |
+| `bank_sched_*_ok` | 45 % | Decoded combinationally in the bank engine from its timers, the timing set and the issue register, and registered per entry by stage 1 of the scheduler. The bank engine needs about 1,250 ps |
 | `phy_slot_rd_beat` | 45 % | Passed from the PHY pins through one gate in the PHY interface, and decoded and registered in the slot engine |
 | `slot_host_early_cpl` | 70 % | The last beat of a burst, decoded at the PHY pins and assembled into the line that the host port loads into its R register in the same cycle. The slot engine needs about 850 ps after the 40 % of the pins |
 | `slot_all_cpl`, `slot_scrub_addr` | 50 % | Assembled from the decoded capture register of the slot engine and loaded into the R register, the queue and the scrubber. The host port needs about 1,050 ps from the tag to the head of its read tags |
@@ -255,13 +255,26 @@ every suite and are reported as `KNOWN`, not counted as failures.
   leave no earlier than four cycles after the AR handshake. At half rate the
   independent organizations miss as the architecture predicts for eight
   layers.
-- Timing at 3.0 ns is not shown yet for the units that are being pipelined
-  (scheduler, queue, address map, bank engine and slot engine) or for
-  `lmc_top`. They have not been synthesized with the present constraints, and
-  the layouts of the host port, the bank engine, the slot engine, the
-  scheduler and the queue have not been run.
-- `make gls` has not been run on a synthesized `lmc_top`, because no netlist
-  of the top was available yet.
+- Timing at 3.0 ns is not shown yet for `lmc_top`, the scheduler, the queue,
+  the bank engine, the slot engine or the host port. On a machine loaded to
+  about 35 runnable jobs on 8 cores, the hierarchical full-size `lmc_top`
+  synthesis reached abc of the fifth bank layer when `make synth` stopped it at
+  its 90-minute limit (`LMC_FULL_TIMEOUT`), and the unit builds of these blocks
+  did not start or finish. The layouts of the host port, the bank engine, the
+  slot engine, the scheduler and the queue have not finished either.
+- The early read completion runs from the PHY read pins of `lmc_top` through
+  SECDED decode and line assembly into the R register in one cycle. With 40 %
+  of the period outside the block for the pins, about 850 ps in the slot
+  engine and about 1,050 ps in the host port, the budget adds up to about
+  3.1 ns, so the path is expected to miss 3.0 ns. It is reported as "PHY read
+  pins to the R register" once the top synthesis finishes.
+- `make gls` has not been run, because the reduced `lmc_top` (16+16 entries)
+  also ran past the 90-minute synthesis limit, so no netlist of the top exists
+  yet.
+- `lmc_phy_if` has 3,595 port bits, so its die is sized by the pins at 4 %
+  utilization. Its detailed route grew to 5.1 GB at 30 % of the first
+  iteration after 17 minutes and was stopped, so it has timing only up to
+  global route.
 - The queue accepts a request only while both queues keep a free entry, so the
   read and write queues are never full at the same time. This was seen in the
   queue's formal harness and not analysed further.
