@@ -170,23 +170,29 @@ at the pins of `lmc_top`.
 `make synth` gives these figures at WC, with slack in ps. Minutes are the
 elapsed time of the synthesis steps, which depends on the load of the machine.
 A unit not listed has not been synthesized with the present constraints. A
-commit written as `pnr@694a495+queue@74254bc+periph@26ebf5a` names an exported
-copy of those three branches merged.
+commit written as `pnr@32a62a1+sched@ff2f82f+queue@d7db6fc+periph@f3ae0a6`
+names an exported copy of those branches merged. The `lmc_bank_timing` netlist
+was synthesized on that copy and timed again with the constraints of commit
+c041f1a, which changed only the port budgets of the bank readiness.
 
 <!-- synth table begin -->
 | Unit | Entries | Commit | Cells | Worst slack | Failing endpoints | Register to register | Minutes | Worst path |
 |---|---|---|---|---|---|---|---|---|
-| `lmc_refresh_power` |  | pnr@694a495+queue@74254bc+periph@26ebf5a | 2,203 | +381 | 0 | +1,628 | 2 | init_all_done -> pwr_init_debt_clear (in2out, 5 levels) |
-| `lmc_phy_if` |  | pnr@694a495+queue@74254bc+periph@26ebf5a | 3,357 | +169 | 0 | +2,543 | 1 | g_rd_lane[0].rd_valid_q$_DFF_PN0_/QN -> phy_slot_rd_beat[146] (reg2out, 2 levels) |
-| `lmc_apb_cdc` |  | pnr@694a495+queue@74254bc+periph@26ebf5a | 346 | +1,655 | 0 | +2,760 | 1 | cdc_regs_req$_DFFE_PN0P_/QN -> cdc_regs_req (reg2out, 1 levels) |
-| `lmc_scrub` |  | pnr@694a495+queue@74254bc+periph@26ebf5a | 3,430 | +177 | 0 | +2,197 | 2 | state_q[0]$_DFF_PN1_/QN -> scrub_seq_idle (reg2out, 1 levels) |
-| `lmc_regs` |  | pnr@694a495+queue@74254bc+periph@26ebf5a | 16,349 | +107 | 0 | +1,991 | 8 | u_config.active_timing_sel_q$_DFFE_PN0P_/QN -> regs_all_cfg[682] (reg2out, 2 levels) |
-| `lmc_reconfig_seq` |  | pnr@694a495+queue@74254bc+periph@26ebf5a | 17,220 | +140 | 0 | +2,403 | 6 | map_seq_copy_ready -> seq_map_spare_wr[45] (in2out, 10 levels) |
+| `lmc_refresh_power` |  | pnr@932a61f+sched@ff2f82f+queue@d7db6fc+periph@f3ae0a6 | 2,203 | +381 | 0 | +1,628 | 1 | init_all_done -> pwr_init_debt_clear (in2out, 5 levels) |
+| `lmc_phy_if` |  | pnr@32a62a1+sched@ff2f82f+queue@d7db6fc+periph@f3ae0a6 | 2,070 | +109 | 0 | +2,562 | 1 | phy_rd_valid[0] -> phy_slot_rd_beat[146] (in2out, 1 levels) |
+| `lmc_apb_cdc` |  | pnr@932a61f+sched@ff2f82f+queue@d7db6fc+periph@f3ae0a6 | 346 | +1,655 | 0 | +2,760 | 0 | cdc_regs_req$_DFFE_PN0P_/QN -> cdc_regs_req (reg2out, 1 levels) |
+| `lmc_scrub` |  | pnr@932a61f+sched@ff2f82f+queue@d7db6fc+periph@f3ae0a6 | 3,430 | +177 | 0 | +2,197 | 0 | state_q[0]$_DFF_PN1_/QN -> scrub_seq_idle (reg2out, 1 levels) |
+| `lmc_regs` |  | pnr@932a61f+sched@ff2f82f+queue@d7db6fc+periph@f3ae0a6 | 16,349 | +107 | 0 | +1,991 | 2 | u_config.active_timing_sel_q$_DFFE_PN0P_/QN -> regs_all_cfg[682] (reg2out, 2 levels) |
+| `lmc_reconfig_seq` |  | pnr@932a61f+sched@ff2f82f+queue@d7db6fc+periph@f3ae0a6 | 17,220 | +140 | 0 | +2,403 | 2 | map_seq_copy_ready -> seq_map_spare_wr[45] (in2out, 10 levels) |
+| `lmc_addr_map` |  | pnr@32a62a1+sched@ff2f82f+queue@d7db6fc+periph@f3ae0a6 | 40,292 | +129 | 0 | +1,235 | 11 | map_queue_valid$_DFF_PN0_/QN -> map_queue_valid (reg2out, 1 levels) |
+| `lmc_axi_host` |  | pnr@32a62a1+sched@ff2f82f+queue@d7db6fc+periph@f3ae0a6 | 60,378 | -389 | 602 | +1,784 | 7 | u_read_split.burst_valid_q$_DFFE_PN0P_/QN -> host_seq_idle (reg2out, 11 levels) |
+| `lmc_bank_timing` |  | pnr@c041f1a+sched@ff2f82f+queue@d7db6fc+periph@f3ae0a6 | 81,411 | +110 | 0 | +2,090 | 16 | cfg[682] -> bank_sched_refpb_ok[112] (in2out, 19 levels) |
 <!-- synth table end -->
 
 The synthesis of the full-size `lmc_top` also gives the worst path of each
 combinational crossing between units, and the worst path that ends in each
-unit instance wherever it starts. It has not finished yet.
+unit instance wherever it starts. No run of it has finished yet (see Known
+issues), so both tables below are empty.
 
 <!-- crossing table begin -->
 <!-- crossing table end -->
@@ -218,15 +224,17 @@ utilization, or larger where the ports need more edge than that gives (about
 <!-- pnr table begin -->
 | Unit | Parameters | Commit | Cells | Cell area (um^2) | Setup WC | Setup BC | Hold WC | Hold BC | Unrouted nets | DRC | Check |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `lmc_refresh_power` |  | 9c1ae03 | 2,478 | 282 | +321 | +475 | +6 | +10 | 0 | 0 | passed |
+| `lmc_refresh_power` |  | pnr@32a62a1+sched@ff2f82f+queue@d7db6fc+periph@f3ae0a6 | 2,481 | 282 | +322 | +475 | +30 | +22 | 0 | 0 | passed |
+| `lmc_host_read_split` |  | pnr@9c75ea0+queue@74254bc+periph@26ebf5a | 1,284 | 157 | +32 | +394 | -1 | +8 | 0 | 0 | failed: hold at WC |
 <!-- pnr table end -->
 
-Slack is in ps. The `lmc_refresh_power` row is from an earlier commit with the
-same constraints. On pnr@694a495+queue@74254bc+periph@26ebf5a, `lmc_phy_if`
-reached global route with setup slack of +102 at WC and +205 at BC, and hold
-slack of +21 at WC and +18 at BC, and its detailed route had not finished.
-Every other layout unit has not been run to the end with the present
-constraints.
+Slack is in ps. `lmc_host_read_split` ran before the layout used a hold
+margin, and its reset removal missed by 0.8 ps at WC after detailed route.
+`lmc_phy_if` reached global route on pnr@694a495+queue@74254bc+periph@26ebf5a
+with setup slack of +102 at WC and +205 at BC, and hold slack of +21 at WC and
++18 at BC. `lmc_host_read_tags` missed setup by 109 ps after placement (see
+Known issues). Every other layout unit has not been run to the end with the
+present constraints.
 
 ## Known issues
 
@@ -255,13 +263,22 @@ every suite and are reported as `KNOWN`, not counted as failures.
   leave no earlier than four cycles after the AR handshake. At half rate the
   independent organizations miss as the architecture predicts for eight
   layers.
-- Timing at 3.0 ns is not shown yet for `lmc_top`, the scheduler, the queue,
-  the bank engine, the slot engine or the host port. On a machine loaded to
-  about 35 runnable jobs on 8 cores, the hierarchical full-size `lmc_top`
-  synthesis reached abc of the fifth bank layer when `make synth` stopped it at
-  its 90-minute limit (`LMC_FULL_TIMEOUT`), and the unit builds of these blocks
-  did not start or finish. The layouts of the host port, the bank engine, the
-  slot engine, the scheduler and the queue have not finished either.
+- Timing at 3.0 ns is not shown yet for `lmc_top`, the scheduler, the queue
+  or the slot engine. On a machine loaded to about 35 runnable jobs on 8 cores,
+  the hierarchical full-size `lmc_top` synthesis reached abc of the fifth bank
+  layer when `make synth` stopped it at its 90-minute limit
+  (`LMC_FULL_TIMEOUT`). A second run on the merged branches had mapped 88 of
+  its kept modules, up to the scheduler, after 65 minutes and was stopped.
+  The unit builds of the scheduler and the slot engine were stopped in abc and
+  the queue did not start. The layouts of the host port, the bank engine, the
+  slot engine, the scheduler and the queue have not finished.
+- `lmc_axi_host` misses 3.0 ns by 389 ps (`make synth`). `host_seq_idle` is
+  decoded combinationally from the read splitter and the write path (11
+  levels), while the constraints time the safe-point flags as registers. The
+  early completion into the read tags misses by 112 ps on the host side. In
+  the layout of `lmc_host_read_tags`, the ID lookup and tag write that follow
+  the AR handshake miss by 109 ps, because the path from the AXI pins through
+  the splitter into the tags needs about 3.06 ns.
 - The early read completion runs from the PHY read pins of `lmc_top` through
   SECDED decode and line assembly into the R register in one cycle. With 40 %
   of the period outside the block for the pins, about 850 ps in the slot
