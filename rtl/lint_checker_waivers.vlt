@@ -8,3 +8,9 @@ lint_off -rule UNUSEDSIGNAL -file "*_checker.sv" -match "Bits of *"
 // The design alone has no such use, which the design lint checks.
 lint_off -rule SYNCASYNCNET -file "*/lmc_top.sv" -match "*'lmc_top.core_rst_n'"
 lint_off -rule SYNCASYNCNET -file "*/lmc_top.sv" -match "*'lmc_top.apb_rst_n'"
+
+// A clock-seen flag takes its value at declaration because it records the
+// first clock edge and so cannot be cleared by the reset it qualifies. The
+// checkers are never synthesized.
+lint_off -rule PROCASSINIT -file "*_checker.sv" -match "*'clk_seen'"
+lint_off -rule PROCASSINIT -file "*_checker.sv" -match "*'pclk_seen'"
