@@ -169,6 +169,14 @@ every suite and are reported as `KNOWN`, not counted as failures.
 - Not yet covered by top-level tests, though built and covered by unit tests:
   the timing-set and rate switch, live row sparing, and two controllers on
   one APB bus. No coverage is collected yet.
+- The slang checks of the lint with checkers fail because the scrub
+  checker declares `state_q` as `logic [1:0]` while the scrubber's own
+  `state_q` is of the enum type `lmc_scrub_state_e`, and slang rejects the
+  mismatch in the bind. The checker port must take the enum type.
+- The clock-seen flags of the APB crossing, host port and register checkers
+  take their value at declaration and are then assigned procedurally. This is
+  waived in the checker lint because the flags record the first clock edge
+  and cannot be reset by the reset they qualify.
 - The address-map commit waits for four consecutive idle cycles of the host
   port, pipeline and queues rather than one exact empty signal.
 - The APB crossing resets its handshake flops with the AND of both resets, so
