@@ -81,4 +81,7 @@ module lmc_scrub_checker
 
 endmodule
 
-bind lmc_scrub lmc_scrub_checker u_checker (.*);
+bind lmc_scrub lmc_scrub_checker u_checker (
+    .*,
+    .state_q(2'(state_q))
+);
