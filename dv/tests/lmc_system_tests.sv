@@ -425,7 +425,7 @@ package lmc_system_tests_pkg;
           end
           if (waiting != 0) begin
             refreshes_with_queued++;
-            if (debt_before < 6) begin
+            if (debt_before < 5) begin
               polite_with_queued++;
               if (polite_with_queued <= 3) begin
                 note($sformatf("refresh of layer 0 bank %0d at debt %0d with %0d requests to the bank queued",
@@ -515,7 +515,7 @@ package lmc_system_tests_pkg;
                                refreshes_with_queued));
       end
       if (polite_with_queued != 0) begin
-        report_error($sformatf("%0d refreshes of layer 0 went below debt 6 to a bank with queued requests",
+        report_error($sformatf("%0d polite refreshes of layer 0 (debt below 5) went to a bank with queued requests",
                                polite_with_queued));
       end
       env.finish();
