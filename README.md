@@ -135,6 +135,12 @@ every suite and are reported as `KNOWN`, not counted as failures.
 - `refresh_all_bank_mode` fails around all-bank refreshes: reads wait 220 and
   writes 224 cycles against 192 with four independent layers, 286 and 342
   with four merged layers.
+- `commit_sched_fields` fails: no power-down entry after PD_ENABLE is
+  committed. With all-bank refresh under constant traffic no refresh is
+  polite, so the layers reach debt 5 together and serve their snapshots at the
+  same time. The channel then issues nothing for about 60 to 70 cycles at a time,
+  the queue does not drain in the 400-cycle idle gaps, and the idle time is
+  never reached.
 - `scrub_under_traffic` fails on the address-map checker assertion
   `a_internal_needs_room` since the per-direction queue ready was merged.
 - `scrub_poison_pattern` fails: a host read logs a CE event on a line that the
