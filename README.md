@@ -136,11 +136,12 @@ every suite and are reported as `KNOWN`, not counted as failures.
   writes 224 cycles against 192 with four independent layers, 286 and 342
   with four merged layers.
 - `commit_sched_fields` fails: no power-down entry after PD_ENABLE is
-  committed. With all-bank refresh under constant traffic no refresh is
-  polite, so the layers reach debt 5 together and serve their snapshots at the
-  same time. The channel then issues nothing for about 60 to 70 cycles at a time,
-  the queue does not drain in the 400-cycle idle gaps, and the idle time is
-  never reached.
+  committed, because the queue does not drain in the 400-cycle idle gaps.
+  With all-bank refresh under constant traffic no refresh is polite and
+  several layers are forced together. The direction then stays held for an
+  owed entry whose layer is in its refresh, while the due reads of the other
+  layers wait in their serve windows, and the channel issues nothing for
+  about 60 to 90 cycles at a time.
 - `scrub_under_traffic` fails on the address-map checker assertion
   `a_internal_needs_room` since the per-direction queue ready was merged.
 - `scrub_poison_pattern` fails: a host read logs a CE event on a line that the
