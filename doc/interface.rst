@@ -1724,13 +1724,8 @@ The scheduler enters write mode when the write-queue occupancy reaches
 ``SWITCH_AFTER`` column commands after an entry of the other direction passes
 the age cap or becomes due for a forced refresh (it is in the refresh's
 snapshot and would pass the age cap before the refresh ends). It then keeps
-the new direction until every such entry has had its column command or no
-longer counts. An entry that is due for a forced refresh counts only while
-the scheduler still serves that refresh's snapshot. Once the refresh starts
-to close its banks the entry cannot issue before the refresh ends, so it
-neither turns nor holds the direction.
-
-The patrol scrub walks the block
+the new direction until every such entry has had its column command. The
+patrol scrub walks the block
 addresses from 0 to ``2^CAPACITY_LOG2 - 1`` and wraps, issuing one read every
 ``INTERVAL`` cycles.
 

@@ -27,7 +27,6 @@ module lmc_sched_cand
     output logic           [       ENTRIES-1:0]                     hit_s0,
     output logic           [       ENTRIES-1:0]                     conflict_s0,
     output logic           [       ENTRIES-1:0]                     urgent_s0,
-    output logic           [       ENTRIES-1:0]                     turn_s0,
     output logic           [       ENTRIES-1:0]                     qos_s0,
     output logic           [       ENTRIES-1:0]                     odd_port_s0,
     output logic           [       ENTRIES-1:0]                     row_need_s0,
@@ -77,14 +76,6 @@ module lmc_sched_cand
       snap_join[i]     = forced_target[i] && queue_sched_ent[i].valid && !valid_q[i] && ref_join_s0[layer[i]];
       snap[i]          = forced_target[i] && (snap_q[i] || ref_rise_s0[layer[i]]);
       urgent_s0[i]     = queue_sched_ent[i].past_cap || (queue_sched_due[i] && snap[i]);
-    end
-  end
-
-  // Let a due entry turn the direction only while its layer serves the snapshot. Once the refresh closes the
-  // layer the entry cannot issue before tRFC, and holding the direction for it would stall the other direction.
-  always_comb begin
-    for (int i = 0; i < ENTRIES; i++) begin
-      turn_s0[i] = queue_sched_ent[i].past_cap || (queue_sched_due[i] && snap[i] && ref_serve_s0[layer[i]]);
     end
   end
 

@@ -11,10 +11,10 @@ module lmc_sched_mode
     input  lmc_sched_cfg_t                  sched_cfg,
     input  logic           [           6:0] queue_sched_wr_count,
     input  logic           [RD_ENTRIES-1:0] rd_read_type_s0,
-    input  logic           [RD_ENTRIES-1:0] rd_turn_s0,
+    input  logic           [RD_ENTRIES-1:0] rd_urgent_s0,
     input  logic           [WR_ENTRIES-1:0] wr_read_type_s0,
     input  logic           [WR_ENTRIES-1:0] wr_write_type_s0,
-    input  logic           [WR_ENTRIES-1:0] wr_turn_s0,
+    input  logic           [WR_ENTRIES-1:0] wr_urgent_s0,
     input  logic                            col_issue_s0,
     input  logic           [RD_ENTRIES-1:0] col_rd_sel_s0,
     input  logic           [WR_ENTRIES-1:0] col_wr_sel_s0,
@@ -42,8 +42,8 @@ module lmc_sched_mode
   assign switch_hold   = |rd_owed_q || |wr_owed_q;
   assign read_pending  = |rd_read_type_s0 || |wr_read_type_s0;
   assign write_pending = |wr_write_type_s0;
-  assign read_capped   = |(rd_turn_s0 & rd_read_type_s0) || |(wr_turn_s0 & wr_read_type_s0);
-  assign write_capped  = |(wr_turn_s0 & wr_write_type_s0);
+  assign read_capped   = |(rd_urgent_s0 & rd_read_type_s0) || |(wr_urgent_s0 & wr_read_type_s0);
+  assign write_capped  = |(wr_urgent_s0 & wr_write_type_s0);
 
   // Decide the next direction
   always_comb begin
@@ -61,15 +61,15 @@ module lmc_sched_mode
     mode_change_s0 = !switch_hold && (age_switch || mark_switch);
   end
 
-  // Owe a column to every entry that turned the direction, and keep the direction until all are picked or no
-  // longer urgent. Count only columns meanwhile, so that under overload each turn still carries several columns.
+  // Owe a column to every entry that was past the cap at an age switch, and keep the direction until all are
+  // picked. Count only columns meanwhile, so that under overload each turn still carries several columns.
   always_comb begin
     if (mode_change_s0 && age_switch) begin
-      rd_owed_d = mode_write_q ? (rd_turn_s0 & rd_read_type_s0) : '0;
-      wr_owed_d = mode_write_q ? (wr_turn_s0 & wr_read_type_s0) : (wr_turn_s0 & wr_write_type_s0);
+      rd_owed_d = mode_write_q ? (rd_urgent_s0 & rd_read_type_s0) : '0;
+      wr_owed_d = mode_write_q ? (wr_urgent_s0 & wr_read_type_s0) : (wr_urgent_s0 & wr_write_type_s0);
     end else begin
-      rd_owed_d = rd_owed_q & rd_turn_s0 & rd_read_type_s0 & ~(col_issue_s0 ? col_rd_sel_s0 : '0);
-      wr_owed_d = wr_owed_q & wr_turn_s0 & (mode_write_q ? wr_write_type_s0 : wr_read_type_s0) &
+      rd_owed_d = rd_owed_q & rd_read_type_s0 & ~(col_issue_s0 ? col_rd_sel_s0 : '0);
+      wr_owed_d = wr_owed_q & (mode_write_q ? wr_write_type_s0 : wr_read_type_s0) &
                   ~(col_issue_s0 ? col_wr_sel_s0 : '0);
     end
 

@@ -352,7 +352,6 @@ module lmc_scheduler
   logic [RD_ENTRIES-1:0]            rd_hit;
   logic [RD_ENTRIES-1:0]            rd_conflict;
   logic [RD_ENTRIES-1:0]            rd_urgent;
-  logic [RD_ENTRIES-1:0]            rd_turn;
   logic [RD_ENTRIES-1:0]            rd_qos;
   logic [RD_ENTRIES-1:0]            rd_odd_unused;
   logic [RD_ENTRIES-1:0]            rd_row_need;
@@ -365,7 +364,6 @@ module lmc_scheduler
   logic [WR_ENTRIES-1:0]            wr_hit;
   logic [WR_ENTRIES-1:0]            wr_conflict;
   logic [WR_ENTRIES-1:0]            wr_urgent;
-  logic [WR_ENTRIES-1:0]            wr_turn;
   logic [WR_ENTRIES-1:0]            wr_qos;
   logic [WR_ENTRIES-1:0]            wr_odd_unused;
   logic [WR_ENTRIES-1:0]            wr_row_need;
@@ -397,7 +395,6 @@ module lmc_scheduler
       .hit_s0         (rd_hit),
       .conflict_s0    (rd_conflict),
       .urgent_s0      (rd_urgent),
-      .turn_s0        (rd_turn),
       .qos_s0         (rd_qos),
       .odd_port_s0    (rd_odd_unused),
       .row_need_s0    (rd_row_need),
@@ -433,7 +430,6 @@ module lmc_scheduler
       .hit_s0         (wr_hit),
       .conflict_s0    (wr_conflict),
       .urgent_s0      (wr_urgent),
-      .turn_s0        (wr_turn),
       .qos_s0         (wr_qos),
       .odd_port_s0    (wr_odd_unused),
       .row_need_s0    (wr_row_need),
@@ -1104,10 +1100,10 @@ module lmc_scheduler
       .sched_cfg           (cfg.sched),
       .queue_sched_wr_count(queue_sched_wr_count),
       .rd_read_type_s0     (rd_read_type),
-      .rd_turn_s0          (rd_turn),
+      .rd_urgent_s0        (rd_urgent),
       .wr_read_type_s0     (wr_read_type),
       .wr_write_type_s0    (wr_write_type),
-      .wr_turn_s0          (wr_turn),
+      .wr_urgent_s0        (wr_urgent),
       .col_issue_s0        (col_issue_s0),
       .col_rd_sel_s0       (col_rd_sel),
       .col_wr_sel_s0       (col_wr_sel),

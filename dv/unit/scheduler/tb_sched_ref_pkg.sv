@@ -233,11 +233,6 @@ package tb_sched_ref_pkg;
       return e.past_cap || (e.due && in_snap(e));
     endfunction
 
-    // Urgency that may turn or hold the direction: a due entry counts only while its layer serves
-    function bit turns(ref_entry_t e);
-      return e.past_cap || (e.due && in_snap(e) && serve[layer_of(e.bank)]);
-    endfunction
-
     function int stage_rank(ref_entry_t e);
       return stage.exists(key(e)) ? stage[key(e)].rank : 0;
     endfunction
@@ -844,10 +839,10 @@ package tb_sched_ref_pkg;
           any_valid = 1;
           if (!ent[i].wq || ent[i].fill) begin
             read_pending = 1;
-            read_capped |= turns(ent[i]);
+            read_capped |= urgent(ent[i]);
           end else begin
             write_pending = 1;
-            write_capped |= turns(ent[i]);
+            write_capped |= urgent(ent[i]);
           end
         end
       end
@@ -875,9 +870,9 @@ package tb_sched_ref_pkg;
         bit new_dir;
         new_dir = !mode_write ? (ent[i].wq && !ent[i].fill) : (!ent[i].wq || ent[i].fill);
         if (mode_change && age_switch) begin
-          owed[i] = ent[i].valid && turns(ent[i]) && new_dir;
+          owed[i] = ent[i].valid && urgent(ent[i]) && new_dir;
         end else begin
-          owed[i] = owed[i] && turns(ent[i]) && in_dir(ent[i]) &&
+          owed[i] = owed[i] && in_dir(ent[i]) &&
               !(exp_pick.valid && exp_pick.entry == ent[i].index &&
                 ((exp_pick.src != LMC_SRC_READ) == ent[i].wq));
         end
