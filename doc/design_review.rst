@@ -156,8 +156,9 @@ tests are named as in the test list, unit tests by their unit.
        checker's assertions that a request passes only on another line and
        that the oldest goes by the second cycle its direction is ready,
        ``queue_held_direction`` (a write held behind a full write queue, reads
-       to other lines passing it and a read of its line waiting). The
-       top-level test of sparing with the write queue full is still owed
+       to other lines passing it and a read of its line waiting),
+       ``sparing_live`` (a row copied live while the write queue is full and
+       host writes go to columns not yet copied, no stale read)
    * - R16
      - Occupancy counters that move by one miss a cycle with two frees, drift
        upwards, and stall the port at 64 over an empty queue.
