@@ -107,10 +107,11 @@ point, with the tests that hit it. An unhit point fails unless it is listed in
 Results
 -------
 
-The table gives the figures that ``make coverage`` measured, and for each
-group of cover points the number of top-level tests that hit it and some of
-them. No unit test can hit a cover point, because the points are bound into
-``lmc_top``.
+The table gives the figures that ``make coverage`` measured on the design as
+it stands, and for each group of cover points the number of top-level tests
+that hit it and some of them. No unit test can hit a cover point, because the
+points are bound into ``lmc_top``. The two-instance test has no coverage build
+and is left out.
 
 .. list-table::
    :header-rows: 1
@@ -119,47 +120,52 @@ them. No unit test can hit a cover point, because the points are bound into
    * - Measure
      - Result
    * - Lines
-     - 99.2 % (3,469 of 3,497), target 90 %
+     - 99.1 % of 3,750, target 90 %
    * - Branches
-     - 97.0 % (8,933 of 9,213), target 90 %
+     - 98.2 % of 9,823, target 90 %
    * - Slot owners, independent, layers 0 to 3
-     - 30 to 32 tests
+     - 41 to 42 tests
    * - Slot owners, independent, layers 4 to 7
      - ``random_indep8``, and ``slot_turnaround_last_slot`` for layer 7
    * - Slot owners, merged, layers 0 to 3
-     - ``random_merged4``, ``random_merged4_half``, ``random_merged8``,
-       ``perf_read_latency``
+     - 6 tests
    * - Slot owners, merged, layers 4 to 7
      - ``random_merged8``
    * - Turnarounds, read to write (any gap, smallest gap, last slot)
-     - 32, 22 and 30 tests
+     - 43, 30 and 39 tests
    * - Turnarounds, write to read (any gap, last slot)
-     - 34 and 32 tests
+     - 45 and 42 tests
    * - ``c_turn_write_read_tight``
      - Not hit
    * - ``c_queues_both_full``
-     - Not hit
+     - ``queue_outstanding_64_64``
    * - ``c_forward_partial_write``, ``c_merge_open_entry``,
        ``c_fill_during_drain``
-     - 25, 27 and 21 tests, among them the ordering tests
+     - 30, 34 and 26 tests, among them the ordering tests
    * - Refresh debt -8 to +5
-     - 20 to 36 tests
+     - 15 to 49 tests
    * - Refresh debt +6, +7, +8
-     - ``refresh_temperature_rate`` for all three
+     - ``refresh_temperature_rate`` for all three, and two more tests for +6
    * - ``c_commit_fields``, ``c_commit_address_map``
-     - ``commit_sched_fields`` and two more, ``commit_addr_map``
-   * - ``c_commit_timing_switch``, ``c_commit_rate_switch``,
-       ``c_commit_spare_swap``
-     - Not hit
+     - 5 tests, ``commit_addr_map``
+   * - ``c_commit_rate_switch``
+     - ``switch_full_traffic``, ``reset_core_mid_switch``
+   * - ``c_commit_timing_switch``
+     - Not hit, because every switch test moves between set 0 at full rate
+       and set 1 at the half-rate point
+   * - ``c_commit_spare_swap``
+     - ``sparing_scrub_log``, ``sparing_restart_limit``,
+       ``counters_errors_interrupts``
    * - Error kinds DECERR, CE, UE, PHY, POISON
-     - 8, 4, 5, 3 and 2 tests
+     - 8, 6, 7, 4 and 4 tests
    * - Error kinds SCRUB_CE, SCRUB_UE
-     - ``scrub_under_traffic``
+     - ``scrub_under_traffic``, ``scrub_poison_pattern`` and two more
    * - ``c_reset_core_traffic``, ``c_reset_core_commit_pending``
-     - 11 and 8 tests, among them ``reset_core_mid_traffic``. A test that
+     - 17 and 11 tests, among them ``reset_core_mid_traffic``. A test that
        boots the controller again while requests are queued also hits them
    * - ``c_reset_apb_transfer``, ``c_reset_apb_core_traffic``
-     - 17 tests and ``reset_apb_mid_traffic``
+     - 21 tests, and ``reset_apb_mid_traffic`` with
+       ``reset_each_domain_first_cycle``
 
 Mutants
 =======
