@@ -226,9 +226,8 @@ Add ``--dry-run`` to print the rows without writing the table.
 Results of the new rows
 -----------------------
 
-The rows below were run by ``python3 dv/mutants/run.py`` on the merged design,
-one at a time with two compile jobs. The other new rows have not been run yet
-and are first run by ``make mutants`` in CI.
+The rows below were run by ``make mutants`` on the present design. The
+classes are those of the draw.
 
 .. list-table::
    :header-rows: 1
@@ -241,21 +240,67 @@ and are first run by ``make mutants`` in CI.
    * - M31
      - ``cmd_queue``
      - control
-     - Killed by ``ordering_merge_partial`` (stale read data)
+     - Killed by ``ordering_merge_partial``
    * - M32
      - ``scheduler``
      - data
-     - Survives ``random_indep4`` and ``sched_write_stream_age_cap``. The
-       fault ignores the sequencer's quiesce, which only a timing-set switch
-       raises, and no top-level test runs one yet
+     - Killed by ``switch_full_traffic``. The fault ignores the sequencer's quiesce, which only a timing-set switch raises
    * - M33
      - ``cmd_queue``
      - control
-     - Killed by ``ordering_merge_partial`` (stale read data)
+     - Killed by ``ordering_merge_partial``
    * - M34
      - ``scheduler``
      - data
-     - Killed by ``random_indep4`` (checker assertion ``a_row1_parity``)
+     - Killed by ``random_indep4`` (checker assertion)
+   * - M35
+     - ``cmd_queue``
+     - control
+     - Killed by ``ordering_merge_partial``
+   * - M36
+     - ``axi_host``
+     - control
+     - Killed by ``random_indep4``
+   * - M37
+     - ``axi_host``
+     - data
+     - Survives. RLAST stays high after the last beat while RVALID is low, which AXI allows and nothing checks
+   * - M38
+     - ``cmd_queue``
+     - control
+     - Survives. The scrub watch stays armed after the write-back is enqueued, and the next scrub read re-arms it before it is read
+   * - M39
+     - ``axi_host``
+     - control
+     - Killed by ``random_indep4``
+   * - M40
+     - ``scheduler``
+     - control
+     - Killed by ``sched_write_stream_age_cap``
+   * - M41
+     - ``axi_host``
+     - data
+     - Killed by ``random_indep4``
+   * - M42
+     - ``cmd_queue``
+     - control
+     - Killed by ``ordering_merge_partial``
+   * - M43
+     - ``addr_map``
+     - data
+     - Killed by the address map unit test after ``random_indep8`` and ``commit_addr_map`` passed
+   * - M44
+     - ``cmd_queue``
+     - data
+     - Killed by ``ordering_merge_partial``
+   * - M45
+     - ``regs``
+     - data
+     - Killed by ``error_log_overflow``
+   * - M46
+     - ``scheduler``
+     - data
+     - Survives, because the fault is equivalent: at ``serve_limit`` equal to 2 both forms load 0, and the comparison differs at no other value. Waived by reading
 
 Equivalent mutants
 ------------------

@@ -30,31 +30,45 @@ targets ASAP7 at 333 MHz.
 
 ## Features
 
-- AXI4 slave: INCR, WRAP and FIXED bursts of up to 256 beats, narrow and
-  unaligned transfers, early W data, per-ID read order through a 64-line read
-  buffer with an idle bypass, DECERR beyond the configured capacity.
+- AXI4 slave with 512-bit data: INCR, WRAP and FIXED bursts of up to 256
+  beats, narrow and unaligned transfers, early W data, per-ID read order
+  through a 64-line read buffer with an idle bypass, DECERR beyond the
+  configured capacity.
+- 64 reads and 64 writes outstanding at once. Each direction waits only for
+  an entry of its own queue, and a request of the other direction passes a
+  held one only on another line.
 - One request pipeline with a per-bit address map and a 32-entry row-sparing
   table, shared by host, scrub and copy requests.
+- First-ready first-come-first-served scheduling in two registered stages
+  from look-ahead bank and slot readiness, with an age cap, QoS classes, read
+  and write drain watermarks and an idle fast path for a read into an empty
+  channel.
 - Independent (one rank per layer) and merged (one rank across all layers)
   organizations for 2, 4 or 8 layers, at full rate (four beats a cycle) and
-  at the half-rate point (two beats a cycle), chosen at boot.
-- SECDED (72,64) per 64-bit word with poisoned codewords.
-- Two timing sets selected in one cycle, shadow registers committed at safe
-  points.
+  at the half-rate point (two beats a cycle), chosen at boot. The layers share
+  the 128-bit TSV bus in time slots.
+- SECDED (72,64) per 64-bit word with poisoned codewords, patrol scrub with
+  write-back, and an error log.
+- Per-bank and all-bank refresh with a debt of up to eight postponed or pulled
+  in refreshes, power-down and self-refresh.
+- Two timing sets switched in service through self-refresh, address-map
+  commits at an exact safe point, and live row sparing with a copy engine.
+- Counters, interrupts and every register behind an APB port on its own clock,
+  described in [sw/lmc_regs.h](sw/lmc_regs.h).
 
 The specification of every port, register and rule is
 [doc/interface.rst](doc/interface.rst). How the units divide the work is in
-[doc/microarchitecture.rst](doc/microarchitecture.rst), and the findings of
-the design review with their fixes are in
-[doc/design_review.rst](doc/design_review.rst). How coverage and the mutants are
-measured is in [doc/coverage.rst](doc/coverage.rst). Software sees the block through
-[sw/lmc_regs.h](sw/lmc_regs.h).
+[doc/microarchitecture.rst](doc/microarchitecture.rst), the findings of the
+design review with their fixes are in
+[doc/design_review.rst](doc/design_review.rst), and how coverage and the
+mutants are measured is in [doc/coverage.rst](doc/coverage.rst).
 
 ## Building and testing
 
-You need Verilator 5.052, slang, Yosys with `read_slang` and SymbiYosys on the
-`PATH`. The continuous-integration entry point runs every check and prints a
-closing `N passed, N failed` line:
+You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with
+eqy, and lcov on the `PATH`. The continuous-integration entry point installs
+the Debian packages it needs, runs every check and prints a closing
+`N passed, N failed` line:
 
 ```
 bash .ci/run
@@ -62,128 +76,158 @@ bash .ci/run
 
 It calls these targets, which you can also run alone. Lint and elaboration run
 beside the testbench builds, each unit testbench is built in the slot that then
-runs it, and the top-level tests start once their shared binary exists. Compiled
-objects are shared through ccache when it is installed.
+runs it, and the top-level tests start once their shared binary exists.
+Compiled objects are shared through ccache.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full-size and reduced builds, once on the design and once with its bound checkers (implicit nets are errors) |
-| `make test` | unit testbenches and the top-level tests of `dv/tests/list.txt` |
+| `make test` | unit testbenches of the scheduler, queue, slot engine, sequencer and the other units that have one, and the top-level tests of `dv/tests/list.txt` |
 | `make elab` | Yosys elaboration of the whole design, rejecting latches, loops and bad drivers |
 | `make coverage` | separate coverage builds of every testbench, line and branch figures of `rtl/` and the test plan's cover points |
-| `make mutants` | the deliberate faults of `dv/mutants/table.tsv` against their tests |
+| `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv` against their tests |
 | `make formal` | the SymbiYosys proofs, bounded checks and cover runs of `formal/` |
 
 Tests whose names begin with `dual_` run on a second testbench, built as
 `build/dual/Vtb`, in which two controllers share one APB bus with a select
-each and have their own AXI traffic and stack model.
+each and have their own AXI traffic and stack model. The stack model checks
+every command against the timing set active at that moment in every
+top-level test.
 
 To run some checks only, name them after the group, for example
-`python3 dv/run_suite.py test top_random_indep4 unit_regs`.
+`python3 dv/run_suite.py test top_random_indep4 unit_regs`. Checks that fail
+today are listed in `dv/tests/known_failures.txt` with their reason. They run
+in every suite and are reported as `KNOWN`, not counted as passed or failed.
 
 Outside CI, `make model` runs the Murphi ordering models (Debian package
-`rumur`), `make synth` the per-unit
-synthesis and timing at the ASAP7 slow corner, and `make pnr` the layout of a
-unit to global route (`LMC_UNITS` and `LMC_PNR_STOP` choose what runs).
-`rumur`) and `make formal` the SymbiYosys checks. The sign-off targets are
-described under "Synthesis and layout".
+`rumur`), and `make synth`, `make pnr` and `make gls` are described under
+"Synthesis and layout".
 
 ## Measured results
 
-Figures come from `make test` (the top-level tests named below, printed as
-`MEASURE` lines) with the default timing set 0.
+Figures come from `make test`, printed by the top-level tests named below as
+`MEASURE` lines, with the default timing set 0 unless the test says otherwise.
 
 | Target | Test | Measured | Requirement |
 |---|---|---|---|
-| Slot use, four independent layers, random 64-byte reads, 64 outstanding, refresh on | `perf_slot_use` | 88.6 % | at least 85 %, met |
-| Idle row-hit read latency beyond RL, four independent layers, full rate, from power-down | `perf_read_latency` | 9 cycles | at most 12, met |
-| Same, eight independent layers, full rate | `perf_read_latency` | 13 cycles | at most 12, missed |
-| Same, merged four and eight layers, full rate | `perf_read_latency` | 6 and 7 cycles | at most 12, met |
-| Same at half rate: independent 4 and 8, merged 4 and 8 (reported only) | `perf_read_latency` | 13, 21, 8, 10 cycles | reported |
-| Worst read wait under a saturating write stream, age cap 128 | `sched_write_stream_age_cap` | 160 cycles | age cap + 64 = 192, met |
-| Slot use, four independent layers, random 64-byte reads, 64 outstanding, refresh on | `perf_slot_use` | 89.8 % | at least 85 %, met |
 | Slot use, four independent layers, random 64-byte reads, 64 outstanding, refresh on | `perf_slot_use` | 90.3 % | at least 85 %, met |
-| Idle row-hit read latency beyond RL, four independent layers, full rate, from power-down | `perf_read_latency` | 8 cycles | at most 12, met |
-| Same, eight independent layers, full rate | `perf_read_latency` | 12 cycles | at most 12, met |
-| Same, merged four and eight layers, full rate | `perf_read_latency` | 5 and 6 cycles | at most 12, met |
-| Same at half rate: independent 4 and 8, merged 4 and 8 (reported only) | `perf_read_latency` | 12, 19, 7, 9 cycles | reported |
-| Worst read wait under a saturating write stream, age cap 128 | `sched_write_stream_age_cap` | 168 cycles | age cap + 64 = 192, met |
-| Slot use, four independent layers, random 64-byte reads, 64 outstanding, refresh on | `perf_slot_use` | 90.0 % | at least 85 %, met |
-| Same at half rate: independent 4 and 8, merged 4 and 8 (reported only) | `perf_read_latency` | 12, 20, 7, 9 cycles | reported |
+| Slot use, four merged layers, random 64-byte reads across the capacity | `perf_slot_use_merged4` | 38.7 % | reported, tFAW bounds it at 40 % |
+| Same, random reads within one open row of each bank | `perf_slot_use_merged4` | 100.0 % | reported |
+| Idle row-hit read latency beyond RL from power-down, full rate: independent 4 and 8, merged 4 and 8 layers | `perf_read_latency` | 8, 12, 5, 6 cycles | at most 12, met |
+| Same at half rate (reported only) | `perf_read_latency` | 12, 20, 7, 9 cycles | reported |
 | Worst read wait under a saturating write stream, age cap 128 | `sched_write_stream_age_cap` | 160 cycles | age cap + 64 = 192, met |
-| Slot use, four merged layers, random 64-byte reads across the capacity, 64 outstanding, refresh on (reported only) | `perf_slot_use_merged4` | 38.7 % | reported, tFAW bound 40 % |
-| Same, random reads within one open row of each bank (reported only) | `perf_slot_use_merged4` | 100.0 % | reported |
-| Reads and writes held outstanding together in self-refresh | `queue_outstanding_64_64` | 64 reads, 64 writes | 64 and 64, met |
-| Commands issued later than the timing rules allow, in directed pairs of both organizations | `timing_exact_pairs` | 8 of 134 late | none late, missed |
-| Slot use, four independent layers, random 64-byte reads, 64 outstanding, refresh on | `perf_slot_use` | 89.2 % | at least 85 %, met |
-| Commands issued later than the timing rules allow, in directed pairs of both organizations | `timing_exact_pairs` | 6 of 134 late | none late, missed |
-
-With four merged layers every random read across the capacity needs an ACT
-to the one rank, so tFAW (four activates in 10 cycles) bounds slot use at
-40 %. A lost cycle per column command would still allow 50 %, so that figure
-cannot show it. The second merged figure keeps the reads within one open row
-of each bank, where only the column command rate limits slot use. Both merged
-figures were the same before and after the two-stage scheduler was merged.
-| Timing-set and rate switch under random traffic with 64 outstanding, set 0 to 1 and back, overhead beyond tCKESR + tXS | `switch_full_traffic` | 31 and 37 cycles | at most 300, met |
-| Same, six switches committed with refresh owed and writes above the high watermark, default refresh rate | `switch_refresh_owed +temp_rate=0` | 32 to 175 cycles | at most 300, met |
-| Same, at the quarter refresh interval | `switch_refresh_owed` | first switch never completes | missed |
-| Longest wait of any request while a row is copied live, with the write queue full during the copy, age cap 256 | `sparing_live` | 394 cycles, before the address-map assertion below | age cap + 64 = 320, missed |
-| Switch overhead after three core resets that cut a switch short, set 0 to 1 and back | `reset_core_mid_switch` | 130 and 32 cycles | at most 300, met |
-| Copy reads of one column that a host writes every cycle during its copy | `sparing_restart_limit` | 0 at the PHY (the others are forwarded) | at most 5, met |
-| Sibling completions in a 14,000-cycle window while the other instance switches timing sets twice, commits a map and spares a row | `dual_sibling_throughput` | 4346, equal to the quiet run in all 14 bins, before the address-map assertion below | equal in every 1,000-cycle bin, met |
-| Switch overhead of the reconfigured instance in that run, set 0 to 1 and back | `dual_sibling_throughput` | 28 and 135 cycles | at most 300, met |
-figures were within 0.1 % of these before the two-stage scheduler was merged.
+| Worst wait of a request to the bank at the refresh pointer, age cap 64 | `sched_refresh_age_cap` | 78 cycles | age cap + 64 = 128, met |
+| Worst waits around all-bank refreshes, four independent and four merged layers | `refresh_all_bank_mode` | reads 202 and 284, writes 218 and 304 cycles | age cap + 64 = 192, missed |
+| Reads and writes outstanding together | `queue_outstanding_64_64` | 64 and 64 | 64 and 64, met |
+| Commands later than the timing rules allow, directed pairs in both organizations | `timing_exact_pairs` | 6 of 134 | none, missed |
+| Timing-set and rate switch under random traffic with 64 outstanding, set 0 to 1 and back, overhead beyond tCKESR + tXS | `switch_full_traffic` | 83 and 37 cycles | at most 300, met |
+| Same after core resets that cut a switch short | `reset_core_mid_switch` | 55 and 124 cycles | at most 300, met |
+| Timing-set switches committed with refresh owed and writes above the drain watermark, quarter refresh interval | `switch_refresh_owed` | the first switch never completes | at most 300, missed |
+| Longest wait of any request while a row is copied live, write queue full during the copy, age cap 256 | `sparing_live` | 427 cycles | age cap + 64 = 320, missed |
+| Copy reads of one column that a host writes every cycle during its copy | `sparing_restart_limit` | 0 reach the PHY, the copy completes | at most 5, met |
+| Sibling completions in 14 bins of 1,000 cycles while the other controller switches timing sets twice, commits a map and spares a row | `dual_sibling_throughput` | 4,418, equal to the quiet run in every bin | equal, met |
+| Switch overhead of the reconfigured controller in that run | `dual_sibling_throughput` | 31 and 55 cycles | at most 300, met |
 
 The switch overhead is counted from the cycle after the `COMMIT.GO` write
 completes to the first ACT, RD or WR after SRX. The wait of a request is
 counted to the first column command of its direction to its line after its
-handshake, or to its first R beat when it is forwarded. Copy commands to the
-spared row can close the wait of a host request to the same line early, so
-the `sparing_live` figure is exact only for the other rows.
-`make coverage` measures 99.2 % of the design's lines (3,469 of 3,497) and
-`make coverage` measured 99.2 % of the design's lines (3,469 of 3,497) and
-97.0 % of its branches (8,933 of 9,213) over the unit tests and the top-level
-suite, against a target of 90 % for each. Of the 59 cover points of the test
-plan, 54 were hit, and the five that were not are listed below. These figures
-come from the design before the two-stage scheduler and the queue rework were
-merged, and they have not been measured again since.
+handshake, or to its first R beat when it is forwarded. With four merged
+layers every random read needs an ACT to the one rank, so tFAW (four
+activates in 10 cycles) bounds slot use at 40 %. The row-hit figure is limited
+only by the column command rate, so a lost cycle per column command would show
+there. Both merged figures were the same before and after the two-stage
+scheduler.
 
-`make mutants` settles M05 and M27 by eqy proofs of equivalence, which took
-20.5 and 4.5 minutes with two jobs on a shared machine. Every other row builds
-the top-level testbench again for its copy. The first build of the merged
-testbench took 21 minutes with two compile jobs on that machine, and a mutant
-build whose testbench objects were already in the compiler cache took about
-2.5 minutes. The top-level suite itself runs in about 4 minutes with two tests
-at a time. Of the new rows M31 to M46, M31 and M33 are killed by
-`ordering_merge_partial` and M34 by `random_indep4`, M32 survives its two
-top-level tests, and M35 to M46 have not been run yet.
+## Coverage and mutants
 
-`make formal` runs bounded checks from reset: slot exclusivity of the slot
-engine at two layers in both organizations and both rates (72 cycles deep) and
-queue conservation at two read and two write entries (24 cycles deep), each
-with a cover run that reaches every cover point. No check is an unbounded
-proof yet. The commit point has its own proof and cover run.
+`make coverage` measures 99.1 % of the design's lines (of 3,750) and 98.2 % of
+its branches (of 9,823) over the unit tests and the top-level suite, against a
+target of 90 % for each. Checkers and cover modules are excluded, each with
+its reason in `dv/coverage/exclusions.vlt`. Of the 59 cover points of the test
+plan, 57 are hit. `c_turn_write_read_tight` (a read beat exactly G_wr slots
+after a write beat) and `c_commit_timing_switch` (a timing-set switch that
+keeps the rate) are not. The points and the tests that hit them are listed in
+[doc/coverage.rst](doc/coverage.rst).
+
+The rows of `dv/mutants/table.tsv` are deliberate test bugs, each applied by
+`make mutants` to a copy of the design and run against its tests, top-level
+tests first. The last `make mutants` ran the 43 rows of the present table: M05 and M27
+are proved equivalent with eqy, 30 rows are killed by a top-level test and 6
+more by a unit test after their top-level tests passed. M37 and M38 survive
+and are listed below. M02 could not be applied in that run, because its line
+number was out of date. With the line corrected it was run alone and killed
+by `random_indep4`. M46 survives because it is equivalent by reading: at `serve_limit` equal to 2 both forms of its comparison load 0, and they differ at no other value. It is the one row waived without a proof.
+
+## Formal verification
+
+`make formal` runs every SymbiYosys file in `formal/` at two layers of two
+banks and prints one result line per run. A proof is an unbounded result of
+abc pdr or of k-induction with smtbmc. A bounded check starts from reset and
+holds only up to its depth. Each harness also has a cover run that must reach
+every cover point. A run that fails, ends undecided or passes the time limit
+(`FORMAL_TIMEOUT`, 600 s) counts as failed. The times below come from one `make formal` of the present tree with four
+jobs, on a machine that was running the mutant suite beside it. All 20 runs
+passed.
+
+| Property | Runs | Engine | Result | Time |
+|---|---|---|---|---|
+| Slot exclusivity: bursts admitted by the slot engine never share a lane, every beat lies in a slot of its own layer, and the direction gaps hold | `slot_exclusive`, `_half`, `_merged`, `_merged_half` | abc pdr | proved | 12 to 31 s each |
+| Column rule of the scheduler at 2+2 entries: a column command goes only to a layer that the slot engine admitted two cycles before, and back-to-back column commands keep their direction and change layer (merged, never back to back at half rate) | `sched_column_rule` | abc pdr | proved | 59 s |
+| The slot engine drives write lanes and expects read beats exactly where the reference placement puts them | `slot_placement`, `_half`, `_merged`, `_merged_half` | abc bmc3 | bounded, 72 cycles | 134 to 234 s each |
+| Queue conservation at 2+2 entries: every accepted read is in exactly one place until it issues or is forwarded, a write is never lost or issued twice, occupancy counts match | `queue_conservation` | smtbmc yices, k-induction over 8 cycles | proved | 36 s |
+| Commit point of the sequencer: an apply lasts one cycle, only while a commit is pending and only at the safe point of its groups | `commit` | abc pdr | proved | 4 s |
+| Shadow commit of the register block: the map, policy and select groups change only at the edge after an apply or `INIT.START`, each changed group takes its shadow there and the others keep their value, and a timing set changes only at `COMMIT.GO` while inactive | `commit_config` | smtbmc yices, k-induction | proved | 5 s |
+
+The slot harnesses take the scheduler's column rule as an assumption, and
+`sched_column_rule` proves that rule on `lmc_scheduler` with free queue,
+bank and slot inputs. Those inputs are constrained only by the queue's
+contract that an entry keeps its address and fill flag while it stays valid
+and that the age matrix orders every pair of valid entries. The queue proof
+asserts the fill flag part. The slot proofs cover the
+engine's admission, that is, the lanes that the reference placement gives
+every admitted burst. Whether the engine then drives and expects its beats in
+exactly those lanes is the bounded `slot_placement` check.
+
+The queue proof needs invariants beside the conservation properties, because
+induction may start from any state in which the assertions hold. They are
+asserted in `lmc_queue_formal` and proved with the rest:
+
+- A selected read or write entry is the one in the issue register. A
+  selected or issued write needs no fill, waits for no older entry and holds
+  no fill line.
+- Pin and read-wait counts equal the read entries that cause them, and no
+  read waits on a free, selected or issued write entry.
+- A live write entry that is not the newest of its line has a live
+  successor waiting for it, and an entry waits only behind a live entry of
+  its own line.
+- The scheduler view of every entry matches its flags.
+- A busy fill line belongs to a live entry, and a line waits for its fill
+  data exactly while its fill read is picked, issued or outstanding.
+- The forward queue fills from its head, and a waiting mirror half is a
+  plain write.
+
+The commit point is proved in two harnesses that rely on each other. The
+sequencer harness assumes that a pending commit is held until its apply and
+that the timing sets keep their rates while a commit is pending or a switch
+runs, which `commit_config` proves. `commit_config` assumes that the
+sequencer applies only while a commit is pending and never in two cycles in
+a row, which `commit` proves.
+
+The same properties run as concurrent assertions in every Verilator test
+that contains the unit, in `lmc_slot_engine_checker`,
+`lmc_scheduler_checker` (the column rule, `a_col_back_to_back` and
+`a_col_admitted`), `lmc_cmd_queue_checker` (with the queue invariants above
+that can be seen from the queue's own signals), `lmc_reconfig_seq_checker`
+and `lmc_regs_checker`.
 
 ## Synthesis and layout
 
-| Unit | Entries | Cells | Worst slack | Register to register | Worst path |
-|---|---|---|---|---|---|
-| `lmc_slot_engine` | | 127,776 | -261 | +1,482 | read beat input to `slot_all_cpl` |
-| `lmc_cmd_queue` | 64+64 | 176,772 | -888 | +609 | `map_queue_req` to `queue_sched_wr_ent` |
-| `lmc_scheduler` | 16+16 | 44,672 | -1,844 | +308 | entry inputs to `sched_queue_pick`, 49 levels |
-| `lmc_addr_map` | | 29,303 | -847 | +1,516 | `cfg` to `map_host_rd_ready`, 27 levels |
-| `lmc_bank_timing` | | 80,852 | +898 | +2,105 | |
-| `lmc_axi_host` | | 59,380 | +473 | +1,764 | |
-| `lmc_reconfig_seq` | | 17,125 | +104 | +2,400 | |
-| `lmc_regs` | | 16,349 | +999 | +1,991 | |
-| `lmc_scrub` | | 5,201 | +1,145 | +2,167 | |
-| `lmc_phy_if` | | 3,421 | +215 | +2,548 | |
-| `lmc_refresh_power` | | 2,175 | +419 | +1,659 | |
 Synthesis and layout use the stock OpenROAD flow on ASAP7, with one flow
 configuration (`syn/config.mk`) and one constraint file
 (`syn/constraints.sdc`) for every block. You need OpenROAD-flow-scripts with
 `FLOW_HOME` naming its `flow` folder, Icarus Verilog and Verilator. Each
-target writes under `build/` and prints its progress as it runs.
+target writes under `build/` and prints its progress as it runs. None of them
+runs in CI, because together they take hours.
 
 | Target | What it runs |
 |---|---|
@@ -244,37 +288,78 @@ is timed whole with the same constraint file, so a path between units is timed
 from its launching to its capturing register and the port budgets apply only
 at the pins of `lmc_top`.
 
-`make synth` gives these figures at WC, with slack in ps. Minutes are the
-elapsed time of the synthesis steps, which depends on the load of the machine.
-A unit not listed has not been synthesized with the present constraints. A
-commit written as `pnr@32a62a1+sched@ff2f82f+queue@d7db6fc+periph@f3ae0a6`
-names an exported copy of those branches merged. The `lmc_bank_timing` netlist
-was synthesized on that copy and timed again with the constraints of commit
-c041f1a, which changed only the port budgets of the bank readiness.
+`make synth` gives these figures at WC, with slack in ps, on commit 6dded72,
+whose design files are those of the present tree. Minutes are the elapsed
+time of the synthesis steps, which depends on the load of the machine.
 
 <!-- synth table begin -->
 | Unit | Entries | Commit | Cells | Worst slack | Failing endpoints | Register to register | Minutes | Worst path |
 |---|---|---|---|---|---|---|---|---|
-| `lmc_refresh_power` |  | pnr@932a61f+sched@ff2f82f+queue@d7db6fc+periph@f3ae0a6 | 2,203 | +381 | 0 | +1,628 | 1 | init_all_done -> pwr_init_debt_clear (in2out, 5 levels) |
-| `lmc_phy_if` |  | pnr@32a62a1+sched@ff2f82f+queue@d7db6fc+periph@f3ae0a6 | 2,070 | +109 | 0 | +2,562 | 1 | phy_rd_valid[0] -> phy_slot_rd_beat[146] (in2out, 1 levels) |
-| `lmc_apb_cdc` |  | pnr@932a61f+sched@ff2f82f+queue@d7db6fc+periph@f3ae0a6 | 346 | +1,655 | 0 | +2,760 | 0 | cdc_regs_req$_DFFE_PN0P_/QN -> cdc_regs_req (reg2out, 1 levels) |
-| `lmc_scrub` |  | pnr@932a61f+sched@ff2f82f+queue@d7db6fc+periph@f3ae0a6 | 3,430 | +177 | 0 | +2,197 | 0 | state_q[0]$_DFF_PN1_/QN -> scrub_seq_idle (reg2out, 1 levels) |
-| `lmc_regs` |  | pnr@932a61f+sched@ff2f82f+queue@d7db6fc+periph@f3ae0a6 | 16,349 | +107 | 0 | +1,991 | 2 | u_config.active_timing_sel_q$_DFFE_PN0P_/QN -> regs_all_cfg[682] (reg2out, 2 levels) |
-| `lmc_reconfig_seq` |  | pnr@932a61f+sched@ff2f82f+queue@d7db6fc+periph@f3ae0a6 | 17,220 | +140 | 0 | +2,403 | 2 | map_seq_copy_ready -> seq_map_spare_wr[45] (in2out, 10 levels) |
-| `lmc_addr_map` |  | pnr@32a62a1+sched@ff2f82f+queue@d7db6fc+periph@f3ae0a6 | 40,292 | +129 | 0 | +1,235 | 11 | map_queue_valid$_DFF_PN0_/QN -> map_queue_valid (reg2out, 1 levels) |
-| `lmc_axi_host` |  | pnr@32a62a1+sched@ff2f82f+queue@d7db6fc+periph@f3ae0a6 | 60,378 | -389 | 602 | +1,784 | 7 | u_read_split.burst_valid_q$_DFFE_PN0P_/QN -> host_seq_idle (reg2out, 11 levels) |
-| `lmc_bank_timing` |  | pnr@c041f1a+sched@ff2f82f+queue@d7db6fc+periph@f3ae0a6 | 81,411 | +110 | 0 | +2,090 | 16 | cfg[682] -> bank_sched_refpb_ok[112] (in2out, 19 levels) |
+| `lmc_refresh_power` |  | 6dded72 | 2,203 | +381 | 0 | +1,628 | 1 | init_all_done -> pwr_init_debt_clear (in2out, 5 levels) |
+| `lmc_phy_if` |  | 6dded72 | 2,070 | +109 | 0 | +2,562 | 1 | phy_rd_valid[0] -> phy_slot_rd_beat[146] (in2out, 1 levels) |
+| `lmc_apb_cdc` |  | 6dded72 | 346 | +1,655 | 0 | +2,760 | 0 | cdc_regs_req$_DFFE_PN0P_/QN -> cdc_regs_req (reg2out, 1 levels) |
+| `lmc_scrub` |  | 6dded72 | 3,430 | +177 | 0 | +2,197 | 0 | state_q[0]$_DFF_PN1_/QN -> scrub_seq_idle (reg2out, 1 levels) |
+| `lmc_regs` |  | 6dded72 | 16,349 | +107 | 0 | +1,991 | 2 | u_config.active_timing_sel_q$_DFFE_PN0P_/QN -> regs_all_cfg[682] (reg2out, 2 levels) |
+| `lmc_reconfig_seq` |  | 6dded72 | 17,220 | +140 | 0 | +2,403 | 1 | map_seq_copy_ready -> seq_map_spare_wr[45] (in2out, 10 levels) |
+| `lmc_addr_map` |  | 6dded72 | 40,292 | +129 | 0 | +1,235 | 8 | map_queue_valid$_DFF_PN0_/QN -> map_queue_valid (reg2out, 1 levels) |
+| `lmc_axi_host` |  | 6dded72 | 60,378 | -389 | 602 | +1,784 | 4 | u_read_split.burst_valid_q$_DFFE_PN0P_/QN -> host_seq_idle (reg2out, 11 levels) |
+| `lmc_bank_timing` |  | 6dded72 | 81,411 | +110 | 0 | +2,090 | 15 | cfg[682] -> bank_sched_refpb_ok[112] (in2out, 19 levels) |
+| `lmc_slot_engine` |  | 6dded72 | 150,129 | -158 | 46 | +1,690 | 19 | phy_slot_rd_beat[535] -> slot_host_early_cpl[526] (in2out, 20 levels) |
+| `lmc_cmd_queue` | 64+64 | 6dded72 | 193,794 | +69 | 0 | +1,163 | 68 | queue_regs_rd_count[3]$_DFF_PN0_/QN -> queue_sched_rd_count[3] (reg2out, 2 levels) |
+| `lmc_top` | 64+64 | 6dded72 | 807,147 | -1,605 | 2465 | -832 | 91 | phy_rate_ack -> u_scheduler/u_page/col_hold_s0[125]$_DFFE_PN0P_/D (in2reg, 73 levels) |
 <!-- synth table end -->
 
-The synthesis of the full-size `lmc_top` also gives the worst path of each
-combinational crossing between units, and the worst path that ends in each
-unit instance wherever it starts. No run of it has finished yet (see Known
-issues), so both tables below are empty.
+`lmc_top` misses 3.0 ns at full size by 1,605 ps, and by 832 ps from register
+to register, on 2,465 endpoints. Every failing endpoint lies in the scheduler
+or the queue. The worst paths run from the bank readiness and the queue view
+into the scheduler's registers (73 and 66 levels), from the issue register
+into the queue's pin counts (67 levels), and from the PHY's `phy_rate_ack`
+input, which arrives with 40 % of the period already spent outside the block.
+The synthesis of `lmc_scheduler` alone at 64+64 entries was still
+in abc after two hours and has no row. `lmc_axi_host` and `lmc_slot_engine`
+miss in their own synthesis only on paths between their ports, which the
+budgets split. Within `lmc_top` the host port has +259 ps and the slot
+engine +1,147 ps, and the early completion from the PHY read pins to the R
+register has +808 ps.
+
+The first table below gives the worst path of each combinational crossing
+between units in the synthesis of `lmc_top`.
 
 <!-- crossing table begin -->
+| Path | Slack | Levels | Startpoint | Endpoint |
+|---|---|---|---|---|
+| stage-2 issue to the queue | -414 | 67 | `u_scheduler/sched_all_cmd[4]$_DFF_PN0_/QN` | `u_cmd_queue/u_wr_entries/wr_pin_count[111]$_DFFE_PN0P_/D` |
+| stage-2 issue to the bank engine | +1,448 | 28 | `u_scheduler/sched_all_cmd[69]$_DFF_PN0_/QN` | `u_bank_timing/bank_all_closed$_DFF_PN0_/D` |
+| stage-2 issue to the slot engine | +1,568 | 25 | `u_scheduler/sched_all_cmd[6]$_DFF_PN0_/QN` | `u_slot_engine/layer_last_q[27]$_DFF_PN1_/D` |
+| idle fast path | +911 | 41 | `u_addr_map/map_queue_req[633]$_DFFE_PP_/Q` | `u_scheduler/u_page/col_hold_s0[97]$_DFFE_PN0P_/D` |
+| queue view to stage 1 | -227 | 66 | `u_cmd_queue/u_rd_entries/rd_view_valid[54]$_DFF_PN0_/QN` | `u_scheduler/u_page/col_hold_s0[125]$_DFFE_PN0P_/D` |
+| bank readiness to the scheduler | -514 | 73 | `u_bank_timing/bank_pwr_selfrefresh$_DFFE_PN0P_/QN` | `u_scheduler/u_page/col_hold_s0[125]$_DFFE_PN0P_/D` |
+| PHY read pins to the R register | +808 | 22 | `phy_rd_data[108]` | `u_axi_host.u_read_data/axi_rresp[1]$_DFFE_PP_/D` |
+| PHY read pins to the read capture | +1,147 | 14 | `phy_rd_data[73]` | `u_slot_engine/u_read/capture_decoded_q[131]$_DFFE_PP_/D` |
+| read completion to the R register | +767 | 50 | `u_slot_engine/slot_base_q[0]$_DFF_PN0_/QN` | `u_axi_host.u_read_tags/head_q[12]$_DFFE_PN0P_/D` |
+| read completion to the queue | +1,441 | 30 | `u_slot_engine/u_read/read_expect[2]$_DFF_PN0_/QN` | `u_cmd_queue/queue_seq_empty$_DFF_PN1_/D` |
 <!-- crossing table end -->
 
+The second table gives the worst path that ends in each unit instance,
+wherever it starts.
+
 <!-- top unit table begin -->
+| Unit instance | Slack | Levels | Startpoint | Endpoint |
+|---|---|---|---|---|
+| u_addr_map | +880 | 38 | `u_regs/u_config/regs_all_cfg[958]$_DFFE_PN0P_/QN` | `u_addr_map/map_queue_req[644]$_DFFE_PP_/D` |
+| u_apb_cdc | +2,748 | 5 | `apb_psel` | `u_apb_cdc.cdc_regs_wdata[10]$_DFFE_PP_/D` |
+| u_apb_rst_sync | +4,871 | 1 | `u_apb_rst_sync.meta$_DFF_PN0_/QN` | `u_apb_rst_sync.q$_DFF_PN0_/D` |
+| u_axi_host | +259 | 59 | `u_regs/u_config/active_timing_sel_q$_DFFE_PN0P_/QN` | `u_axi_host.u_read_tags/head_q[12]$_DFFE_PN0P_/D` |
+| u_bank_timing | +1,398 | 25 | `u_regs/u_config/regs_all_cfg[958]$_DFFE_PN0P_/QN` | `u_bank_timing/bank_all_closed$_DFF_PN0_/D` |
+| u_cmd_queue | -1,387 | 74 | `phy_rate_ack` | `u_cmd_queue/u_wr_entries/wr_pin_count[111]$_DFFE_PN0P_/D` |
+| u_core_rst_sync | +2,871 | 1 | `u_core_rst_sync.meta$_DFF_PN0_/QN` | `u_core_rst_sync.q$_DFF_PN0_/D` |
+| u_phy_if | +930 | 21 | `phy_rate_ack` | `u_phy_if.phy_train_req$_DFFE_PN0P_/D` |
+| u_reconfig_seq | +791 | 22 | `phy_rate_ack` | `u_reconfig_seq/seq_pwr_block$_DFFE_PN0P_/D` |
+| u_refresh_power | +822 | 24 | `phy_rate_ack` | `u_refresh_power/state_q[0]$_DFFE_PN0P_/D` |
+| u_regs | +1,849 | 20 | `u_regs/sel_q[29]$_DFFE_PN0P_/QN` | `u_regs/u_counters/slot_data_q[125]$_DFFE_PN0P_/D` |
+| u_scheduler | -1,605 | 73 | `phy_rate_ack` | `u_scheduler/u_page/col_hold_s0[125]$_DFFE_PN0P_/D` |
+| u_scrub | +1,798 | 23 | `u_regs/u_config/regs_all_cfg[958]$_DFFE_PN0P_/QN` | `u_scrub/block_q[2]$_DFFE_PN0P_/D` |
+| u_slot_engine | +1,147 | 14 | `phy_rd_data[73]` | `u_slot_engine/u_read/capture_decoded_q[131]$_DFFE_PP_/D` |
 <!-- top unit table end -->
 
 ### Layout
@@ -298,303 +383,110 @@ timers of the bank engine) is covered only by the synthesis of the unit and of
 utilization, or larger where the ports need more edge than that gives (about
 0.1 um per port bit).
 
+`make pnr` gives these figures, with slack in ps. The rows of
+`lmc_refresh_power` and `lmc_apb_cdc` come from a merge of commits 32a62a1,
+ff2f82f, d7db6fc and f3ae0a6, whose files of these two units are those of the
+present tree.
+
 <!-- pnr table begin -->
 | Unit | Parameters | Commit | Cells | Cell area (um^2) | Setup WC | Setup BC | Hold WC | Hold BC | Unrouted nets | DRC | Check |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `lmc_refresh_power` |  | pnr@32a62a1+sched@ff2f82f+queue@d7db6fc+periph@f3ae0a6 | 2,481 | 282 | +322 | +475 | +30 | +22 | 0 | 0 | passed |
-| `lmc_host_read_split` |  | pnr@9c75ea0+queue@74254bc+periph@26ebf5a | 1,284 | 157 | +32 | +394 | -1 | +8 | 0 | 0 | failed: hold at WC |
+| `lmc_refresh_power` |  | 32a62a1+ff2f82f+d7db6fc+f3ae0a6 | 2,481 | 282 | +322 | +475 | +30 | +22 | 0 | 0 | passed |
+| `lmc_apb_cdc` |  | 32a62a1+ff2f82f+d7db6fc+f3ae0a6 | 531 | 69 | +1,625 | +1,722 | +21 | +17 | 0 | 0 | passed |
+| `lmc_scrub` |  | 6dded72 | 4,595 | 577 | +114 | +215 | +41 | +24 | 0 | 0 | passed |
+| `lmc_host_read_split` |  | 6dded72 | 1,285 | 158 | +32 | +394 | +22 | +19 | 0 | 0 | passed |
 <!-- pnr table end -->
 
-Slack is in ps. `lmc_host_read_split` ran before the layout used a hold
-margin, and its reset removal missed by 0.8 ps at WC after detailed route.
-`lmc_phy_if` reached global route on pnr@694a495+queue@74254bc+periph@26ebf5a
-with setup slack of +102 at WC and +205 at BC, and hold slack of +21 at WC and
-+18 at BC. `lmc_host_read_tags` missed setup by 109 ps after placement (see
-Known issues). Every other layout unit has not been run to the end with the
-present constraints.
-
-## Formal verification
-
-`make formal` runs every SymbiYosys file in `formal/` at two layers of two
-banks and prints one result line per run. A proof is an unbounded result of
-abc pdr or of k-induction with smtbmc. A bounded check starts from reset and
-holds only up to its depth. Each harness also has a cover run that must reach
-every cover point. A run that fails, ends undecided or passes the time limit
-(`FORMAL_TIMEOUT`, 600 s) counts as failed. The times below come from
-running each file alone with `sby` on the current RTL, several at a time on a
-machine shared with other builds. The last full `JOBS=2 make formal`, taken
-before the two-stage scheduler was merged, took 11 minutes 52 seconds for all
-20 runs.
-
-| Property | Runs | Engine | Result | Time |
-|---|---|---|---|---|
-| Slot exclusivity: bursts admitted by the slot engine never share a lane, every beat lies in a slot of its own layer, and the direction gaps hold | `slot_exclusive`, `_half`, `_merged`, `_merged_half` | abc pdr | proved | 36 to 89 s each |
-| Column rule of the scheduler at 2+2 entries: a column command goes only to a layer that the slot engine admitted two cycles before, and back-to-back column commands keep their direction and change layer (merged, never back to back at half rate) | `sched_column_rule` | abc pdr | proved | 214 s |
-| The slot engine drives write lanes and expects read beats exactly where the reference placement puts them | `slot_placement`, `_half`, `_merged`, `_merged_half` | abc bmc3 | bounded, 72 cycles | 418 to 1,065 s each |
-| Queue conservation at 2+2 entries: every accepted read is in exactly one place until it issues or is forwarded, a write is never lost or issued twice, occupancy counts match | `queue_conservation` | smtbmc yices, k-induction over 8 cycles | proved | 107 s |
-| Commit point of the sequencer: an apply lasts one cycle, only while a commit is pending and only at the safe point of its groups | `commit` | abc pdr | proved | 26 s |
-| Shadow commit of the register block: the map, policy and select groups change only at the edge after an apply or `INIT.START`, each changed group takes its shadow there and the others keep their value, and a timing set changes only at `COMMIT.GO` while inactive | `commit_config` | smtbmc yices, k-induction | proved | 32 s |
-
-The slot harnesses take the scheduler's column rule as an assumption, and
-`sched_column_rule` proves that rule on `lmc_scheduler` with free queue,
-bank and slot inputs. Those inputs are constrained only by the queue's
-contract that an entry keeps its address and fill flag while it stays valid
-and that the age matrix orders every pair of valid entries. The queue proof
-asserts the fill flag part. The slot proofs cover the
-engine's admission, that is, the lanes that the reference placement gives
-every admitted burst. Whether the engine then drives and expects its beats in
-exactly those lanes is the bounded `slot_placement` check.
-
-The queue proof needs invariants beside the conservation properties, because
-induction may start from any state in which the assertions hold. They are
-asserted in `lmc_queue_formal` and proved with the rest:
-
-- A selected read or write entry is the one in the issue register. A
-  selected or issued write needs no fill, waits for no older entry and holds
-  no fill line.
-- Pin and read-wait counts equal the read entries that cause them, and no
-  read waits on a free, selected or issued write entry.
-- A live write entry that is not the newest of its line has a live
-  successor waiting for it, and an entry waits only behind a live entry of
-  its own line.
-- The scheduler view of every entry matches its flags.
-- A busy fill line belongs to a live entry, and a line waits for its fill
-  data exactly while its fill read is picked, issued or outstanding.
-- The forward queue fills from its head, and a waiting mirror half is a
-  plain write.
-
-The commit point is proved in two harnesses that rely on each other. The
-sequencer harness assumes that a pending commit is held until its apply and
-that the timing sets keep their rates while a commit is pending or a switch
-runs, which `commit_config` proves. `commit_config` assumes that the
-sequencer applies only while a commit is pending and never in two cycles in
-a row, which `commit` proves.
-
-The same properties run as concurrent assertions in every Verilator test
-that contains the unit, in `lmc_slot_engine_checker`,
-`lmc_scheduler_checker` (the column rule, `a_col_back_to_back` and
-`a_col_admitted`), `lmc_cmd_queue_checker` (with the queue invariants above
-that can be seen from the queue's own signals), `lmc_reconfig_seq_checker`
-and `lmc_regs_checker`.
+Every other layout unit has not been run to the end on the present design.
+`lmc_phy_if` reached global route on an earlier design with positive setup and
+hold slack at both corners, and its detailed route grew past 5 GB at 30 % of
+the first iteration and was stopped. `lmc_host_read_tags` missed setup by
+109 ps after placement on an earlier design.
 
 ## Known issues
 
-Tests that fail today are listed in `dv/tests/known_failures.txt`. They run in
-every suite and are reported as `KNOWN`, not counted as failures.
+Each failing check below is listed in `dv/tests/known_failures.txt`.
 
-- `sched_refresh_age_cap` fails: a read to the bank at the refresh pointer
-  waits 137 cycles against the bound of `AGE_CAP` + 64 = 128. The scheduler
-  waits 141 cycles against the bound of `AGE_CAP` + 64 = 128. The scheduler
-  now counts the request in the address-map output register as queued and
-  serves only the snapshot of a forced refresh first, but the test still sees
-  polite refreshes go to a bank with requests that arrived four or more cycles
-  before, and the long waits occur with no refresh to the read's own bank.
-- `refresh_all_bank_mode` fails around all-bank refreshes: reads wait 226 and
-  writes 261 cycles against 192 with four independent layers, 309 and 360
-  with four merged layers.
-- `sched_refresh_age_cap` fails on its own polite-refresh check. The wait
-  bound holds (worst 73 cycles against 128), but the test counts the
-  refreshes made at debt 5 as polite, and the specification forces a refresh
-  at debt 5.
-- `refresh_all_bank_mode` fails around all-bank refreshes: reads wait 220 and
-  writes 224 cycles against 192 with four independent layers, 286 and 342
-  with four merged layers.
-- `commit_sched_fields` fails: no power-down entry after PD_ENABLE is
-  committed, because the queue does not drain in the 400-cycle idle gaps.
-  With all-bank refresh under constant traffic no refresh is polite and
-  several layers are forced together. The direction then stays held for an
-  owed entry whose layer is in its refresh, while the due reads of the other
-  layers wait in their serve windows, and the channel issues nothing for
-  about 60 to 90 cycles at a time.
-- `scrub_under_traffic` fails on the address-map checker assertion
-  `a_internal_needs_room` since the per-direction queue ready was merged.
-- `scrub_poison_pattern` fails: a host read logs a CE event on a line that the
-  scrubber read while the line was being written, which the reference model
-  does not allow. The poison word itself now logs nothing, as specified. The
-  case was not analysed. The scrubber also logs the address produced by the
-  active map, not the spare row.
-- `sched_refresh_age_cap` fails: 89 polite refreshes of layer 0 go below a
-  debt of 6 to a bank with queued requests. No request waits longer than
-  `AGE_CAP` + 64 = 128 cycles in the same run.
-- `refresh_all_bank_mode` fails around all-bank refreshes: reads wait 202 and
-  writes 218 cycles against 192 with four independent layers, 284 and 304
-- `commit_sched_fields` fails: no power-down is entered in the idle gaps
-  after `PD_ENABLE` is committed with closed page and all-bank refresh.
+- `lmc_top` misses 3.0 ns at full size (`make synth`): worst slack
+  -1,605 ps, register to register -832 ps. This is the best figure after two
+  attempts at the scheduler's pick, a registered candidate snapshot that was
+  backed out for its lost throughput and the present two-stage scheduler
+  with look-ahead readiness. Every failing endpoint lies in the scheduler
+  or the queue. The worst paths run from the bank engine's readiness and the
+  queue view into the scheduler's registers (73 and 66 levels), from the issue
+  register into the queue's write-entry pin counts (67 levels), and from the
+  PHY's `phy_rate_ack` input. The scheduler still evaluates every entry
+  against the readiness of its bank in one cycle, so the readiness needs its
+  own register stage or a narrower per-bank summary before the 64-entry
+  fan-out. The scheduler alone at 64+64 entries did not finish synthesis.
+- `refresh_all_bank_mode` misses the wait bound around all-bank refreshes:
+  reads wait 202 and writes 218 cycles with four independent layers, and 284
+  and 304 with four merged layers, against `AGE_CAP` + 64 = 192. Two changes
+  of the refresh rules (counting the request in the address-map output
+  register as queued, and a forced refresh that first serves only its
+  snapshot) brought the per-bank case within its bound but not this one.
+- `switch_refresh_owed` hangs at the quarter refresh interval. A commit made
+  while a refresh is forced never reaches SRE, and the channel stops with
+  requests queued. At the default refresh rate the same sequence of six
+  switches passes. The cause has not been found.
+- `commit_sched_fields` sees no power-down after `PD_ENABLE` is committed,
+  because the queue never drains in the 400-cycle idle gaps. Under all-bank
+  refresh with constant traffic several layers are forced at once, and an
+  entry past the age cap on a layer that is in a REFAB holds the direction
+  while it cannot issue, so nothing issues for 60 to 90 cycles at a time.
+  Power-down and self-refresh themselves pass `power_down_self_refresh`.
+- `sparing_live` misses the wait bound while a row is copied live with the
+  write queue full (427 cycles against `AGE_CAP` + 64 = 320). No read returns
+  stale data. With no copy the same traffic gives 323 cycles on a busy bank.
+- `timing_exact_pairs` finds six commands late: an ACT or PRE after
+  power-down exit issues one cycle after tXP allows, and one PRE in the
+  merged rank nine cycles after. Every other pair of the timing table issues
+  at its exact minimum.
 - Read latency with eight independent layers at half rate is 20 cycles beyond
-  RL, because the burst's spread alone is 12 to 15 cycles. The target applies
-  at full rate, where all four configurations meet it.
-- Timing at 3.0 ns is not met (see the `make synth` table). The scheduler
-  now picks in two registered stages from look-ahead readiness, and its row
-  in the table predates that change. The queue at 16+16 still misses by 580 ps on the row state of the
-- `sched_refresh_age_cap` fails: a request to a bank near a refresh waits 136
-  cycles against the bound of `AGE_CAP` + 64 = 128. After a forced refresh the
-  polite REFPBs of a layer go out every two to three cycles, and each new
-  pointer bank's reads are still in the request pipeline, so they pile up on
-  one layer. A minimum gap between polite refreshes, or counting requests in
-  the address-map stage as queued, would fix it. Neither is specified yet.
-- `refresh_all_bank_mode` fails for the same reason around all-bank
-  refreshes (312 cycles against 192 seen with four merged layers).
-- Read latency with eight independent layers at half rate is 19 cycles beyond
-  RL, because the burst's spread alone is 12 to 15 cycles. The target applies
-  at full rate, where all four configurations meet it.
-- `refresh_all_bank_mode` fails around all-bank refreshes: reads wait 220 and
-  writes 224 cycles against 192 with four independent layers, 286 and 342
-- The slot-engine unit test is listed while its testbench moves to the
-  look-ahead readiness. Its rule checks against the model pass.
-- `scrub_under_traffic` fails on the address-map checker assertion
-  `a_internal_needs_room` since the per-direction queue ready was merged.
-- Read latency with eight independent layers at full rate is 13 cycles, one
-  above the requirement (four independent layers give 9 against a budget of
-  8). The architecture's budget assumes tXP is hidden, but PDX reaches the PHY
-  one cycle after ARVALID at the earliest and tXP is 3 cycles, so the RD can
-  leave no earlier than four cycles after the AR handshake. At half rate the
-  independent organizations miss as the architecture predicts for eight
-  layers.
-- `commit_sched_fields` fails on the merge of the scheduler, queue and
-  periphery branches: no power-down entry follows the commit of `PD_ENABLE`
-  (no PDE over 4,183 column commands). The cause was not analysed.
-- Read latency with eight independent layers at half rate is 19 cycles beyond
-  RL, because the burst's spread alone is 12 to 15 cycles. The target applies
-  at full rate, where all four configurations meet it.
-- Timing at 3.0 ns is not met (see the `make synth` table). The scheduler's
-  pick is combinational from the queue's entries to `sched_queue_pick` and
-  the command. A registered candidate snapshot checked against the commands
-  issued since was tried and backed out, because every readiness change then
-  reaches the pick a cycle late and the write-stream wait rose to 205 against
-  192. The queue at 16+16 still misses by 580 ps on the row state of the
-  entry being enqueued, and at 64+64 by about 1 ns (popcounts over 64 entries,
-  age-matrix update, first-free search). The slot engine misses by 261 ps from
-  the read beat through decode to the completion, and the address map by
-  847 ps from `cfg` to its ready outputs. The yosys-abc mapping step crashed on
-  the scheduler in some direct runs, and the flow run of the scheduler takes
-  over 30 minutes. `lmc_top` has not been synthesized, and only
-  `lmc_refresh_power` has been laid out.
-- The placement runs took 163 to 344 s each before the two-stage scheduler
-  was merged. On the busy machine `slot_placement` now takes 1,065 s and
-  passes the 600 s limit of `make formal`, which then counts it as failed.
-- The slot engine's lane placement is a bounded check (72 cycles), not a
-  proof. It needs invariants that tie the write calendar, the beat ring and
-  the read expectations to the command history entry by entry. abc pdr was
-  stopped undecided after 13 minutes on the full slot harness. For the
-  write half alone, k-induction over 20 cycles gave no answer within 8
-  minutes, and over 4 cycles with the write calendar and beat ring tied to
-  the command history it was still not inductive, because the harness's own
-  direction-gap tracker then needs the same treatment. One such attempt takes
-  about 10 minutes.
-- Timing at 3.0 ns is not shown yet for the units that are being pipelined
-  (scheduler, queue, address map, bank engine and slot engine) or for
-  `lmc_top`. They have not been synthesized with the present constraints, and
-  the layouts of the host port, the bank engine, the slot engine, the
-  scheduler and the queue have not been run.
-- `make gls` has not been run on a synthesized `lmc_top`, because no netlist
-  of the top was available yet.
-- Timing at 3.0 ns is not shown yet for `lmc_top`, the scheduler, the queue
-  or the slot engine. On a machine loaded to about 35 runnable jobs on 8 cores,
-  the hierarchical full-size `lmc_top` synthesis reached abc of the fifth bank
-  layer when `make synth` stopped it at its 90-minute limit
-  (`LMC_FULL_TIMEOUT`). A second run on the merged branches had mapped 88 of
-  its kept modules, up to the scheduler, after 65 minutes and was stopped.
-  The unit builds of the scheduler and the slot engine were stopped in abc and
-  the queue did not start. The layouts of the host port, the bank engine, the
-  slot engine, the scheduler and the queue have not finished.
-- `lmc_axi_host` misses 3.0 ns by 389 ps (`make synth`). `host_seq_idle` is
-  decoded combinationally from the read splitter and the write path (11
-  levels), while the constraints time the safe-point flags as registers. The
-  early completion into the read tags misses by 112 ps on the host side. In
-  the layout of `lmc_host_read_tags`, the ID lookup and tag write that follow
-  the AR handshake miss by 109 ps, because the path from the AXI pins through
-  the splitter into the tags needs about 3.06 ns.
-- The early read completion runs from the PHY read pins of `lmc_top` through
-  SECDED decode and line assembly into the R register in one cycle. With 40 %
-  of the period outside the block for the pins, about 850 ps in the slot
-  engine and about 1,050 ps in the host port, the budget adds up to about
-  3.1 ns, so the path is expected to miss 3.0 ns. It is reported as "PHY read
-  pins to the R register" once the top synthesis finishes.
-- `make gls` has not been run, because the reduced `lmc_top` (16+16 entries)
-  also ran past the 90-minute synthesis limit, so no netlist of the top exists
-  yet.
-- `lmc_phy_if` has 3,595 port bits, so its die is sized by the pins at 4 %
-  utilization. Its detailed route grew to 5.1 GB at 30 % of the first
-  iteration after 17 minutes and was stopped, so it has timing only up to
-  global route.
-- The queue accepts a request only while both queues keep a free entry, so the
-  read and write queues are never full at the same time. This was seen in the
-  queue's formal harness and not analysed further.
-- Slot exclusivity relies on a scheduler rule (consecutive column commands
-  keep their direction and change layer) that no checker asserts yet. The
-  formal checks are bounded (72 and 24 cycles), not proofs.
-- Not yet covered by top-level tests, though built and covered by unit tests:
-  the timing-set and rate switch, live row sparing, and two controllers on
-  one APB bus. No coverage is collected yet.
-- The slang checks of the lint with checkers fail because the scrub
-  checker declares `state_q` as `logic [1:0]` while the scrubber's own
-  `state_q` is of the enum type `lmc_scrub_state_e`, and slang rejects the
-  mismatch in the bind. The checker port must take the enum type.
-- The clock-seen flags of the APB crossing, host port and register checkers
-  take their value at declaration and are then assigned procedurally. This is
-  waived in the checker lint because the flags record the first clock edge
-  and cannot be reset by the reset they qualify.
-- The address-map commit waits for four consecutive idle cycles of the host
-  port, pipeline and queues rather than one exact empty signal.
-- The APB crossing resets its handshake flops with the AND of both resets, so
-  their reset release is not synchronized to `pclk`.
-- The bank engine is one cycle more conservative than the specification for
-  write recovery and write-to-read, and applies tCCD across directions.
-- `timing_exact_pairs` fails: an ACT or PRE that follows a power-down exit
-  issues one cycle after tXP allows, five times in both organizations, and
-  one PRE in the merged rank nine cycles after. Every other pair, write
-  recovery, write-to-read and a WR after an RD under the rule that bursts keep
-  their command order on the bus included, issues at its exact minimum.
-- A write's ACT waits until the reads queued beside it have issued, 5 to 7
-  cycles after the timing rules allow it. The specification does not require
-  otherwise, so `timing_exact_pairs` reports these activates and does not
-  judge them.
-- The formal checks are bounded (72 and 24 cycles), not proofs.
-- No coverage is collected yet.
-- `switch_refresh_owed` fails at the quarter refresh interval. A commit made
-  while a refresh is forced never reaches SRE: the controller issues REFPB at
-  the rate the debt accrues, the debt stays at 5 with activates stopped, and
-  the queued requests never complete. At the default rate its six switches
-  pass.
-- `sparing_live`, `sparing_scrub_log`, `sparing_restart_limit` and
-  `dual_sibling_throughput` stop on the address-map checker assertions
-  `a_internal_needs_room` (when a copy starts) and `a_copy_bypass` (while a
-  column under copy is hammered) since the two-stage scheduler was merged.
-  Before that merge the last three passed, the scrubber logged the spare row
-  as specified, and the sibling matched the quiet run in every bin.
-- `sparing_live` also misses its bound: while a row is copied and the write
-  queue is full, a read of the row under copy waits 394 cycles against the
-  bound of 320, and 25 of 4,336 requests pass it. Without the copy
-  (`+no_copy`) the worst wait is 323 cycles on the same bank. No stale read
-  was seen. The test sends 10 % of its requests to the row and keeps each
-  layer at a quarter of the traffic. An earlier version sent 30 % to the row
-  and put about half of the column commands on one layer, which no scheduler
-  can serve within the bound.
-- No top-level test holds 64 reads and 64 writes outstanding at once, so the
-  cover point `c_queues_both_full` is not hit.
-  one APB bus. Their cover points (`c_commit_timing_switch`,
-  `c_commit_rate_switch`, `c_commit_spare_swap`) are not hit.
-- No test changes the bus from write to read at the smallest gap
-  (`c_turn_write_read_tight` is not hit). The cause was not analysed.
-- The functions of the three packages carry no Verilator line or branch
-  points, so `make coverage` does not measure them.
-- The queue is about 177,000 cells at full size, three times the plan's
-  estimate, and the slot engine about 129,000.
-- CI takes longer than the half-hour aim. Every mutant rebuilds the
-  top-level testbench, and the proof of M05 alone takes about 20 minutes. The
-  coverage stage was not timed on the merged design.
-- Mutant M32 (the scheduler ignores the sequencer's quiesce) survives
-  `random_indep4` and `sched_write_stream_age_cap`. Only a timing-set switch
-  raises that quiesce, and no top-level test runs one yet. Its unit test has
-  not been tried on it.
-- The two survivors of the first draw (M05, M27) change the reset value of a
-  flag that is never read before it is loaded. `make mutants` now proves both
-  equivalent with eqy, so no row is waived. The proof of M05 reads the queue
-  at 16 read and 16 write entries, because at 64 entries its merge logic is
-  too large for the solver.
-  estimate, and the slot engine about 128,000.
-- The mutants run against unit tests only. CI takes longer than the
-  ten-minute aim, mostly in the scheduler and slot-engine unit tests and the
-  testbench builds. Two survivors (M05, M27) change the reset value of a flag
-  that is never read before it is loaded; they are waived as equivalent by
-  reading the code, not proved with eqy or mcy.
+  RL, because the spread of the burst alone is 12 to 15 cycles. The target
+  applies at full rate, where all four configurations meet it.
+- The `SWITCH_AFTER` field of the scheduler counts idle cycles as well as
+  column commands, while the specification counts column commands only.
+- In `sparing_restart_limit` the copy reads are forwarded from the writes, so
+  the copy-read count cannot show that the fifth write is held. The test
+  checks that the copy completes and the channel does not hang.
+- A request that passes a held request of the other direction is offered a
+  cycle later than a request at the head. In the queue unit test with random
+  per-cycle readies, 14 % fewer reads went through than before the pass rule.
+- Stage 2 of the scheduler takes the command source of an entry from its
+  current fill flag. This is safe because the queue keeps the flag stable
+  while the entry is valid, which the queue proof asserts, but no checker in
+  the simulations asserts it yet.
+- The scrubber's error log holds the DRAM row that was read (the spare row
+  when spared), not the system address, because the log has no room for it.
+- The ECC decoders of the read lanes see the PHY pins every cycle, which
+  costs power on idle lanes.
+- `rtl/lmc_scheduler.sv` has about 1,160 lines, beyond the house limit of
+  about 600 lines of logic per file.
+- The two-instance test does not run in `make coverage`, because it has no
+  coverage build. Its logic is the same `lmc_top`.
+- The slot engine's lane placement (`slot_placement`) is a bounded check of
+  72 cycles, not a proof. Two attempts at an inductive version, with the
+  write calendar and the beat ring tied to the command history, were not
+  inductive or gave no answer within about 11 minutes. The four placement
+  runs took 134 to 234 s in the last `make formal` but up to 1,065 s on a
+  heavily loaded machine, against the 600 s limit, so such a machine can
+  fail them.
+- In their own synthesis `lmc_axi_host` misses by 389 ps and
+  `lmc_slot_engine` by 158 ps, only on paths between their ports:
+  `host_seq_idle` is decoded combinationally from the read splitter and the
+  write path (11 levels) while the constraints time the safe-point flags as
+  registers, and the early completion runs from the PHY read pins through
+  SECDED decode and line assembly (20 levels). Both paths pass within
+  `lmc_top`.
+- `make gls` has not been run, so the gate-level reset check and the
+  top-level test on the netlist have no result yet.
+- Only `lmc_refresh_power`, `lmc_apb_cdc`, `lmc_scrub` and
+  `lmc_host_read_split` have been laid out on the present design. The other
+  layout units of `make pnr` have not finished.
+- Mutant rows M37 and M38 survive their tests. M37 leaves RLAST high after
+  the last R beat while RVALID is low, which AXI allows and nothing checks.
+  M38 keeps the scrub watch armed after the scrub write-back is enqueued,
+  and the next scrub read re-arms it before it is read again. Neither is
+  proved equivalent.
+
