@@ -1,3 +1,4 @@
++incdir+dv/tb
 -f rtl/lmc.f
 -f rtl/lmc_checkers.f
 dv/tb/lmc_axi_if.sv

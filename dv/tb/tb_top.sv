@@ -1,5 +1,7 @@
 // Loimaa-MC top-level testbench
 
+`include "lmc_stack_access.svh"
+
 module tb_top;
   import lmc_pkg::*;
   import lmc_tb_pkg::*;
@@ -202,95 +204,7 @@ module tb_top;
   );
 
   // Stack model access for the tests
-  class lmc_stack_access extends lmc_stack_handle;
-    virtual function void configure(input int unsigned layers, input bit merged);
-      u_stack.configure(layers, merged);
-    endfunction
-    virtual function void load_timing(input int unsigned set, input lmc_timing_t timing);
-      u_stack.load_timing(set, timing);
-    endfunction
-    virtual function void select_set(input int unsigned set);
-      u_stack.select_set(set);
-    endfunction
-    virtual function void expect_switch(input int unsigned set);
-      u_stack.expect_switch(set);
-    endfunction
-    virtual function int unsigned active_set();
-      return u_stack.active_set();
-    endfunction
-    virtual function void set_refresh(input bit enable, input bit all_bank);
-      u_stack.set_refresh(enable, all_bank);
-    endfunction
-    virtual function void set_refresh_check(input bit enable);
-      u_stack.set_refresh_check(enable);
-    endfunction
-    virtual function void set_temp_rate(input logic [1:0] rate);
-      u_stack.set_temp_rate(rate);
-    endfunction
-    virtual function void flip_bits(input int unsigned layer, input int unsigned bank, input int unsigned row,
-                                    input int unsigned col, input int unsigned beat, input logic [143:0] mask);
-      u_stack.flip_bits(layer, bank, row, col, beat, mask);
-    endfunction
-    virtual function logic [143:0] peek(input int unsigned layer, input int unsigned bank, input int unsigned row,
-                                        input int unsigned col, input int unsigned beat);
-      return u_stack.peek(layer, bank, row, col, beat);
-    endfunction
-    virtual function void inject_spurious_valid(input int unsigned cycle_offset, input int unsigned lane);
-      u_stack.inject_spurious_valid(cycle_offset, lane);
-    endfunction
-    virtual function void drop_beat(input int unsigned beat);
-      u_stack.drop_beat(beat);
-    endfunction
-    virtual function int unsigned violations();
-      return u_stack.violations();
-    endfunction
-    virtual function void line_writes(input int unsigned layer, input int unsigned bank, input int unsigned row,
-                                      input int unsigned col, input longint since, output logic [7:0] words [$],
-                                      output longint cycles [$]);
-      longint offset;
-
-      // Convert between core cycles and the stack model's own count, which stops in reset
-      offset = longint'(core_cycle) - u_stack.cyc;
-      u_stack.line_writes(layer, bank, row, col, since - offset, words, cycles);
-      foreach (cycles[index]) cycles[index] += offset;
-    endfunction
-    virtual function void mark_stats();
-      u_stack.mark_stats();
-    endfunction
-    virtual function real slot_use(input int layer);
-      return u_stack.slot_use(layer);
-    endfunction
-    virtual function longint data_slots(input int unsigned layer);
-      return u_stack.data_slots(layer);
-    endfunction
-    virtual function longint command_count(input lmc_row_op_e op);
-      return u_stack.command_count(op);
-    endfunction
-    virtual function int refresh_debt(input int unsigned layer);
-      return u_stack.refresh_debt(layer);
-    endfunction
-    virtual function int unsigned refresh_timer(input int unsigned layer);
-      return u_stack.refresh_timer(layer);
-    endfunction
-    virtual function int unsigned refresh_interval(input int unsigned layer);
-      return u_stack.refresh_interval(layer);
-    endfunction
-    virtual function void change_refresh(input bit enable, input bit all_bank);
-      u_stack.change_refresh(enable, all_bank);
-    endfunction
-    virtual function void request_retrain();
-      u_stack.request_retrain();
-    endfunction
-    virtual function longint retrain_count_granted();
-      return u_stack.retrain_count_granted();
-    endfunction
-    virtual function bit retrain_acknowledged();
-      return u_stack.retrain_acknowledged();
-    endfunction
-    virtual function void summary();
-      u_stack.summary();
-    endfunction
-  endclass
+  `LMC_STACK_ACCESS(lmc_stack_access, u_stack)
 
   // Resets, clocks and pins for the tests
   bit init_start_seen;
