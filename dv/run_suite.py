@@ -420,7 +420,7 @@ def summary(groups):
 def main():
     group = sys.argv[1] if len(sys.argv) > 1 else "test"
     if group == "summary":
-        sys.exit(1 if summary(sys.argv[2:] or ["lint", "test", "elab", "coverage", "mutants"]) else 0)
+        sys.exit(1 if summary(sys.argv[2:] or ["lint", "test", "elab", "coverage", "mutants", "formal"]) else 0)
     makers = {
         "lint": check_lint,
         "elab": check_elab,
