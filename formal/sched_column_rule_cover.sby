@@ -8,7 +8,7 @@ depth 12
 smtbmc yices
 
 [script]
-read_slang --top lmc_sched_formal lmc_pkg.sv lmc_bank_pkg.sv lmc_sched_cand.sv lmc_sched_match.sv lmc_sched_mode.sv lmc_sched_page.sv lmc_sched_pick.sv lmc_sched_refresh.sv lmc_scheduler.sv lmc_sched_formal.sv
+read_slang --top lmc_sched_formal lmc_pkg.sv lmc_bank_pkg.sv lmc_sched_pkg.sv lmc_sched_cand.sv lmc_sched_mode.sv lmc_sched_page.sv lmc_sched_pick.sv lmc_sched_refresh.sv lmc_sched_policy.sv lmc_sched_mask.sv lmc_sched_rows.sv lmc_sched_status.sv lmc_scheduler.sv lmc_sched_formal.sv
 prep -top lmc_sched_formal
 flatten
 opt -full
@@ -16,11 +16,15 @@ opt -full
 [files]
 rtl/lmc_pkg.sv
 rtl/lmc_bank_pkg.sv
+rtl/lmc_sched_pkg.sv
 rtl/lmc_sched_cand.sv
-rtl/lmc_sched_match.sv
 rtl/lmc_sched_mode.sv
 rtl/lmc_sched_page.sv
 rtl/lmc_sched_pick.sv
 rtl/lmc_sched_refresh.sv
+rtl/lmc_sched_policy.sv
+rtl/lmc_sched_mask.sv
+rtl/lmc_sched_rows.sv
+rtl/lmc_sched_status.sv
 rtl/lmc_scheduler.sv
 formal/lmc_sched_formal.sv

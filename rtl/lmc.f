@@ -29,12 +29,16 @@ rtl/lmc_queue_data_buffer.sv
 rtl/lmc_queue_forward.sv
 rtl/lmc_queue_fill.sv
 rtl/lmc_cmd_queue.sv
-rtl/lmc_sched_match.sv
+rtl/lmc_sched_pkg.sv
 rtl/lmc_sched_cand.sv
 rtl/lmc_sched_pick.sv
 rtl/lmc_sched_mode.sv
 rtl/lmc_sched_page.sv
 rtl/lmc_sched_refresh.sv
+rtl/lmc_sched_policy.sv
+rtl/lmc_sched_mask.sv
+rtl/lmc_sched_rows.sv
+rtl/lmc_sched_status.sv
 rtl/lmc_scheduler.sv
 rtl/lmc_bank_timer.sv
 rtl/lmc_bank_layer.sv

@@ -20,6 +20,7 @@ module lmc_sched_cand
     input  logic           [LMC_LAYERS_MAX-1:0]                     ref_serve_s0,
     input  logic           [LMC_LAYERS_MAX-1:0]                     ref_rise_s0,
     input  logic           [LMC_LAYERS_MAX-1:0]                     ref_join_s0,
+    input  logic           [ LMC_BANKS_MAX-1:0]                     ref_block_s0,
     output logic           [       ENTRIES-1:0][LMC_BANK_IDX_W-1:0] bank_s0,
     output logic           [       ENTRIES-1:0]                     read_type_s0,
     output logic           [       ENTRIES-1:0]                     write_type_s0,
@@ -32,6 +33,7 @@ module lmc_sched_cand
     output logic           [       ENTRIES-1:0]                     row_need_s0,
     output logic           [       ENTRIES-1:0]                     col_need_s0,
     output logic           [       ENTRIES-1:0]                     col_cand_s0,
+    output logic           [       ENTRIES-1:0]                     ref_blocked_s0,
     output logic           [LMC_LAYERS_MAX-1:0]                     ref_queued_s0,
     output logic           [LMC_LAYERS_MAX-1:0]                     ref_due_s0,
     output logic           [LMC_LAYERS_MAX-1:0]                     ref_joined_s0
@@ -117,6 +119,7 @@ module lmc_sched_cand
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       col_ready[i] = col_ready_s0[bank_s0[i]];
+      ref_blocked_s0[i] = ref_block_s0[bank_s0[i]];
       slot_ok[i]   = merged ? slot_ok_s0[{2'b00, eight_layers && queue_sched_ent[i].col[0]}] : slot_ok_s0[layer[i]];
     end
   end

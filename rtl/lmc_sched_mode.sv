@@ -15,11 +15,12 @@ module lmc_sched_mode
     input  logic           [WR_ENTRIES-1:0] wr_read_type_s0,
     input  logic           [WR_ENTRIES-1:0] wr_write_type_s0,
     input  logic           [WR_ENTRIES-1:0] wr_urgent_s0,
+    input  logic           [RD_ENTRIES-1:0] rd_blocked_s0,
+    input  logic           [WR_ENTRIES-1:0] wr_blocked_s0,
     input  logic                            col_issue_s0,
     input  logic           [RD_ENTRIES-1:0] col_rd_sel_s0,
     input  logic           [WR_ENTRIES-1:0] col_wr_sel_s0,
-    output logic                            mode_write_s0,
-    output logic                            mode_change_s0
+    output logic                            mode_write_s0
 );
 
   logic                  mode_write_q;
@@ -37,13 +38,22 @@ module lmc_sched_mode
   logic                  other_capped;
   logic                  age_switch;
   logic                  mark_switch;
+  logic                  mode_change_s0;
+  logic [RD_ENTRIES-1:0] rd_read_ready;
+  logic [WR_ENTRIES-1:0] wr_read_ready;
+  logic [WR_ENTRIES-1:0] wr_write_ready;
+
+  // Leave out requests that wait for a refresh, so they neither turn nor hold the direction
+  assign rd_read_ready  = rd_read_type_s0 & ~rd_blocked_s0;
+  assign wr_read_ready  = wr_read_type_s0 & ~wr_blocked_s0;
+  assign wr_write_ready = wr_write_type_s0 & ~wr_blocked_s0;
 
   assign mode_write_s0 = mode_write_q;
-  assign switch_hold   = |rd_owed_q || |wr_owed_q;
-  assign read_pending  = |rd_read_type_s0 || |wr_read_type_s0;
-  assign write_pending = |wr_write_type_s0;
-  assign read_capped   = |(rd_urgent_s0 & rd_read_type_s0) || |(wr_urgent_s0 & wr_read_type_s0);
-  assign write_capped  = |(wr_urgent_s0 & wr_write_type_s0);
+  assign switch_hold   = |(rd_owed_q & ~rd_blocked_s0) || |(wr_owed_q & ~wr_blocked_s0);
+  assign read_pending  = |rd_read_ready || |wr_read_ready;
+  assign write_pending = |wr_write_ready;
+  assign read_capped   = |(rd_urgent_s0 & rd_read_ready) || |(wr_urgent_s0 & wr_read_ready);
+  assign write_capped  = |(wr_urgent_s0 & wr_write_ready);
 
   // Decide the next direction
   always_comb begin
@@ -62,20 +72,21 @@ module lmc_sched_mode
   end
 
   // Owe a column to every entry that was past the cap at an age switch, and keep the direction until all are
-  // picked. Count only columns meanwhile, so that under overload each turn still carries several columns.
+  // picked. An owed entry that waits for a refresh does not hold the direction, so the direction can change
+  // under it, and it is then no longer owed. The switch count advances on column commands only.
   always_comb begin
     if (mode_change_s0 && age_switch) begin
-      rd_owed_d = mode_write_q ? (rd_urgent_s0 & rd_read_type_s0) : '0;
-      wr_owed_d = mode_write_q ? (wr_urgent_s0 & wr_read_type_s0) : (wr_urgent_s0 & wr_write_type_s0);
+      rd_owed_d = mode_write_q ? (rd_urgent_s0 & rd_read_ready) : '0;
+      wr_owed_d = mode_write_q ? (wr_urgent_s0 & wr_read_ready) : (wr_urgent_s0 & wr_write_ready);
     end else begin
-      rd_owed_d = rd_owed_q & rd_read_type_s0 & ~(col_issue_s0 ? col_rd_sel_s0 : '0);
+      rd_owed_d = rd_owed_q & (mode_write_q ? '0 : rd_read_type_s0) & ~(col_issue_s0 ? col_rd_sel_s0 : '0);
       wr_owed_d = wr_owed_q & (mode_write_q ? wr_write_type_s0 : wr_read_type_s0) &
                   ~(col_issue_s0 ? col_wr_sel_s0 : '0);
     end
 
     if (mode_change_s0 || !other_capped) begin
       switch_count_d = '0;
-    end else if ((col_issue_s0 || !switch_hold) && (switch_count_q != '1)) begin
+    end else if (col_issue_s0 && (switch_count_q != '1)) begin
       switch_count_d = switch_count_q + 4'd1;
     end else begin
       switch_count_d = switch_count_q;

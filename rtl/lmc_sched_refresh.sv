@@ -26,6 +26,8 @@ module lmc_sched_refresh
     output lmc_ref_req_t [LMC_LAYERS_MAX-1:0] ref_live_s0,
     output logic         [LMC_LAYERS_MAX-1:0] ref_serve_s0,
     output logic         [ LMC_BANKS_MAX-1:0] ref_close_s0,
+    output logic         [ LMC_BANKS_MAX-1:0] ref_close_next_s0,
+    output logic         [ LMC_BANKS_MAX-1:0] ref_block_s0,
     output lmc_row_cmd_t [               1:0] forced_cmd_s0,
     output lmc_row_cmd_t [               1:0] polite_cmd_s0,
     output logic         [               1:0] forced_chan_s0,
@@ -61,16 +63,19 @@ module lmc_sched_refresh
   // a refresh on one layer.
   logic [LMC_LAYERS_MAX-1:0][9:0] polite_gap_q;
   logic [                  9:0] polite_gap_load;
+  logic [LMC_LAYERS_MAX-1:0][LMC_BANK_W-1:0] busy_bank_q;
 
   assign polite_gap_load = (serve_limit > 10'd2) ? serve_limit - 10'd2 : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       polite_gap_q <= '0;
+      busy_bank_q  <= '0;
     end else begin
       for (int l = 0; l < LMC_LAYERS_MAX; l++) begin
         if (ref_issued_s1[l]) begin
           polite_gap_q[l] <= polite_gap_load;
+          busy_bank_q[l]  <= ref_live_s0[l].bank;
         end else if (polite_gap_q[l] != '0) begin
           polite_gap_q[l] <= polite_gap_q[l] - 10'd1;
         end
@@ -81,10 +86,32 @@ module lmc_sched_refresh
   // Serve due requests first, for at most serve_limit cycles of a forced request
   always_comb begin
     for (int l = 0; l < LMC_LAYERS_MAX; l++) begin
-      ref_serve_s0[l] = forced[l] && ref_due_s0[l] && (serve_count_q[l] < serve_limit);
+      ref_serve_s0[l] = forced[l] && ref_due_s0[l] && (serve_count_q[l] < serve_limit) && !quiesce_s0;
       close[l] = forced[l] && !ref_serve_s0[l];
       polite[l]       = ref_live_s0[l].valid && !ref_sched_req[l].forced && !ref_queued_s0[l] &&
                         !quiesce_s0 && (polite_gap_q[l] == '0);
+    end
+  end
+
+  // Register the closing phase with its request, so that stage 1 and stage 2 see one decision. A request that
+  // changes meanwhile is not closed until stage 1 has seen it.
+  lmc_ref_req_t [LMC_LAYERS_MAX-1:0] ref_req_q;
+  logic         [LMC_LAYERS_MAX-1:0] close_q;
+  logic         [LMC_LAYERS_MAX-1:0] close_now;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_req_q <= '0;
+      close_q   <= '0;
+    end else begin
+      ref_req_q <= ref_live_s0;
+      close_q   <= close;
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < LMC_LAYERS_MAX; l++) begin
+      close_now[l] = close_q[l] && (ref_live_s0[l] == ref_req_q[l]);
     end
   end
 
@@ -110,7 +137,10 @@ module lmc_sched_refresh
         open_target[l][b] = bank_all_open[l*BPL+b] && target[l][b];
         pre_can[l][b] = open_target[l][b] && bank_sched_pre_ok[l*BPL+b] && !pre_block_s0[l*BPL+b];
         layer_busy[l][b] = act_block_s0[l*BPL+b] || pre_block_s0[l*BPL+b];
-        ref_close_s0[l*BPL+b] = close[l] && target[l][b];
+        ref_close_s0[l*BPL+b] = close_now[l] && target[l][b];
+        ref_close_next_s0[l*BPL+b] = close[l] && target[l][b];
+        ref_block_s0[l*BPL+b] = (close[l] && target[l][b]) ||
+                                ((polite_gap_q[l] != '0) && (all_bank || (busy_bank_q[l] == LMC_BANK_W'(b))));
       end
     end
   end
@@ -160,7 +190,7 @@ module lmc_sched_refresh
     for (int l = LMC_LAYERS_MAX - 1; l >= 0; l--) begin
       logic port;
       port = !merged && l[0];
-      if (close[l] && action_cmd[l].valid) begin
+      if (close_now[l] && action_cmd[l].valid) begin
         forced_cmd_s0[port]  = action_cmd[l];
         forced_chan_s0[port] = action_chan[l];
       end

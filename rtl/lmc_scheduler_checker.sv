@@ -31,8 +31,8 @@ module lmc_scheduler_checker
     input logic           [   RD_ENTRIES-1:0]                     rd_col_cand,
     input logic           [   WR_ENTRIES-1:0]                     wr_row_cand,
     input logic           [   WR_ENTRIES-1:0]                     wr_col_cand,
-    input logic           [   RD_ENTRIES-1:0][LMC_BANK_IDX_W-1:0] rd_bank_q,
-    input logic           [   WR_ENTRIES-1:0][LMC_BANK_IDX_W-1:0] wr_bank_q,
+    input lmc_sched_pkg::lmc_sched_stage_t [RD_ENTRIES-1:0]        rd_stage_q,
+    input lmc_sched_pkg::lmc_sched_stage_t [WR_ENTRIES-1:0]        wr_stage_q,
     input logic           [LMC_LAYERS_MAX-1:0]                    slot_sched_rd_ok,
     input logic           [LMC_LAYERS_MAX-1:0]                    slot_sched_wr_ok
 );
@@ -130,13 +130,13 @@ module lmc_scheduler_checker
     registered_bank_ok = 1'b1;
     for (int i = 0; i < RD_ENTRIES; i++) begin
       if ((rd_row_cand[i] || rd_col_cand[i]) &&
-          (!queue_sched_rd_ent[i].valid || (rd_bank_q[i] != queue_sched_rd_ent[i].bank))) begin
+          (!queue_sched_rd_ent[i].valid || (rd_stage_q[i].bank != queue_sched_rd_ent[i].bank))) begin
         registered_bank_ok = 1'b0;
       end
     end
     for (int i = 0; i < WR_ENTRIES; i++) begin
       if ((wr_row_cand[i] || wr_col_cand[i]) &&
-          (!queue_sched_wr_ent[i].valid || (wr_bank_q[i] != queue_sched_wr_ent[i].bank))) begin
+          (!queue_sched_wr_ent[i].valid || (wr_stage_q[i].bank != queue_sched_wr_ent[i].bank))) begin
         registered_bank_ok = 1'b0;
       end
     end
@@ -300,14 +300,14 @@ bind lmc_scheduler lmc_scheduler_checker #(
     .sched_all_cmd     (sched_all_cmd),
     .col_rd_grant_s0   (col_rd_grant_s0),
     .col_wr_grant_s0   (col_wr_grant_s0),
-    .row_rd_grant_s0   (row_rd_grant_s0),
-    .row_wr_grant_s0   (row_wr_grant_s0),
+    .row_rd_grant_s0   (u_rows.rd_grant),
+    .row_wr_grant_s0   (u_rows.wr_grant),
     .rd_row_cand       (rd_row_cand),
     .rd_col_cand       (rd_col_cand),
     .wr_row_cand       (wr_row_cand),
     .wr_col_cand       (wr_col_cand),
-    .rd_bank_q         (rd_bank_q),
-    .wr_bank_q         (wr_bank_q),
+    .rd_stage_q        (rd_stage_q),
+    .wr_stage_q        (wr_stage_q),
     .slot_sched_rd_ok  (slot_sched_rd_ok),
     .slot_sched_wr_ok  (slot_sched_wr_ok)
 );

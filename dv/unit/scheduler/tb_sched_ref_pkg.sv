@@ -46,6 +46,8 @@ package tb_sched_ref_pkg;
     lmc_row_cmd_t                      init_cmd;
     lmc_row_cmd_t                      seq_cmd;
     lmc_row_cmd_t                      pwr_cmd;
+    bit                                powerdown;
+    bit                                wake;
     bit                                quiesce;
     int                                wr_count;
     // Look-ahead readiness for stage 1; the fields above are its registered copy
@@ -69,12 +71,16 @@ package tb_sched_ref_pkg;
 
   // Stage-1 register of one entry
   typedef struct {
-    bit row;
-    bit col;
-    bit head;
-    bit act;
-    int rank;
-    int bank;
+    bit          row;
+    bit          col;
+    bit          head;
+    bit          act;
+    bit          auto_pre;
+    int          rank;
+    int          bank;
+    int unsigned erow;
+    int unsigned ecol;
+    bit          fill;
   } ref_stage_t;
 
   // Fast-path retry register
@@ -93,8 +99,14 @@ package tb_sched_ref_pkg;
     bit             mode_write;
     int             count;
     bit             owed           [    $];
-    bit             pre_hold       [BANKS];
-    bit             col_hold       [BANKS];
+    int             served         [BANKS];
+    bit             hit_any_q      [BANKS];
+    bit             hit_any_next   [BANKS];
+    bit             close_q        [    8];
+    lmc_ref_req_t   ref_req_q      [    8];
+    int             busy_bank      [    8];
+    longint         r19_drops;
+    longint         limit_blocks;
     int             idle_count     [BANKS];
     bit             idle_seen      [BANKS];
     int             serve_count    [    8];
@@ -136,13 +148,8 @@ package tb_sched_ref_pkg;
     bit             exp_quiesced;
     int             row_kind       [    2];
     bit             mode_change;
-    bit             pre_set        [    2];
-    int             pre_set_bank   [    2];
-    bit             idle_veto      [    2];
-    int             idle_veto_bank [    2];
-    bit             col_set;
-    int             col_set_bank;
     bit             next_pwr_idle;
+    bit             pdx_take;
 
     // Derived per cycle
     lmc_timing_t    t;
@@ -156,7 +163,15 @@ package tb_sched_ref_pkg;
     bit             forced         [    8];
     bit             serve          [    8];
     bit             close_phase    [    8];
+    bit             close_now      [    8];
     bit             polite         [    8];
+
+    // Bank policy of this cycle's view
+    bit             pol_col_hold   [BANKS];
+    bit             pol_pre_veto   [BANKS];
+    bit             pol_auto_pre   [BANKS];
+    bit             pol_hit_any    [BANKS];
+    int             served_next    [BANKS];
 
     function new();
       reset();
@@ -166,12 +181,14 @@ package tb_sched_ref_pkg;
       mode_write = 0;
       count      = 0;
       owed.delete();
-      foreach (pre_hold[b]) begin
-        pre_hold[b]   = 0;
-        col_hold[b]   = 0;
+      foreach (served[b]) begin
+        served[b]     = 0;
+        hit_any_q[b]  = 0;
         idle_count[b] = 0;
         idle_seen[b]  = 0;
       end
+      r19_drops    = 0;
+      limit_blocks = 0;
       foreach (serve_count[l]) begin
         serve_count[l] = 0;
       end
@@ -185,6 +202,9 @@ package tb_sched_ref_pkg;
       fast_q     = '{default: 0};
       snap_q.delete();
       foreach (forced_q[l]) begin
+        close_q[l]      = 0;
+        ref_req_q[l]    = '0;
+        busy_bank[l]    = 0;
         forced_q[l]     = 0;
         join_q[l]       = 0;
         last_refresh[l] = -1000;
@@ -339,10 +359,30 @@ package tb_sched_ref_pkg;
       return layer_of(b) == in.cmd.col.layer;
     endfunction
 
-    function bit closing(int b);
+    // Closing phase registered with its request, as stage 2 sees it
+    function bit closing_now(int b);
+      int l;
+      l = layer_of(b);
+      return close_now[l] && (in.cfg.power.all_bank || in.ref_req[l].bank == (b % 16));
+    endfunction
+
+    // Closing phase decided now, as stage 1 sees it for the next pick
+    function bit closing_next(int b);
       int l;
       l = layer_of(b);
       return close_phase[l] && (in.cfg.power.all_bank || in.ref_req[l].bank == (b % 16));
+    endfunction
+
+    // The entry waits for a refresh: its bank is being closed for one or is being refreshed
+    function bit ref_blocked(ref_entry_t e);
+      int l;
+      l = layer_of(e.bank);
+      if (closing_next(e.bank)) return 1;
+      if (cycle + 1 - last_refresh[l] < longint'(in.cfg.power.all_bank ? t.t_rfcab : t.t_rfcpb) &&
+          (in.cfg.power.all_bank || busy_bank[l] == e.bank % 16)) begin
+        return 1;
+      end
+      return 0;
     endfunction
 
     function bit slot_ok(ref_entry_t e);
@@ -354,24 +394,68 @@ package tb_sched_ref_pkg;
       return v[layer_of(e.bank)];
     endfunction
 
+    // Bank policy from the current view: the best class of in-direction hits against that of conflicts,
+    // and the hit-streak count
+    function void compute_policy();
+      bit hit_ge [BANKS][4];
+      bit conf_ge[BANKS][4];
+      int hits   [BANKS];
+      bit conf   [BANKS];
+      foreach (hits[b]) begin
+        hits[b] = 0;
+        conf[b] = 0;
+        for (int r = 0; r < 4; r++) begin
+          hit_ge[b][r]  = 0;
+          conf_ge[b][r] = 0;
+        end
+      end
+      foreach (ent[i]) begin
+        if (!ent[i].valid) continue;
+        if (ent[i].state == LMC_ROWST_HIT) hits[ent[i].bank]++;
+        if (ent[i].state == LMC_ROWST_CONFLICT) conf[ent[i].bank] = 1;
+        if (in_dir(ent[i])) begin
+          for (int r = 0; r <= rank(ent[i]); r++) begin
+            if (ent[i].state == LMC_ROWST_HIT) hit_ge[ent[i].bank][r] = 1;
+            if (ent[i].state == LMC_ROWST_CONFLICT) conf_ge[ent[i].bank][r] = 1;
+          end
+        end
+      end
+      for (int b = 0; b < BANKS; b++) begin
+        bit conflict_wins;
+        bit full;
+        bit col_here;
+        col_here = in.cmd.col.valid && col_bank() == b;
+        if (!in.open[b] || !conf_ge[b][0]) served_next[b] = 0;
+        else if (col_here && served[b] < 63) served_next[b] = served[b] + 1;
+        else served_next[b] = served[b];
+        full = !in_order && in.cfg.sched.hit_limit != 0 && served_next[b] >= in.cfg.sched.hit_limit;
+        conflict_wins = 0;
+        for (int r = 0; r < 4; r++) conflict_wins |= conf_ge[b][r] && !hit_ge[b][r];
+        pol_col_hold[b] = (!in_order && conflict_wins) || full;
+        pol_pre_veto[b] = !in_order && hit_ge[b][0] && !conflict_wins && !full;
+        pol_auto_pre[b] = conf[b] && hits[b] < 2;
+        pol_hit_any[b]  = hits[b] > 0;
+      end
+    endfunction
+
     // Stage 1, for the pick of the next cycle
     function bit row_ready(ref_entry_t e);
       int b;
       b = e.bank;
-      if (!in_dir(e) || e.state == LMC_ROWST_HIT || entry_hold) return 0;
+      if (!in_dir(e) || e.state == LMC_ROWST_HIT) return 0;
       if (e.state == LMC_ROWST_CLOSED) begin
         if (targeted(e) && forced[layer_of(b)] && serve[layer_of(b)] && !urgent(e)) return 0;
-        return in.la_act_ok[b] && !closing(b);
+        return in.la_act_ok[b] && !closing_next(b);
       end
-      return in.la_pre_ok[b] && !pre_hold[b];
+      return in.la_pre_ok[b] && !pol_pre_veto[b];
     endfunction
 
     function bit col_ready(ref_entry_t e);
       int b;
       b = e.bank;
-      if (!in_dir(e) || e.state != LMC_ROWST_HIT || entry_hold) return 0;
+      if (!in_dir(e) || e.state != LMC_ROWST_HIT) return 0;
       if (!(mode_write ? in.la_wr_ok[b] : in.la_rd_ok[b])) return 0;
-      return !col_hold[b] && !closing(b) && slot_ok(e);
+      return !pol_col_hold[b] && !closing_next(b) && slot_ok(e);
     endfunction
 
     // Stage 2: the stage-1 register masked against the issue register and the current view
@@ -390,24 +474,29 @@ package tb_sched_ref_pkg;
         bit         entry_live;
         bit [1:0]   block;
         st = stage.exists(key(ent[i])) ? stage[key(ent[i])] : '{default: 0};
-        entry_live = ent[i].valid && !entry_hold &&
+        entry_live = ent[i].valid &&
                !(in.cmd.col.valid && (in.cmd.col_src != LMC_SRC_READ) == ent[i].wq && in.cmd.col_entry == ent[i].index);
         block = issue_mask(st.bank, st.act);
         cand_row.push_back(st.row && entry_live && !block[1]);
         cand_col.push_back(st.col && entry_live && !block[0] && stage_mode == mode_write);
         cand_head.push_back(st.head && entry_live && stage_mode == mode_write);
         next_valid[key(ent[i])] = ent[i].valid;
-        nx.row  = ent[i].valid && row_ready(ent[i]);
-        nx.col  = ent[i].valid && col_ready(ent[i]);
-        nx.head = in_dir(ent[i]);
-        nx.act  = ent[i].state == LMC_ROWST_CLOSED;
-        nx.rank = rank(ent[i]);
-        nx.bank = ent[i].bank;
+        nx.row      = ent[i].valid && row_ready(ent[i]);
+        nx.col      = ent[i].valid && col_ready(ent[i]);
+        nx.head     = in_dir(ent[i]);
+        nx.act      = ent[i].state == LMC_ROWST_CLOSED;
+        nx.auto_pre = in.cfg.sched.page_idle == 0 || pol_auto_pre[ent[i].bank];
+        nx.rank     = rank(ent[i]);
+        nx.bank     = ent[i].bank;
+        nx.erow     = ent[i].row;
+        nx.ecol     = ent[i].col;
+        nx.fill     = ent[i].fill;
         stage_next[key(ent[i])] = nx;
         stage_any_next |= ent[i].valid;
       end
       stage_mode_next = mode_write;
     endfunction
+
 
     function int port_of(int b);
       return merged ? 0 : layer_of(b) % 2;
@@ -430,9 +519,9 @@ package tb_sched_ref_pkg;
       r.valid      = 1;
       r.op         = (stage.exists(key(ent[i])) && stage[key(ent[i])].act) ? LMC_ROW_ACT : LMC_ROW_PRE;
       r.all_layers = merged;
-      r.layer      = layer_of(ent[i].bank);
-      r.bank       = ent[i].bank % 16;
-      r.row        = (r.op == LMC_ROW_ACT) ? ent[i].row : 0;
+      r.layer      = layer_of(stage[key(ent[i])].bank);
+      r.bank       = stage[key(ent[i])].bank % 16;
+      r.row        = (r.op == LMC_ROW_ACT) ? stage[key(ent[i])].erow : 0;
       return r;
     endfunction
 
@@ -511,13 +600,16 @@ package tb_sched_ref_pkg;
       n = ent.size();
       cmd_empty = !in.cmd.row[0].valid && !in.cmd.row[1].valid && !in.cmd.col.valid;
 
-      // Maintenance and quiesce
+      // Power-down exit on host wake, then maintenance and quiesce
+      pdx_take = in.powerdown && in.wake && in.chan_ok[LMC_ROW_PDX] &&
+                 !(in.cmd.row[0].valid && in.cmd.row[0].op == LMC_ROW_PDX);
       maint = in.init_cmd.valid ? in.init_cmd : (in.seq_cmd.valid ? in.seq_cmd : in.pwr_cmd);
       maint_pending = in.init_cmd.valid || in.seq_cmd.valid || in.pwr_cmd.valid;
-      maint_accept = maint_pending && cmd_empty && in.chan_ok[maint.op];
+      maint_accept = !pdx_take && maint_pending && cmd_empty && in.chan_ok[maint.op];
       exp_init_ready = maint_accept && in.init_cmd.valid;
       exp_seq_ready = maint_accept && !in.init_cmd.valid && in.seq_cmd.valid;
-      exp_pwr_ready = maint_accept && !in.init_cmd.valid && !in.seq_cmd.valid;
+      exp_pwr_ready = !in.init_cmd.valid && !in.seq_cmd.valid &&
+                      (maint_accept || (pdx_take && in.pwr_cmd.valid && in.pwr_cmd.op == LMC_ROW_PDX));
       entry_hold = in.quiesce || maint_pending;
       prea_go = in.quiesce && cmd_empty && (|in.open) && in.chan_ok[LMC_ROW_PREA];
       exp_quiesced = in.quiesce && in.all_closed && cmd_empty && inflight == 0;
@@ -558,7 +650,8 @@ package tb_sched_ref_pkg;
           end
         end
         join_next[l] = forced[l] && ((rise[l] && map_hit[l]) || (join_q[l] && !joined));
-        serve[l]       = forced[l] && due_here &&
+        // The quiesce holds the requests, so a forced refresh serves none of them first
+        serve[l]       = forced[l] && due_here && !in.quiesce &&
                          (serve_count[l] < (in.cfg.power.all_bank ? t.t_rfcab : t.t_rfcpb));
         close_phase[l] = forced[l] && !serve[l];
         // A polite refresh issues no earlier than one refresh time after the layer's previous refresh
@@ -566,36 +659,49 @@ package tb_sched_ref_pkg;
                     (cycle + 1 - last_refresh[l] >= longint'(in.cfg.power.all_bank ? t.t_rfcab : t.t_rfcpb));
       end
 
+      for (int l = 0; l < 8; l++) begin
+        close_now[l] = close_q[l] && ref_req_q[l].valid == live[l] && ref_req_q[l].forced == in.ref_req[l].forced &&
+                       ref_req_q[l].bank == in.ref_req[l].bank;
+      end
+
+      compute_policy();
       candidates();
 
-      // Column pick
+      // Column pick: class, then the read queue, then age; in order, the oldest of each queue and the queue
+      // with the higher class among its heads
       col_pick = -1;
       if (in_order) begin
         int head_rd;
         int head_wr;
+        int top_rd;
+        int top_wr;
         head_rd = -1;
         head_wr = -1;
+        top_rd  = 0;
+        top_wr  = 0;
         for (int i = 0; i < n; i++) begin
           if (cand_head[i]) begin
             if (!ent[i].wq && (head_rd < 0 || ent[i].seq < ent[head_rd].seq)) head_rd = i;
             if (ent[i].wq && (head_wr < 0 || ent[i].seq < ent[head_wr].seq)) head_wr = i;
+            if (!ent[i].wq && stage_rank(ent[i]) > top_rd) top_rd = stage_rank(ent[i]);
+            if (ent[i].wq && stage_rank(ent[i]) > top_wr) top_wr = stage_rank(ent[i]);
           end
         end
         col_pick = head_rd;
-        if (head_wr >= 0 && (head_rd < 0 || stage_rank(ent[head_wr]) > stage_rank(ent[head_rd]))) begin
+        if (head_wr >= 0 && (head_rd < 0 || top_wr > top_rd)) begin
           col_pick = head_wr;
         end
-        col_issue = col_pick >= 0 && cand_col[col_pick];
+        col_issue = col_pick >= 0 && cand_col[col_pick] && !entry_hold;
       end else begin
         for (int i = 0; i < n; i++) begin
           if (cand_col[i] && better(i, col_pick, 1)) begin
             col_pick = i;
           end
         end
-        col_issue = col_pick >= 0;
+        col_issue = col_pick >= 0 && !entry_hold;
       end
 
-      // Row commands from entries
+      // Row commands
       for (int p = 0; p < 2; p++) begin
         int best;
         best = -1;
@@ -605,18 +711,25 @@ package tb_sched_ref_pkg;
           end
         end else begin
           for (int i = 0; i < n; i++) begin
-            if (cand_row[i] && port_of(ent[i].bank) == p && better(i, best, 1)) begin
+            if (cand_row[i] && port_of(stage[key(ent[i])].bank) == p && better(i, best, 1)) begin
               best = i;
             end
           end
         end
+        if (entry_hold) best = -1;
         row_cmd[p]  = '0;
         row_chan[p] = 0;
         row_kind[p] = ROW_NONE;
         row_rank[p] = (best >= 0) ? stage_rank(ent[best]) : 0;
 
         // Sources in priority order
-        if (p == 0 && maint_accept) begin
+        if (p == 0 && pdx_take) begin
+          row_cmd[p].valid      = 1;
+          row_cmd[p].op         = LMC_ROW_PDX;
+          row_cmd[p].all_layers = 1;
+          row_chan[p]           = 1;
+          row_kind[p]           = ROW_MAINT;
+        end else if (p == 0 && maint_accept) begin
           row_cmd[p]       = maint;
           row_cmd[p].valid = 1;
           row_chan[p]      = 1;
@@ -633,7 +746,7 @@ package tb_sched_ref_pkg;
           for (int l = 0; l < layers && !found; l++) begin
             lmc_row_cmd_t r;
             bit           chan;
-            if ((merged ? 0 : l % 2) == p && close_phase[l] && !maint_pending && refresh_step(
+            if ((merged ? 0 : l % 2) == p && close_now[l] && !maint_pending && refresh_step(
                     l, r, chan
                 )) begin
               row_cmd[p]  = r;
@@ -668,7 +781,7 @@ package tb_sched_ref_pkg;
                     (!idle_seen[b] || idle_count[b] >= in.cfg.sched.page_idle) && in.pre_ok[b] &&
                     !pre_blocked(
                     b
-                )) begin
+                ) && !hit_any_q[b]) begin
               row_cmd[p].valid      = 1;
               row_cmd[p].op         = LMC_ROW_PRE;
               row_cmd[p].all_layers = merged;
@@ -684,6 +797,7 @@ package tb_sched_ref_pkg;
       // Idle fast path, offered only when stage 1 found nothing
       fast_issue = 0;
       fast_next  = '{default: 0};
+      fast_f     = '{default: 0};
       begin
         ref_fast_t f;
         bit        found;
@@ -702,16 +816,16 @@ package tb_sched_ref_pkg;
             if (!ent[i].wq && ent[i].index == fast_q.entry) f.valid = ent[i].valid;
           end
         end
+        fast_f = f;
         slot  = merged ? (eight ? f.col % 2 : 0) : layer_of(f.bank);
         block = issue_mask(f.bank, 0);
         found = 0;
         for (int i = 0; i < n; i++) begin
           if (in_order ? cand_head[i] : cand_col[i]) found = 1;
         end
-        if (f.valid && !found && !entry_hold && in.rd_ok[f.bank] && in.slot_rd_ok[slot] && !col_hold[f.bank] &&
-            !closing(f.bank) && !block[0] && !(in.cmd.col.valid && in.cmd.col.write)) begin
+        if (f.valid && !found && !entry_hold && in.rd_ok[f.bank] && in.slot_rd_ok[slot] &&
+            !closing_now(f.bank) && !block[0] && !(in.cmd.col.valid && in.cmd.col.write)) begin
           fast_issue = 1;
-          fast_f     = f;
         end
       end
 
@@ -725,92 +839,48 @@ package tb_sched_ref_pkg;
       end
       fast_next.valid = fast_next.valid && !fast_issue;
 
-      // Column command and its page decision
+      // Column command, with the auto-precharge choice that stage 1 registered
       exp_pick = '0;
       exp_cmd  = '0;
-      col_set  = 0;
       if (col_issue || fast_issue) begin
-        bit other_hit;
-        bit conflict;
-        int b;
-        int pick_rank;
-        b         = fast_issue ? fast_f.bank : ent[col_pick].bank;
-        pick_rank = fast_issue ? 0 : stage_rank(ent[col_pick]);
+        ref_stage_t st;
+        int         b;
+        if (!fast_issue) st = stage[key(ent[col_pick])];
+        b = fast_issue ? fast_f.bank : st.bank;
         exp_pick.valid = 1;
         if (fast_issue) begin
           exp_pick.fast  = !fast_q.valid;
           exp_pick.src   = LMC_SRC_READ;
           exp_pick.entry = fast_f.entry;
         end else begin
-          exp_pick.src   = !ent[col_pick].wq ? LMC_SRC_READ : (ent[col_pick].fill ? LMC_SRC_FILL : LMC_SRC_WRITE);
+          exp_pick.src   = !ent[col_pick].wq ? LMC_SRC_READ : (st.fill ? LMC_SRC_FILL : LMC_SRC_WRITE);
           exp_pick.entry = ent[col_pick].index;
         end
-        other_hit = 0;
-        conflict = 0;
-        for (int i = 0; i < n; i++) begin
-          if (ent[i].valid && ent[i].bank == b) begin
-            if (ent[i].state == LMC_ROWST_HIT && (fast_issue || i != col_pick)) other_hit = 1;
-            if (ent[i].state == LMC_ROWST_CONFLICT) conflict = 1;
-            if (!in_order && in_dir(
-                    ent[i]
-                ) && ent[i].state == LMC_ROWST_CONFLICT && rank(
-                    ent[i]
-                ) > pick_rank) begin
-              col_set = 1;
-            end
-          end
-        end
-        col_set_bank            = b;
         exp_cmd.col.valid       = 1;
-        exp_cmd.col.write       = !fast_issue && ent[col_pick].wq && !ent[col_pick].fill;
-        exp_cmd.col.auto_pre    = in.cfg.sched.page_idle == 0 || (conflict && !other_hit);
+        exp_cmd.col.write       = !fast_issue && ent[col_pick].wq && !st.fill;
+        exp_cmd.col.auto_pre    = fast_issue ? (in.cfg.sched.page_idle == 0) : st.auto_pre;
         exp_cmd.col.layer       = merged ? 0 : layer_of(b);
-        exp_cmd.col.layer_group = merged && eight && ((fast_issue ? fast_f.col : ent[col_pick].col) % 2 == 1);
+        exp_cmd.col.layer_group = merged && eight && ((fast_issue ? fast_f.col : st.ecol) % 2 == 1);
         exp_cmd.col.bank        = b % 16;
-        exp_cmd.col.col         = fast_issue ? fast_f.col : ent[col_pick].col;
+        exp_cmd.col.col         = fast_issue ? fast_f.col : st.ecol;
         exp_cmd.col_src         = exp_pick.src;
         exp_cmd.col_entry       = exp_pick.entry;
       end
 
-      // Row vetoes and collisions
+      // Refresh and idle precharges stay off the bank of a fast-path read; port 1 yields to a channel command
       for (int p = 0; p < 2; p++) begin
         int b;
         bit drop;
-        b                 = (merged ? 0 : row_cmd[p].layer) * 16 + row_cmd[p].bank;
-        pre_set[p]        = 0;
-        idle_veto[p]      = 0;
-        pre_set_bank[p]   = b;
-        idle_veto_bank[p] = b;
-        drop              = 0;
-        if (row_kind[p] == ROW_ENTRY && row_cmd[p].op == LMC_ROW_PRE && !in_order) begin
-          for (int i = 0; i < n; i++) begin
-            if (in_dir(
-                    ent[i]
-                ) && ent[i].bank == b && ent[i].state == LMC_ROWST_HIT && rank(
-                    ent[i]
-                ) >= row_rank[p]) begin
-              pre_set[p] = 1;
-            end
-          end
-        end
-        if (row_kind[p] == ROW_IDLE) begin
-          for (int i = 0; i < n; i++) begin
-            if (ent[i].valid && ent[i].bank == b && ent[i].state == LMC_ROWST_HIT) begin
-              idle_veto[p] = 1;
-            end
-          end
-        end
-        if ((col_issue || fast_issue) && !row_chan[p] && row_cmd[p].valid) begin
-          int cb;
-          cb = (merged ? 0 : exp_cmd.col.layer) * 16 + exp_cmd.col.bank;
-          if (b == cb) drop = 1;
-          if (row_cmd[p].op == LMC_ROW_REFAB && !row_cmd[p].all_layers && row_cmd[p].layer == exp_cmd.col.layer) begin
-            drop = 1;
-          end
+        b    = (merged ? 0 : row_cmd[p].layer) * 16 + row_cmd[p].bank;
+        drop = 0;
+        if (fast_f.valid && row_cmd[p].valid && row_cmd[p].op == LMC_ROW_PRE &&
+            (row_kind[p] == ROW_IDLE || row_kind[p] == ROW_REFRESH) && b == fast_f.bank) begin
+          drop = 1;
+          r19_drops++;
         end
         if (p == 1 && row_chan[0]) drop = 1;
         exp_cmd.row[p] = row_cmd[p];
-        if (pre_set[p] || idle_veto[p] || drop) begin
+        if (drop) begin
           exp_cmd.row[p].valid = 0;
         end
       end
@@ -834,9 +904,11 @@ package tb_sched_ref_pkg;
       read_capped   = 0;
       write_capped  = 0;
       any_valid     = 0;
+      // Requests that wait for a refresh neither turn nor hold the direction
       foreach (ent[i]) begin
         if (ent[i].valid) begin
           any_valid = 1;
+          if (ref_blocked(ent[i])) continue;
           if (!ent[i].wq || ent[i].fill) begin
             read_pending = 1;
             read_capped |= urgent(ent[i]);
@@ -850,7 +922,7 @@ package tb_sched_ref_pkg;
       // Direction
       hold = 0;
       foreach (owed[i]) begin
-        hold |= owed[i];
+        if (i < ent.size() && !ref_blocked(ent[i])) hold |= owed[i];
       end
       other_capped = mode_write ? read_capped : write_capped;
       age_switch   = other_capped && count >= in.cfg.sched.switch_after;
@@ -870,7 +942,7 @@ package tb_sched_ref_pkg;
         bit new_dir;
         new_dir = !mode_write ? (ent[i].wq && !ent[i].fill) : (!ent[i].wq || ent[i].fill);
         if (mode_change && age_switch) begin
-          owed[i] = ent[i].valid && urgent(ent[i]) && new_dir;
+          owed[i] = ent[i].valid && urgent(ent[i]) && new_dir && !ref_blocked(ent[i]);
         end else begin
           owed[i] = owed[i] && in_dir(ent[i]) &&
               !(exp_pick.valid && exp_pick.entry == ent[i].index &&
@@ -879,26 +951,14 @@ package tb_sched_ref_pkg;
       end
       if (mode_change || !other_capped) begin
         count = 0;
-      end else if ((exp_cmd.col.valid || !hold) && count < 15) begin
+      end else if (exp_cmd.col.valid && count < 15) begin
         count++;
       end
 
-      // Bank holds
+      // Hit-streak counts and the idle-close view
       for (int b = 0; b < BANKS; b++) begin
-        bit set_pre;
-        set_pre = (pre_set[0] && pre_set_bank[0] == b) || (pre_set[1] && pre_set_bank[1] == b);
-        if (mode_change || !in.open[b]) begin
-          pre_hold[b] = 0;
-          col_hold[b] = 0;
-        end else if (set_pre) begin
-          pre_hold[b] = 1;
-          col_hold[b] = 0;
-        end else if (col_set && col_set_bank == b) begin
-          pre_hold[b] = 0;
-          col_hold[b] = 1;
-        end else if (in.cmd.col.valid && (merged ? 0 : in.cmd.col.layer) * 16 + in.cmd.col.bank == b) begin
-          pre_hold[b] = 0;
-        end
+        served[b]    = served_next[b];
+        hit_any_q[b] = pol_hit_any[b];
       end
       if (mode_change) begin
         mode_write = !mode_write;
@@ -912,7 +972,6 @@ package tb_sched_ref_pkg;
           if (in.cmd.row[p].valid && in.cmd.row[p].op == LMC_ROW_ACT &&
               (merged ? 0 : in.cmd.row[p].layer) * 16 + in.cmd.row[p].bank == b)
             access = 1;
-          if (idle_veto[p] && idle_veto_bank[p] == b) access = 1;
         end
         if (in.cmd.col.valid && (merged ? 0 : in.cmd.col.layer) * 16 + in.cmd.col.bank == b)
           access = 1;
@@ -952,12 +1011,16 @@ package tb_sched_ref_pkg;
       snap_q     = snap_next;
       snap_next.delete();
       for (int l = 0; l < 8; l++) begin
-        forced_q[l] = forced[l];
-        join_q[l]   = join_next[l];
+        forced_q[l]        = forced[l];
+        join_q[l]          = join_next[l];
+        close_q[l]         = close_phase[l];
+        ref_req_q[l]       = in.ref_req[l];
+        ref_req_q[l].valid = live[l];
         for (int p = 0; p < 2; p++) begin
           if (in.cmd.row[p].valid && in.cmd.row[p].op inside {LMC_ROW_REFPB, LMC_ROW_REFAB} &&
               (in.cmd.row[p].all_layers || merged || in.cmd.row[p].layer == l)) begin
             last_refresh[l] = cycle;
+            busy_bank[l]    = in.ref_req[l].bank;
           end
         end
       end

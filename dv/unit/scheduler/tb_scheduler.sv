@@ -45,8 +45,13 @@ module tb_scheduler #(
     int          rows_used;
     int          layers_used;
     int          t_ccd_s;
+    int          t_ccd_l;
+    int          hit_limit;
+    int          probe_wait;
     int          starve_limit;
     int          min_back_to_back;
+    int          min_stale;
+    int          min_r19;
   } phase_t;
 
   logic clk;
@@ -83,6 +88,8 @@ module tb_scheduler #(
   lmc_row_cmd_t                                        seq_cmd;
   lmc_row_cmd_t                                        init_cmd;
   logic                                                pwr_ready;
+  logic                                                pwr_powerdown;
+  logic                                                host_wake;
   logic                                                seq_ready;
   logic                                                init_ready;
   logic                                                seq_quiesce;
@@ -148,6 +155,8 @@ module tb_scheduler #(
       .ref_sched_req       (ref_req),
       .pwr_sched_cmd       (pwr_cmd),
       .sched_pwr_ready     (pwr_ready),
+      .pwr_sched_powerdown (pwr_powerdown),
+      .host_sched_wake     (host_wake),
       .seq_sched_cmd       (seq_cmd),
       .sched_seq_ready     (seq_ready),
       .init_sched_cmd      (init_cmd),
@@ -171,6 +180,7 @@ module tb_scheduler #(
   longint         total_cycles;
   bit             expect_valid;
   lmc_cmd_issue_t expected;
+  int             expected_kind[2];
   lmc_pick_t      last_pick;
   bit             traffic_on;
   bit             running;
@@ -195,6 +205,7 @@ module tb_scheduler #(
   int             probe_entry;
   longint         probe_cycle;
   int             probe_done;
+  int             probe_delay;
 
   function automatic void fail(string reason);
     $display("TEST FAILED: %s (phase %s, cycle %0d)", reason, ph.name, now);
@@ -246,6 +257,7 @@ module tb_scheduler #(
     c.sched.wr_low_mark    = p.wr_low[6:0];
     c.sched.age_cap        = p.age_cap[11:0];
     c.sched.switch_after   = p.switch_after[3:0];
+    c.sched.hit_limit      = p.hit_limit[5:0];
     c.sched.page_idle      = p.page_idle[7:0];
     c.power.refresh_enable = 1'b1;
     c.power.all_bank       = p.all_bank;
@@ -257,7 +269,7 @@ module tb_scheduler #(
     t.t_rrd_s              = 2;
     t.t_rrd_l              = 3;
     t.t_ccd_s              = p.t_ccd_s[7:0];
-    t.t_ccd_l              = 2;
+    t.t_ccd_l              = p.t_ccd_l[7:0];
     t.t_faw                = 11;
     t.t_rtp                = 3;
     t.t_wr                 = 4;
@@ -574,6 +586,8 @@ module tb_scheduler #(
     in.init_cmd   = init_cmd;
     in.seq_cmd    = seq_cmd;
     in.pwr_cmd    = pwr_cmd;
+    in.powerdown  = pwr_powerdown;
+    in.wake       = host_wake;
     in.quiesce    = seq_quiesce || init_quiesce || pwr_quiesce;
     in.wr_count   = wr_count;
     ref_model.in  = in;
@@ -594,12 +608,18 @@ module tb_scheduler #(
           probe_row = $urandom_range(7);
           probe_entry = queue.add(now, 0, 0, probe_bank, probe_row, 0);
           probe_state = 1;
+          probe_delay = $urandom_range(ph.probe_wait);
         end
       end
       1: begin
         int group;
         group = (ph.merged && ph.layers_log2 == 3) ? (slot_rd_ok_prev[1] ? 1 : 0) : 0;
         if (queue.empty() && !view_any_prev && pwr_idle && bank.open[probe_bank] &&
+            bank.open_row[probe_bank] == probe_row && rd_ok_prev[probe_bank] &&
+            slot_rd_ok_prev[ph.merged ? group : layer] && !pwr_cmd.valid && !issue.row[0].valid &&
+            !issue.row[1].valid && !issue.col.valid && probe_delay > 0) begin
+          probe_delay--;
+        end else if (queue.empty() && !view_any_prev && pwr_idle && bank.open[probe_bank] &&
             bank.open_row[probe_bank] == probe_row && rd_ok_prev[probe_bank] &&
             slot_rd_ok_prev[ph.merged ? group : layer] && !pwr_cmd.valid && !issue.row[0].valid &&
             !issue.row[1].valid && !issue.col.valid) begin
@@ -645,6 +665,8 @@ module tb_scheduler #(
   int     maint_rounds;
   int     pwr_step;
   int     pwr_rounds;
+  int     pwr_route;
+  int     wake_rounds;
 
   function automatic lmc_row_cmd_t chan_cmd(lmc_row_op_e op, int mr_addr, int mr_data);
     lmc_row_cmd_t r;
@@ -662,21 +684,38 @@ module tb_scheduler #(
     if (init_taken) init_cmd = '0;
     if (pwr_taken) pwr_cmd = '0;
 
-    // Power-down entry and exit between idle probes
+    // Power-down entry and exit between idle probes. The exit comes either from the refresh unit's request
+    // or from a host wake seen while the power-down flag is set, sometimes with both at once.
     if (ph.kind == PHASE_IDLE) begin
+      host_wake = 1'b0;
       if (pwr_step == 0 && probe_state == 0 && pwr_idle && queue.empty() && !bank.power &&
           $urandom_range(
               99
           ) < 20) begin
         pwr_cmd     = chan_cmd(LMC_ROW_PDE, 0, 0);
         pwr_step    = 1;
+        pwr_route   = $urandom_range(2);
         maint_since = now;
       end else if (pwr_step == 1 && !pwr_cmd.valid && now - maint_since > 8) begin
-        pwr_cmd  = chan_cmd(LMC_ROW_PDX, 0, 0);
-        pwr_step = 2;
+        if (pwr_route == 0) begin
+          pwr_cmd  = chan_cmd(LMC_ROW_PDX, 0, 0);
+          pwr_step = 2;
+        end else begin
+          host_wake = 1'b1;
+          if (pwr_route == 2) pwr_cmd = chan_cmd(LMC_ROW_PDX, 0, 0);
+          pwr_step = 3;
+        end
       end else if (pwr_step == 2 && !pwr_cmd.valid) begin
         pwr_step = 0;
         pwr_rounds++;
+      end else if (pwr_step == 3) begin
+        if (bank.power == 0 && !pwr_cmd.valid) begin
+          pwr_step = 0;
+          pwr_rounds++;
+          wake_rounds++;
+        end else if (bank.power == 1) begin
+          host_wake = 1'b1;
+        end
       end
       if (pwr_step != 0 && now - maint_since > 200) begin
         fail("power-down entry or exit stuck");
@@ -743,9 +782,10 @@ module tb_scheduler #(
             "  oldest: %s entry %0d fill %0d bank %0d row %0d state %0d cap %0d due %0d qos %0d",
             e.wq ? "write" : "read", e.index, e.fill, e.bank, e.row, e.state, e.past_cap, e.due,
             e.qos);
-        $display("  mode_write %0d count %0d pre_hold %0d col_hold %0d open %0d open_row %0d",
-                 ref_model.mode_write, ref_model.count, ref_model.pre_hold[e.bank],
-                 ref_model.col_hold[e.bank], bank.open[e.bank], bank.open_row[e.bank]);
+        $display("  mode_write %0d count %0d col_hold %0d pre_veto %0d served %0d open %0d open_row %0d",
+                 ref_model.mode_write, ref_model.count, ref_model.pol_col_hold[e.bank],
+                 ref_model.pol_pre_veto[e.bank], ref_model.served[e.bank], bank.open[e.bank],
+                 bank.open_row[e.bank]);
         $display(
             "  ready act %0d pre %0d rd %0d wr %0d slot rd %0d wr %0d; refresh layer %0d valid %0d forced %0d bank %0d serve %0d close %0d",
             act_ok[e.bank], pre_ok[e.bank], rd_ok[e.bank], wr_ok[e.bank], slot_rd_ok[l],
@@ -754,6 +794,58 @@ module tb_scheduler #(
         break;
       end
     end
+  endfunction
+
+  // Column commands to each bank while an in-direction request for another row of it waits, against
+  // HIT_LIMIT; and commands in the issue register that change a bank that the previous view had entries for
+  int     streak           [LMC_BANKS_MAX];
+  int     streak_max;
+  bit     prev_bank_used   [LMC_BANKS_MAX];
+  longint stat_stale;
+
+  function automatic void policy_checks(lmc_cmd_issue_t c);
+    bit conflict[LMC_BANKS_MAX];
+    bit used    [LMC_BANKS_MAX];
+    int allowed;
+    int col_bank;
+    allowed  = ph.hit_limit + ((ph.merged && ph.t_ccd_l <= 1) ? 1 : 0);
+    col_bank = c.col.valid ? (ph.merged ? 0 : int'(c.col.layer)) * 16 + int'(c.col.bank) : -1;
+    foreach (conflict[b]) begin
+      conflict[b] = 0;
+      used[b]     = 0;
+    end
+    for (int i = 0; i < RD_ENTRIES; i++) begin
+      if (rd_ent[i].valid) begin
+        used[rd_ent[i].bank] = 1;
+        if (!ref_model.mode_write && rd_ent[i].row_state == LMC_ROWST_CONFLICT) conflict[rd_ent[i].bank] = 1;
+      end
+    end
+    for (int i = 0; i < WR_ENTRIES; i++) begin
+      if (wr_ent[i].valid) begin
+        used[wr_ent[i].bank] = 1;
+        if ((ref_model.mode_write == !wr_ent[i].fill) && wr_ent[i].row_state == LMC_ROWST_CONFLICT)
+          conflict[wr_ent[i].bank] = 1;
+      end
+    end
+    for (int b = 0; b < LMC_BANKS_MAX; b++) begin
+      if (!open_table[b] || !conflict[b] || ph.in_order) begin
+        streak[b] = 0;
+      end else if (col_bank == b) begin
+        streak[b]++;
+      end
+      if (streak[b] > streak_max) streak_max = streak[b];
+      if (ph.hit_limit > 0 && streak[b] > allowed) begin
+        fail($sformatf("bank %0d served %0d column commands while a conflict waited, HIT_LIMIT %0d", b,
+                       streak[b], ph.hit_limit));
+      end
+    end
+    for (int p = 0; p < 2; p++) begin
+      if (c.row[p].valid && c.row[p].op inside {LMC_ROW_ACT, LMC_ROW_PRE}) begin
+        if (prev_bank_used[(ph.merged ? 0 : int'(c.row[p].layer)) * 16 + int'(c.row[p].bank)]) stat_stale++;
+      end
+    end
+    if (c.col.valid && c.col.auto_pre && prev_bank_used[col_bank]) stat_stale++;
+    prev_bank_used = used;
   endfunction
 
   // One controller cycle
@@ -774,8 +866,8 @@ module tb_scheduler #(
       for (int p = 0; p < 2; p++) begin
         if (!same_row(c.row[p], expected.row[p])) begin
           fail($sformatf(
-               "row port %0d: got %s, expected %s", p, row_text(c.row[p]), row_text(expected.row[p])
-               ));
+               "row port %0d: got %s, expected %s (source %0d)", p, row_text(c.row[p]),
+               row_text(expected.row[p]), expected_kind[p]));
         end
       end
       if (!same_col(c, expected)) begin
@@ -785,6 +877,7 @@ module tb_scheduler #(
     end
 
     compute_state();
+    pwr_powerdown = bank.power == 1;
     check_issue(c);
     compute_ready();
     update_refresh(c);
@@ -798,11 +891,40 @@ module tb_scheduler #(
       probe_hook();
     end
     drive_view();
+    policy_checks(c);
 
     // Let the pick settle, then check it
     #3;
     load_reference(c);
     ref_model.compute();
+    if (use_reference && (u_dut.cmd_d.col.valid != ref_model.exp_cmd.col.valid ||
+                          (u_dut.cmd_d.col.valid && u_dut.cmd_d.col_entry != ref_model.exp_cmd.col_entry))) begin
+      $display("  column about to load: rtl v%0d src%0d e%0d, ref v%0d src%0d e%0d; mode rtl %0d/%0d ref %0d/%0d",
+               u_dut.cmd_d.col.valid, u_dut.cmd_d.col_src, u_dut.cmd_d.col_entry, ref_model.exp_cmd.col.valid,
+               ref_model.exp_cmd.col_src, ref_model.exp_cmd.col_entry, u_dut.mode_write_s0, u_dut.mode_write_q,
+               ref_model.mode_write, ref_model.stage_mode);
+      for (int i = 0; i < RD_ENTRIES; i++) begin
+        if (u_dut.rd_stage_q[i].col_cand || u_dut.rd_col_cand[i])
+          $display("  rd %0d: stage col %0d cand %0d bank %0d class %0d%0d", i, u_dut.rd_stage_q[i].col_cand,
+                   u_dut.rd_col_cand[i], u_dut.rd_stage_q[i].bank, u_dut.rd_stage_q[i].urgent,
+                   u_dut.rd_stage_q[i].qos);
+      end
+      for (int i = 0; i < WR_ENTRIES; i++) begin
+        if (u_dut.wr_stage_q[i].col_cand || u_dut.wr_col_cand[i])
+          $display("  wr %0d: stage col %0d cand %0d bank %0d class %0d%0d", i, u_dut.wr_stage_q[i].col_cand,
+                   u_dut.wr_col_cand[i], u_dut.wr_stage_q[i].bank, u_dut.wr_stage_q[i].urgent,
+                   u_dut.wr_stage_q[i].qos);
+      end
+      foreach (ref_model.cand_col[i]) begin
+        if (ref_model.cand_col[i] || (ref_model.stage.exists(ref_model.key(ref_model.ent[i])) &&
+                                      ref_model.stage[ref_model.key(ref_model.ent[i])].col))
+          $display("  ref %s %0d bank %0d: stage col %0d cand %0d", ref_model.ent[i].wq ? "wr" : "rd",
+                   ref_model.ent[i].index, ref_model.ent[i].bank,
+                   ref_model.stage[ref_model.key(ref_model.ent[i])].col, ref_model.cand_col[i]);
+      end
+      $display("  issue register: %s", col_text(c));
+      fail("column pick differs from the reference");
+    end
     if (use_reference) begin
       if (pwr_idle !== ref_model.pwr_idle) fail("sched_pwr_idle differs from the reference");
       if (pick !== ref_model.exp_pick && (pick.valid || ref_model.exp_pick.valid)) begin
@@ -823,11 +945,40 @@ module tb_scheduler #(
       if (quiesced !== ref_model.exp_quiesced)
         fail("sched_all_quiesced differs from the reference");
     end
+    if (use_reference) begin
+      for (int p = 0; p < 2; p++) begin
+        if (!same_row(u_dut.cmd_d.row[p], ref_model.exp_cmd.row[p])) begin
+          $display("  mode rtl %0d/%0d ref %0d/%0d", u_dut.mode_write_s0, u_dut.mode_write_q,
+                   ref_model.mode_write, ref_model.stage_mode);
+          for (int i = 0; i < RD_ENTRIES; i++) begin
+            if (u_dut.rd_stage_q[i].row_cand || u_dut.rd_row_cand[i])
+              $display("  rd %0d: stage row %0d cand %0d bank %0d act %0d class %0d%0d", i,
+                       u_dut.rd_stage_q[i].row_cand, u_dut.rd_row_cand[i], u_dut.rd_stage_q[i].bank,
+                       u_dut.rd_stage_q[i].act, u_dut.rd_stage_q[i].urgent, u_dut.rd_stage_q[i].qos);
+          end
+          for (int i = 0; i < WR_ENTRIES; i++) begin
+            if (u_dut.wr_stage_q[i].row_cand || u_dut.wr_row_cand[i])
+              $display("  wr %0d: stage row %0d cand %0d bank %0d act %0d class %0d%0d", i,
+                       u_dut.wr_stage_q[i].row_cand, u_dut.wr_row_cand[i], u_dut.wr_stage_q[i].bank,
+                       u_dut.wr_stage_q[i].act, u_dut.wr_stage_q[i].urgent, u_dut.wr_stage_q[i].qos);
+          end
+          foreach (ref_model.cand_row[i]) begin
+            if (ref_model.cand_row[i])
+              $display("  ref cand %s %0d bank %0d", ref_model.ent[i].wq ? "wr" : "rd", ref_model.ent[i].index,
+                       ref_model.ent[i].bank);
+          end
+          fail($sformatf("row port %0d about to load %s, expected %s (source %0d)", p,
+                         row_text(u_dut.cmd_d.row[p]), row_text(ref_model.exp_cmd.row[p]),
+                         ref_model.row_kind[p]));
+        end
+      end
+    end
     probe_check();
     init_taken   = init_ready;
     seq_taken    = seq_ready;
     pwr_taken    = pwr_ready;
     expected     = ref_model.exp_cmd;
+    expected_kind = ref_model.row_kind;
     expect_valid = 1;
     ref_model.commit();
     last_pick = pick;
@@ -862,6 +1013,8 @@ module tb_scheduler #(
     slot_wr_ok   = '0;
     ref_req      = '0;
     pwr_cmd      = '0;
+    pwr_powerdown = 1'b0;
+    host_wake    = 1'b0;
     seq_cmd      = '0;
     init_cmd     = '0;
     seq_quiesce  = 1'b0;
@@ -904,6 +1057,13 @@ module tb_scheduler #(
     maint_rounds            = 0;
     pwr_step                = 0;
     pwr_rounds              = 0;
+    wake_rounds             = 0;
+    streak_max              = 0;
+    stat_stale              = 0;
+    foreach (streak[b]) begin
+      streak[b]         = 0;
+      prev_bank_used[b] = 0;
+    end
     init_taken              = 0;
     seq_taken               = 0;
     pwr_taken               = 0;
@@ -963,16 +1123,24 @@ module tb_scheduler #(
       if (queue.worst_rd_wait > p.age_cap + 64) fail("read waited longer than the age cap plus 64");
     end
     if (p.kind == PHASE_IDLE) begin
-      $display("  idle fast path: %0d probes issued one cycle after enqueue, %0d power-down rounds",
-               probe_done, pwr_rounds);
+      $display("  idle fast path: %0d probes issued one cycle after enqueue, %0d power-down rounds, %0d on host wake",
+               probe_done, pwr_rounds, wake_rounds);
       if (pwr_rounds < 3) fail("too few power-down rounds");
+      if (wake_rounds < 1) fail("no power-down exit on host wake");
       if (probe_done < 10) fail("too few idle fast-path probes");
     end
     if (p.kind == PHASE_QUIESCE) begin
       $display("  quiesce rounds with SRE, SRX and MRW: %0d", maint_rounds);
       if (maint_rounds < 3) fail("too few quiesce rounds");
     end
-    $display("  fast-path picks predicted by the reference: %0d", ref_model.fast_picks);
+    $display("  fast-path picks predicted by the reference: %0d, idle or refresh precharges held off a fast read: %0d",
+             ref_model.fast_picks, ref_model.r19_drops);
+    $display("  longest column streak to a bank with a conflict waiting: %0d (HIT_LIMIT %0d); commands on a bank that the previous view held entries for: %0d",
+             streak_max, p.hit_limit, stat_stale);
+    if (stat_stale < p.min_stale) fail("too few commands that change a bank under stage-1 policy bits");
+    if (ref_model.r19_drops < p.min_r19) fail("no idle precharge met a fast-path read");
+    if (p.kind == PHASE_RANDOM && p.min_stale > 0 && p.hit_limit > 0 && streak_max < p.hit_limit)
+      fail("the hit-streak limit was never reached");
     if (stat_back_to_back < p.min_back_to_back)
       fail("merged organization issued no back-to-back column commands");
     if (p.refresh_permille > 0 && stat_refresh == 0) fail("no refresh issued");
@@ -1005,8 +1173,13 @@ module tb_scheduler #(
     p.rows_used        = 3;
     p.layers_used      = 8;
     p.t_ccd_s          = 1;
+    p.t_ccd_l          = 2;
+    p.hit_limit        = 8;
+    p.probe_wait       = 0;
     p.starve_limit     = 4000;
     p.min_back_to_back = 0;
+    p.min_stale        = 0;
+    p.min_r19          = 0;
     return p;
   endfunction
 
@@ -1156,6 +1329,44 @@ module tb_scheduler #(
     phases.push_back(p);
     p.name        = "idle-merged8";
     p.layers_log2 = 3;
+    phases.push_back(p);
+
+    // R19: idle reads presented around the cycle their bank's idle timer expires
+    p                  = base_phase("idle-close-r19", 2, 0);
+    p.kind             = PHASE_IDLE;
+    p.page_idle        = 19;
+    p.probe_wait       = 4;
+    p.refresh_permille = 0;
+    p.throttle_pct     = 0;
+    p.cycles           = 6000;
+    p.min_r19          = 1;
+    phases.push_back(p);
+
+    // R22: a hot row with misses to its bank, against HIT_LIMIT
+    p              = base_phase("hit-limit", 2, 0);
+    p.throttle_pct = 0;
+    p.layers_used  = 1;
+    p.banks_used   = 2;
+    p.rows_used    = 3;
+    p.rd_pct       = 12;
+    p.wr_pct       = 0;
+    p.fill_pct     = 0;
+    p.qos_pct      = 30;
+    p.hit_limit    = 4;
+    p.min_stale    = 1;
+    phases.push_back(p);
+
+    // Policy bits one cycle older than the pick: back-to-back commands to one merged bank
+    p                  = base_phase("stale-policy", 2, 1);
+    p.throttle_pct     = 0;
+    p.banks_used       = 2;
+    p.rows_used        = 2;
+    p.rd_pct           = 80;
+    p.wr_pct           = 30;
+    p.t_ccd_l          = 1;
+    p.hit_limit        = 3;
+    p.min_stale        = 50;
+    p.min_back_to_back = 50;
     phases.push_back(p);
 
     // Quiesce and maintenance ports under traffic

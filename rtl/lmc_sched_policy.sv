@@ -1,0 +1,131 @@
+// Scheduler bank policy
+
+module lmc_sched_policy
+  import lmc_pkg::*;
+#(
+    parameter int unsigned RD_ENTRIES = 64,
+    parameter int unsigned WR_ENTRIES = 64
+) (
+    input  logic                                                    clk,
+    input  logic                                                    rst_n,
+    input  logic                                                    merged,
+    input  logic                                                    in_order,
+    input  logic           [                5:0]                    hit_limit,
+    input  lmc_cmd_issue_t                                          cmd_s1,
+    input  logic           [ LMC_BANKS_MAX-1:0]                     bank_all_open,
+    input  logic           [    RD_ENTRIES-1:0][LMC_BANK_IDX_W-1:0] rd_bank_s0,
+    input  logic           [    RD_ENTRIES-1:0]                     rd_hit_s0,
+    input  logic           [    RD_ENTRIES-1:0]                     rd_conflict_s0,
+    input  logic           [    RD_ENTRIES-1:0]                     rd_dir_valid_s0,
+    input  logic           [    RD_ENTRIES-1:0][               1:0] rd_class_s0,
+    input  logic           [    WR_ENTRIES-1:0][LMC_BANK_IDX_W-1:0] wr_bank_s0,
+    input  logic           [    WR_ENTRIES-1:0]                     wr_hit_s0,
+    input  logic           [    WR_ENTRIES-1:0]                     wr_conflict_s0,
+    input  logic           [    WR_ENTRIES-1:0]                     wr_dir_valid_s0,
+    input  logic           [    WR_ENTRIES-1:0][               1:0] wr_class_s0,
+    output logic           [ LMC_BANKS_MAX-1:0]                     col_hold_s0,
+    output logic           [ LMC_BANKS_MAX-1:0]                     pre_veto_s0,
+    output logic           [ LMC_BANKS_MAX-1:0]                     auto_pre_s0,
+    output logic           [ LMC_BANKS_MAX-1:0]                     hit_any_s0
+);
+
+  localparam int unsigned BANKS = LMC_BANKS_MAX;
+
+  // Per-bank sums: in-direction hits and conflicts by class at or above r, and every hit and conflict
+  logic [3:0][BANKS-1:0] hit_class_ge;
+  logic [3:0][BANKS-1:0] conflict_class_ge;
+  logic [BANKS-1:0]      hit_two;
+  logic [BANKS-1:0]      conflict_any;
+
+  always_comb begin
+    hit_class_ge      = '0;
+    conflict_class_ge = '0;
+    hit_any_s0        = '0;
+    hit_two           = '0;
+    conflict_any      = '0;
+    for (int i = 0; i < RD_ENTRIES; i++) begin
+      for (int r = 0; r < 4; r++) begin
+        if (rd_dir_valid_s0[i] && (rd_class_s0[i] >= 2'(r))) begin
+          hit_class_ge[r][rd_bank_s0[i]] |= rd_hit_s0[i];
+          conflict_class_ge[r][rd_bank_s0[i]] |= rd_conflict_s0[i];
+        end
+      end
+      if (rd_hit_s0[i]) begin
+        hit_two[rd_bank_s0[i]] |= hit_any_s0[rd_bank_s0[i]];
+        hit_any_s0[rd_bank_s0[i]] = 1'b1;
+      end
+      conflict_any[rd_bank_s0[i]] |= rd_conflict_s0[i];
+    end
+    for (int i = 0; i < WR_ENTRIES; i++) begin
+      for (int r = 0; r < 4; r++) begin
+        if (wr_dir_valid_s0[i] && (wr_class_s0[i] >= 2'(r))) begin
+          hit_class_ge[r][wr_bank_s0[i]] |= wr_hit_s0[i];
+          conflict_class_ge[r][wr_bank_s0[i]] |= wr_conflict_s0[i];
+        end
+      end
+      if (wr_hit_s0[i]) begin
+        hit_two[wr_bank_s0[i]] |= hit_any_s0[wr_bank_s0[i]];
+        hit_any_s0[wr_bank_s0[i]] = 1'b1;
+      end
+      conflict_any[wr_bank_s0[i]] |= wr_conflict_s0[i];
+    end
+  end
+
+  // Count column commands to each bank while a request for another row waits in the current direction
+  logic [BANKS-1:0][5:0] served_q;
+  logic [BANKS-1:0][5:0] served_d;
+  logic [BANKS-1:0]      served_en;
+  logic [BANKS-1:0]      col_to_bank;
+  logic [BANKS-1:0]      limit_full;
+
+  always_comb begin
+    col_to_bank = '0;
+    if (cmd_s1.col.valid) begin
+      col_to_bank[{merged ? 3'b000 : cmd_s1.col.layer, cmd_s1.col.bank}] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      logic [5:0] ahead;
+      if (!bank_all_open[b] || !conflict_class_ge[0][b]) begin
+        served_d[b] = '0;
+      end else if (col_to_bank[b] && (served_q[b] != '1)) begin
+        served_d[b] = served_q[b] + 6'd1;
+      end else begin
+        served_d[b] = served_q[b];
+      end
+      served_en[b]  = served_d[b] != served_q[b];
+      ahead         = served_d[b];
+      limit_full[b] = !in_order && (hit_limit != '0) && (ahead >= hit_limit);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      served_q <= '0;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        if (served_en[b]) begin
+          served_q[b] <= served_d[b];
+        end
+      end
+    end
+  end
+
+  // Let the best class decide each bank: hits keep the row while a hit ranks at least as high as every
+  // waiting conflict, otherwise the hits are held and the precharge goes ahead
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      logic conflict_wins;
+      conflict_wins = 1'b0;
+      for (int r = 0; r < 4; r++) begin
+        conflict_wins |= conflict_class_ge[r][b] && !hit_class_ge[r][b];
+      end
+      col_hold_s0[b] = (!in_order && conflict_wins) || limit_full[b];
+      pre_veto_s0[b] = !in_order && hit_class_ge[0][b] && !conflict_wins && !limit_full[b];
+      auto_pre_s0[b] = conflict_any[b] && !hit_two[b];
+    end
+  end
+
+endmodule
