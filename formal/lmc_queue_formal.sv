@@ -366,9 +366,11 @@ module lmc_queue_formal
   assign pick_fill_q  = pick_q.valid && (pick_q.src == LMC_SRC_FILL);
   assign late_free    = dut.wr_alloc & dut.wr_issued & ~dut.wr_pinned;
 
+  lmc_sched_ent_t [RD_ENTRIES-1:0] rd_view_q;
   lmc_sched_ent_t [WR_ENTRIES-1:0] wr_view_q;
 
   always_ff @(posedge clk) begin
+    rd_view_q <= rst_n ? queue_sched_rd_ent : '0;
     wr_view_q <= rst_n ? queue_sched_wr_ent : '0;
   end
 
@@ -379,7 +381,7 @@ module lmc_queue_formal
       int unsigned pins;
       int unsigned waits;
       pins  = 0;
-      waits = 0;
+      waits = 32'(dut.war_end_valid_q && (dut.war_end_index_q == WR_IDX_W'(entry)));
       for (int unsigned read = 0; read < RD_ENTRIES; read++) begin
         if (dut.rd_alloc[read] && (dut.rd_link[read] == WR_IDX_W'(entry))) begin
           if (dut.rd_fwd[read]) begin
@@ -524,10 +526,21 @@ module lmc_queue_formal
       // Holding lines
       assert (!hold_mismatch);
 
-      // A view entry keeps its fill flag while it stays valid, as the scheduler proof assumes
+      // A view entry keeps its address and fill flag while it stays valid, as
+      // the scheduler proof assumes
+      for (int unsigned entry = 0; entry < RD_ENTRIES; entry++) begin
+        assert (!(queue_sched_rd_ent[entry].valid && rd_view_q[entry].valid)
+                || ((queue_sched_rd_ent[entry].bank == rd_view_q[entry].bank)
+                    && (queue_sched_rd_ent[entry].row == rd_view_q[entry].row)
+                    && (queue_sched_rd_ent[entry].col == rd_view_q[entry].col)
+                    && (queue_sched_rd_ent[entry].fill == rd_view_q[entry].fill)));
+      end
       for (int unsigned entry = 0; entry < WR_ENTRIES; entry++) begin
         assert (!(queue_sched_wr_ent[entry].valid && wr_view_q[entry].valid)
-                || (queue_sched_wr_ent[entry].fill == wr_view_q[entry].fill));
+                || ((queue_sched_wr_ent[entry].bank == wr_view_q[entry].bank)
+                    && (queue_sched_wr_ent[entry].row == wr_view_q[entry].row)
+                    && (queue_sched_wr_ent[entry].col == wr_view_q[entry].col)
+                    && (queue_sched_wr_ent[entry].fill == wr_view_q[entry].fill)));
       end
     end
   end

@@ -146,6 +146,7 @@ module lmc_cmd_queue
   logic                                                            wr_alloc_valid;
   logic                                                            wr_alloc_waw;
   logic           [           COUNT_W-1:0]                         wr_alloc_war_count;
+  logic           [        WR_ENTRIES-1:0]                         pin_claim;
   logic           [        WR_ENTRIES-1:0]                         wr_supersede;
   logic           [LMC_AXI_STRB_WIDTH-1:0]                         merge_keep;
   logic           [         LMC_WORDS-1:0]                         merge_rmw;
@@ -210,8 +211,12 @@ module lmc_cmd_queue
   logic                                                            pick_wr_newest;
   logic                                                            issue_wr_newest;
   logic           [                  11:0]                         age_cap_q;
-  logic                                                            age_cap_zero_q;
-  logic                                                            age_cap_due_q;
+  logic           [                  11:0]                         enq_age;
+  logic                                                            enq_past_cap;
+  logic                                                            enq_due;
+  logic           [          RD_IDX_W-1:0]                         issue_rd_index;
+  logic                                                            war_end_valid_q;
+  logic           [          WR_IDX_W-1:0]                         war_end_index_q;
   logic           [                   6:0]                         rd_count_q;
   logic           [                   6:0]                         wr_count_q;
   logic           [                   6:0]                         rd_count_next;
@@ -283,9 +288,15 @@ module lmc_cmd_queue
   // selected in this cycle or the last, its write issues before the read can
   // and the read goes to DRAM behind it instead. A scrub read that meets a
   // write entry is dropped.
-  assign pick_wr_newest = pick_wr && wr_match_newest[sched_queue_pick.entry[WR_IDX_W-1:0]];
+  //
+  // The pick is compared with the encoded match rather than used to index it,
+  // and only the pin count and the read entry's flags wait for that compare.
+  // The claimed entry closes and leaves the view whether or not it is picked,
+  // because a picked entry does both anyway.
+  assign pick_wr_newest = pick_wr && (sched_queue_pick.entry[WR_IDX_W-1:0] == wr_newest_index);
   assign rd_alloc_valid = enq_valid && enq_is_read;
   assign rd_alloc_drop = enq_is_scrub_rd && (wr_match != '0);
+  assign pin_claim = (rd_alloc_valid && !enq_is_scrub_rd) ? (wr_match_newest & ~wr_picked) : '0;
   assign rd_alloc_fwd = !enq_is_scrub_rd && ((wr_match_newest & ~wr_picked) != '0) &&
                         !pick_wr_newest;
   assign rd_alloc_src_ready = wr_newest_complete;
@@ -297,7 +308,7 @@ module lmc_cmd_queue
                                               (watch_addr_q == enq_req.addr))));
   assign enq_wr_merge = enq_valid && enq_is_write && !enq_wr_drop && (wr_open != '0);
   assign wr_alloc_valid = enq_valid && enq_is_write && !enq_wr_drop && (wr_open == '0);
-  assign issue_wr_newest = issue_wr && wr_match_newest[issue_index];
+  assign issue_wr_newest = issue_wr && (issue_index == wr_newest_index);
   assign wr_alloc_waw = (wr_match_newest != '0) && !issue_wr_newest;
   assign wr_supersede = wr_alloc_valid ? wr_match : '0;
   assign war_set = wr_alloc_valid ? (rd_match & ~rd_war) : '0;
@@ -418,6 +429,22 @@ module lmc_cmd_queue
   assign issue_wr    = sched_all_cmd.col.valid && sched_all_cmd.col.write &&
                        (sched_all_cmd.col_src == LMC_SRC_WRITE);
   assign issue_index = sched_all_cmd.col_entry[WR_IDX_W-1:0];
+  assign issue_rd_index = sched_all_cmd.col_entry[RD_IDX_W-1:0];
+
+  // Hold the write-after-read wait that an issued read ends for a cycle
+  // before its write entry counts it down. The two lookups by the issued
+  // entry would otherwise sit in series with the count.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      war_end_valid_q <= 1'b0;
+      war_end_index_q <= '0;
+    end else begin
+      war_end_valid_q <= issue_rd && rd_war[issue_rd_index];
+      if (issue_rd) begin
+        war_end_index_q <= rd_link[issue_rd_index];
+      end
+    end
+  end
 
   // Read entries
   // Age window in which a request would pass its cap during an all-bank refresh
@@ -433,19 +460,20 @@ module lmc_cmd_queue
     end
   end
 
-  // Register the age cap and its flags for new entries, so that they follow
-  // a commit one cycle late together with the due window
+  // Register the age cap, so that it follows a commit one cycle late
+  // together with the due window
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      age_cap_q      <= '0;
-      age_cap_zero_q <= 1'b0;
-      age_cap_due_q  <= 1'b0;
+      age_cap_q <= '0;
     end else begin
-      age_cap_q      <= cfg.sched.age_cap;
-      age_cap_zero_q <= (cfg.sched.age_cap == '0);
-      age_cap_due_q  <= (cfg.sched.age_cap <= 12'(cfg.timing[cfg.timing_sel].t_rfcab) + 12'd16);
+      age_cap_q <= cfg.sched.age_cap;
     end
   end
+
+  // Start the age of a new entry from the cycles its request has waited
+  assign enq_past_cap = (enq_req.waited >= age_cap_q);
+  assign enq_age      = enq_past_cap ? '0 : age_cap_q - enq_req.waited;
+  assign enq_due      = (enq_age <= due_window_q);
 
   // Register the organization, which is locked before any traffic
   always_ff @(posedge clk or negedge rst_n) begin
@@ -463,9 +491,9 @@ module lmc_cmd_queue
       .clk                 (clk),
       .rst_n               (rst_n),
       .cfg_merged          (merged_q),
-      .cfg_age_cap         (age_cap_q),
-      .cfg_cap_zero        (age_cap_zero_q),
-      .cfg_cap_due         (age_cap_due_q),
+      .alloc_age           (enq_age),
+      .alloc_past_cap      (enq_past_cap),
+      .alloc_due           (enq_due),
       .enq_addr            (enq_req.addr),
       .rd_line_eq          (rd_line_eq),
       .alloc_valid         (rd_alloc_valid),
@@ -488,7 +516,7 @@ module lmc_cmd_queue
       .pick_fast           (sched_queue_pick.fast),
       .pick_index          (sched_queue_pick.entry[RD_IDX_W-1:0]),
       .issue_valid         (issue_rd),
-      .issue_index         (sched_all_cmd.col_entry[RD_IDX_W-1:0]),
+      .issue_index         (issue_rd_index),
       .fwd_retire_valid    (fwd_retire_valid),
       .fwd_retire_index    (fwd_retire_index),
       .sched_all_cmd       (sched_all_cmd),
@@ -514,9 +542,9 @@ module lmc_cmd_queue
       .clk                 (clk),
       .rst_n               (rst_n),
       .cfg_merged          (merged_q),
-      .cfg_age_cap         (age_cap_q),
-      .cfg_cap_zero        (age_cap_zero_q),
-      .cfg_cap_due         (age_cap_due_q),
+      .alloc_age           (enq_age),
+      .alloc_past_cap      (enq_past_cap),
+      .alloc_due           (enq_due),
       .enq_addr            (enq_req.addr),
       .wr_line_eq          (wr_line_eq),
       .alloc_valid         (wr_alloc_valid),
@@ -539,12 +567,11 @@ module lmc_cmd_queue
       .merge_strb          (enq_req.strb),
       .merge_poison        (enq_req.poison),
       .merge_qos_high      (enq_req.qos_high),
-      .pin_inc_valid       (rd_alloc_valid && rd_alloc_fwd),
-      .pin_inc_index       (wr_newest_index),
+      .pin_claim           (pin_claim),
       .pin_dec_valid       (unpin_valid),
       .pin_dec_index       (unpin_index),
-      .war_dec_valid       (issue_rd && rd_war[sched_all_cmd.col_entry[RD_IDX_W-1:0]]),
-      .war_dec_index       (rd_link[sched_all_cmd.col_entry[RD_IDX_W-1:0]]),
+      .war_dec_valid       (war_end_valid_q),
+      .war_dec_index       (war_end_index_q),
       .fill_done_valid     (fill_done_valid),
       .fill_done_index     (fill_done_index),
       .fill_done_bad       (fill_done_bad),
@@ -693,7 +720,7 @@ module lmc_cmd_queue
     end else begin
       queue_slot_rtag_valid <= issue_rd || issue_fill;
       if (issue_rd) begin
-        queue_slot_rtag <= rd_tag[sched_all_cmd.col_entry[RD_IDX_W-1:0]];
+        queue_slot_rtag <= rd_tag[issue_rd_index];
       end else if (issue_fill) begin
         queue_slot_rtag.kind  <= LMC_RET_FILL;
         queue_slot_rtag.index <= LMC_TAG_IDX_W'(entry_line[issue_index]);

@@ -92,6 +92,8 @@ module lmc_cmd_queue_checker
     input logic                fwd_grant,
     input logic                fwd_retire_valid,
     input logic [RD_IDX_W-1:0] fwd_retire_index,
+    input logic                war_end_valid_q,
+    input logic [WR_IDX_W-1:0] war_end_index_q,
     input logic                issue_rd,
     input logic                issue_wr,
     input logic                issue_fill,
@@ -100,21 +102,31 @@ module lmc_cmd_queue_checker
 
   localparam int unsigned FILL_TAGS = 1 << LMC_TAG_IDX_W;
 
-  logic                      open_conflict;
-  logic                      newest_conflict;
-  logic                      pin_mismatch;
-  logic                      war_mismatch;
-  logic                      pick_write_ready;
-  logic                      pick_fill_ready;
-  logic                      pick_read_ready;
-  logic [     FILL_TAGS-1:0] fill_outstanding;
-  logic [              31:0] reads_accepted;
-  logic [              31:0] reads_retired;
-  logic                      fill_forward_source_complete;
-  logic                      view_mismatch;
-  logic                      chain_broken;
-  logic                      settled_broken;
-  logic                      fill_tag_held;
+  logic                            open_conflict;
+  logic                            newest_conflict;
+  logic                            pin_mismatch;
+  logic                            war_mismatch;
+  logic                            pick_write_ready;
+  logic                            pick_fill_ready;
+  logic                            pick_read_ready;
+  logic           [ FILL_TAGS-1:0] fill_outstanding;
+  logic           [          31:0] reads_accepted;
+  logic           [          31:0] reads_retired;
+  logic                            fill_forward_source_complete;
+  logic                            view_mismatch;
+  logic                            chain_broken;
+  logic                            settled_broken;
+  logic                            fill_tag_held;
+  lmc_sched_ent_t [RD_ENTRIES-1:0] rd_view_q;
+  lmc_sched_ent_t [WR_ENTRIES-1:0] wr_view_q;
+  logic                            view_moved;
+
+  // True when an entry valid in both cycles changed its address or fill flag
+  function automatic logic view_changed(lmc_sched_ent_t current, lmc_sched_ent_t previous);
+    return current.valid && previous.valid &&
+           ((current.bank != previous.bank) || (current.row != previous.row) ||
+            (current.col != previous.col) || (current.fill != previous.fill));
+  endfunction
 
   // One open and one newest entry per line
   always_comb begin
@@ -189,7 +201,8 @@ module lmc_cmd_queue_checker
     end
   end
 
-  // Pin and wait counts agree with the read entries that cause them
+  // Pin and wait counts agree with the read entries that cause them. A wait
+  // that an issued read ended is still counted in the cycle after its issue.
   always_comb begin
     pin_mismatch = 1'b0;
     war_mismatch = 1'b0;
@@ -197,7 +210,7 @@ module lmc_cmd_queue_checker
       int pins;
       int waits;
       pins  = 0;
-      waits = 0;
+      waits = int'(war_end_valid_q && (war_end_index_q == WR_IDX_W'(entry)));
       for (int read = 0; read < RD_ENTRIES; read++) begin
         if (rd_alloc[read] && (rd_link[read] == WR_IDX_W'(entry))) begin
           if (rd_fwd[read]) begin
@@ -236,6 +249,27 @@ module lmc_cmd_queue_checker
            (queue_sched_wr_ent[entry].fill != wr_needs_fill[entry]))) begin
         view_mismatch = 1'b1;
       end
+    end
+  end
+
+  // Compare every view entry with its fields of the cycle before
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_view_q <= '0;
+      wr_view_q <= '0;
+    end else begin
+      rd_view_q <= queue_sched_rd_ent;
+      wr_view_q <= queue_sched_wr_ent;
+    end
+  end
+
+  always_comb begin
+    view_moved = 1'b0;
+    for (int entry = 0; entry < RD_ENTRIES; entry++) begin
+      view_moved |= view_changed(queue_sched_rd_ent[entry], rd_view_q[entry]);
+    end
+    for (int entry = 0; entry < WR_ENTRIES; entry++) begin
+      view_moved |= view_changed(queue_sched_wr_ent[entry], wr_view_q[entry]);
     end
   end
 
@@ -435,6 +469,11 @@ module lmc_cmd_queue_checker
 
   a_view_registered :
   assert property (@(posedge clk) disable iff (!rst_n) !view_mismatch);
+
+  // An entry keeps its address and fill flag while it stays in the view,
+  // which stage 2 of the scheduler relies on
+  a_view_entry_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) !view_moved);
 
   a_merge_read_taken :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -280,26 +280,31 @@ module lmc_queue_fill
 
   assign fill_data_m1 = hold_data[merge_line_m1];
 
-  // A merge waits for a cycle without enqueue, so ready drops meanwhile
+  // A merge waits for a cycle without enqueue, so ready drops meanwhile.
+  // Both flags are decoded from the present state rather than from the next
+  // one, because a fill pick only moves a line between two busy states and
+  // must stay off the ready path.
   always_comb begin
     merge_pending_next = 1'b0;
+    hold_busy          = 1'b0;
+    hold_busy_next     = 1'b0;
     for (int line = 0; line < FILL_LINES; line++) begin
-      if (hold_state_next[line] == HOLD_DATA) begin
-        merge_pending_next = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    hold_busy      = 1'b0;
-    hold_busy_next = 1'b0;
-    for (int line = 0; line < FILL_LINES; line++) begin
-      if (hold_state[line] != HOLD_FREE) begin
-        hold_busy = 1'b1;
-      end
-      if (hold_state_next[line] != HOLD_FREE) begin
-        hold_busy_next = 1'b1;
-      end
+      logic data_next;
+      logic busy_next;
+      data_next = ((hold_state[line] == HOLD_DATA) &&
+                   !(merge_grant && (merge_line == HOLD_W'(line)))) ||
+                  (hold_state[line] == HOLD_COPY) ||
+                  ((hold_state[line] == HOLD_READ) && fill_return &&
+                   (fill_return_line == HOLD_W'(line)));
+      unique case (hold_state[line])
+        HOLD_FREE:  busy_next = reserve_valid && line_first_free[line];
+        HOLD_RESV:  busy_next = wr_needs_fill[hold_owner[line]];
+        HOLD_MERGE: busy_next = 1'b0;
+        default:    busy_next = 1'b1;
+      endcase
+      merge_pending_next |= data_next;
+      hold_busy_next |= busy_next;
+      hold_busy |= (hold_state[line] != HOLD_FREE);
     end
   end
 

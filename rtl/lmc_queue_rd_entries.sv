@@ -11,10 +11,7 @@ module lmc_queue_rd_entries
     input logic        clk,
     input logic        rst_n,
     input logic        cfg_merged,
-    input logic [11:0] cfg_age_cap,
     input logic [11:0] cfg_due_window,
-    input logic        cfg_cap_zero,
-    input logic        cfg_cap_due,
 
     // Enqueue compare address
     input  lmc_dram_addr_t                  enq_addr,
@@ -28,6 +25,9 @@ module lmc_queue_rd_entries
     input  logic                            alloc_src_ready,
     input  lmc_ret_tag_t                    alloc_tag,
     input  logic                            alloc_qos_high,
+    input  logic           [          11:0] alloc_age,
+    input  logic                            alloc_past_cap,
+    input  logic                            alloc_due,
     input  lmc_row_state_e                  alloc_row_state,
     output logic           [RD_ENTRIES-1:0] rd_first_free,
     output logic           [  RD_IDX_W-1:0] rd_free_index,
@@ -157,7 +157,7 @@ module lmc_queue_rd_entries
   always_comb begin
     for (int entry = 0; entry < RD_ENTRIES; entry++) begin
       if (rd_load[entry]) begin
-        rd_age_next[entry]        = cfg_age_cap;
+        rd_age_next[entry]        = alloc_age;
         rd_view_valid_next[entry] = !alloc_fwd && !alloc_drop && !alloc_fast;
       end else begin
         rd_age_next[entry]        = (rd_age[entry] != '0) ? rd_age[entry] - 12'd1 : '0;
@@ -187,9 +187,9 @@ module lmc_queue_rd_entries
       rd_view_valid <= rd_view_valid_next;
       for (int entry = 0; entry < RD_ENTRIES; entry++) begin
         rd_age[entry] <= rd_age_next[entry];
-        rd_past_cap[entry] <= rd_load[entry] ? cfg_cap_zero : (rd_age[entry] <= 12'd1);
+        rd_past_cap[entry] <= rd_load[entry] ? alloc_past_cap : (rd_age[entry] <= 12'd1);
         rd_due[entry] <= rd_view_valid_next[entry] &&
-                         (rd_load[entry] ? cfg_cap_due : (rd_age_next[entry] <= cfg_due_window));
+                         (rd_load[entry] ? alloc_due : (rd_age_next[entry] <= cfg_due_window));
         if (rd_load[entry]) begin
           rd_fwd[entry]       <= alloc_fwd;
           rd_drop[entry]      <= alloc_drop;

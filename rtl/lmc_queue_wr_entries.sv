@@ -11,10 +11,7 @@ module lmc_queue_wr_entries
     input logic        clk,
     input logic        rst_n,
     input logic        cfg_merged,
-    input logic [11:0] cfg_age_cap,
     input logic [11:0] cfg_due_window,
-    input logic        cfg_cap_zero,
-    input logic        cfg_cap_due,
 
     // Enqueue compare address
     input  lmc_dram_addr_t                  enq_addr,
@@ -25,6 +22,9 @@ module lmc_queue_wr_entries
     input  logic           [LMC_AXI_STRB_WIDTH-1:0] alloc_strb,
     input  logic           [         LMC_WORDS-1:0] alloc_poison,
     input  logic                                    alloc_qos_high,
+    input  logic           [                  11:0] alloc_age,
+    input  logic                                    alloc_past_cap,
+    input  logic                                    alloc_due,
     input  lmc_row_state_e                          alloc_row_state,
     input  logic                                    alloc_waw,
     input  logic           [          WR_IDX_W-1:0] alloc_waw_index,
@@ -47,12 +47,11 @@ module lmc_queue_wr_entries
     input logic                          merge_qos_high,
 
     // Forward pins and write-after-read waits
-    input logic                pin_inc_valid,
-    input logic [WR_IDX_W-1:0] pin_inc_index,
-    input logic                pin_dec_valid,
-    input logic [WR_IDX_W-1:0] pin_dec_index,
-    input logic                war_dec_valid,
-    input logic [WR_IDX_W-1:0] war_dec_index,
+    input logic [WR_ENTRIES-1:0] pin_claim,
+    input logic                  pin_dec_valid,
+    input logic [  WR_IDX_W-1:0] pin_dec_index,
+    input logic                  war_dec_valid,
+    input logic [  WR_IDX_W-1:0] war_dec_index,
 
     // Fill merge commit
     input logic                 fill_done_valid,
@@ -199,7 +198,7 @@ module lmc_queue_wr_entries
       wr_merge_onehot[entry] = merge_valid && (merge_index == WR_IDX_W'(entry));
       wr_fill_onehot[entry] = fill_done_valid && (fill_done_index == WR_IDX_W'(entry));
       wr_copy_onehot[entry] = copy_start_valid && (copy_start_index == WR_IDX_W'(entry));
-      wr_pin_up[entry] = pin_inc_valid && (pin_inc_index == WR_IDX_W'(entry));
+      wr_pin_up[entry] = pin_claim[entry] && !wr_pick_onehot[entry];
       wr_pin_down[entry] = pin_dec_valid && (pin_dec_index == WR_IDX_W'(entry));
       wr_war_down[entry] = war_dec_valid && (war_dec_index == WR_IDX_W'(entry));
       wr_pinned[entry] = (wr_pin_count[entry] != '0);
@@ -229,7 +228,7 @@ module lmc_queue_wr_entries
   always_comb begin
     for (int entry = 0; entry < WR_ENTRIES; entry++) begin
       if (wr_load[entry]) begin
-        wr_age_next[entry]        = cfg_age_cap;
+        wr_age_next[entry]        = alloc_age;
         wr_view_valid_next[entry] = !alloc_waw && !alloc_partial && (alloc_war_count == '0);
       end else begin
         wr_age_next[entry]        = (wr_age[entry] != '0) ? wr_age[entry] - 12'd1 : '0;
@@ -237,7 +236,7 @@ module lmc_queue_wr_entries
                                     !wr_fill_pick_onehot[entry] &&
                                     !wr_issue_onehot[entry] && !wr_merge_onehot[entry] &&
                                     !wr_fill_onehot[entry] && !wr_copy_onehot[entry] &&
-                                    !wr_pin_up[entry] && !wr_pin_down[entry];
+                                    !pin_claim[entry] && !wr_pin_down[entry];
       end
     end
   end
@@ -272,11 +271,11 @@ module lmc_queue_wr_entries
       for (int entry = 0; entry < WR_ENTRIES; entry++) begin
         wr_age[entry] <= wr_age_next[entry];
         wr_view_fill[entry] <= wr_load[entry] ? alloc_partial : wr_needs_fill[entry];
-        wr_past_cap[entry] <= wr_load[entry] ? cfg_cap_zero : (wr_age[entry] <= 12'd1);
+        wr_past_cap[entry] <= wr_load[entry] ? alloc_past_cap : (wr_age[entry] <= 12'd1);
         wr_due[entry] <= (wr_load[entry] ||
                           (wr_alloc[entry] && !wr_issued[entry] && !wr_picked[entry] &&
                            !wr_pick_onehot[entry] && !wr_issue_onehot[entry])) &&
-                         (wr_load[entry] ? cfg_cap_due : (wr_age_next[entry] <= cfg_due_window));
+                         (wr_load[entry] ? alloc_due : (wr_age_next[entry] <= cfg_due_window));
         if (wr_load[entry]) begin
           wr_picked[entry]    <= 1'b0;
           wr_issued[entry]    <= 1'b0;
@@ -306,7 +305,7 @@ module lmc_queue_wr_entries
           end
 
           // A forward or a chance of selection closes the entry to merging for good
-          if (wr_pin_up[entry] || (wr_alloc[entry] && sched_closed[entry])) begin
+          if (pin_claim[entry] || (wr_alloc[entry] && sched_closed[entry])) begin
             wr_closed[entry] <= 1'b1;
           end
 

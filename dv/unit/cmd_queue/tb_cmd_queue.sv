@@ -177,6 +177,17 @@ module tb_cmd_queue;
   int unsigned count_ready_low;
   int unsigned count_order_checks;
   int unsigned count_fast_picks;
+  int unsigned count_age_checks;
+
+  // Requests whose age flags are followed in the view
+  typedef struct {
+    lmc_dram_addr_t addr;
+    bit             read;
+    longint         past_cap_cycle;
+  } age_watch_t;
+
+  bit          age_watch_enable;
+  age_watch_t  age_watches[$];
 
   task automatic fail(string reason);
     $display("[%0d] TEST FAILED: %s", cycle, reason);
@@ -577,6 +588,11 @@ module tb_cmd_queue;
                  request_current.addr, request_current.tag, request_current.strb);
       end
       model.accept(request_current);
+      if (age_watch_enable) begin
+        age_watches.push_back('{addr: request_current.addr,
+                                read: is_read_kind(request_current.kind),
+                                past_cap_cycle: cycle + 1 + start_age(request_current.waited)});
+      end
       if (request_current.kind == LMC_REQ_SCRUB_WB && scrub_wb_owed) begin
         scrub_wb_owed = 1'b0;
         scrub_busy    = 1'b0;
@@ -651,6 +667,49 @@ module tb_cmd_queue;
       last_progress = cycle;
     end
 
+  endtask
+
+  // Age an entry starts with, from the cycles its request waited before enqueue
+  function automatic longint start_age(logic [LMC_WAIT_W-1:0] waited);
+    longint cap;
+    cap = longint'(cfg.sched.age_cap);
+    return (longint'(waited) >= cap) ? 0 : cap - longint'(waited);
+  endfunction
+
+  // Check the past-cap flag of every followed entry against its expected cycle
+  task automatic check_ages();
+    foreach (age_watches[index]) begin
+      lmc_sched_ent_t view;
+      bit             due;
+      bit             found;
+      bit             read;
+      int             entries;
+      found   = 1'b0;
+      read    = age_watches[index].read;
+      entries = read ? RD_ENTRIES : WR_ENTRIES;
+      for (int entry = 0; entry < entries; entry++) begin
+        lmc_sched_ent_t candidate;
+        candidate = read ? queue_sched_rd_ent[entry] : queue_sched_wr_ent[entry];
+        if (candidate.valid && (view_addr(candidate) == age_watches[index].addr)) begin
+          view  = candidate;
+          due   = read ? u_dut.queue_sched_rd_due[entry] : u_dut.queue_sched_wr_due[entry];
+          found = 1'b1;
+        end
+      end
+      if (!found) begin
+        fail("age entry missing from the view");
+      end else begin
+        if (view.past_cap != (cycle >= age_watches[index].past_cap_cycle)) begin
+          $display("[%0d] entry %h past_cap %0b, expected from cycle %0d", cycle,
+                   age_watches[index].addr, view.past_cap, age_watches[index].past_cap_cycle);
+          fail("past-cap flag at the wrong cycle");
+        end
+        if (view.past_cap && !due) begin
+          fail("entry past the cap is not due");
+        end
+        count_age_checks++;
+      end
+    end
   endtask
 
   // Expected row state of an entry from the table
@@ -853,6 +912,7 @@ module tb_cmd_queue;
     if (running) begin
       cycle++;
       check_outputs();
+      check_ages();
       drive_inputs();
       #1;
       check_view_and_pick();
@@ -1206,6 +1266,72 @@ module tb_cmd_queue;
     expect_count("scrub_write_back", wlines, count_wlines, 1);
   endtask
 
+  // A write-back with no scrub read in flight is dropped, also right after
+  // the write-back of that read
+  task automatic case_scrub_write_back_once();
+    lmc_dram_addr_t addr;
+    int unsigned    wlines;
+    int unsigned    dropped;
+    lmc_req_t       wb;
+    case_begin("scrub_write_back_once");
+    addr = fixed_addr(0, 1, 20);
+    send(read_request(LMC_REQ_SCRUB_RD, addr));
+    wait_sent();
+    while (scrub_busy) begin
+      step();
+    end
+    wlines  = count_wlines;
+    dropped = model.dropped_write_backs;
+    wb      = write_request(LMC_REQ_SCRUB_WB, addr, word_bytes(2, 8'hff));
+    wb.data = model.lines[int'(addr)].dram.data;
+    send(wb);
+    wb.data = ~wb.data;
+    send(wb);
+    wait_sent();
+    drain("scrub_write_back_once");
+    if (model.dropped_write_backs != dropped + 1) begin
+      fail("scrub_write_back_once: model kept the second write-back");
+    end
+    if (count_wlines != wlines + 1) begin
+      fail("scrub_write_back_once: expected exactly one write line");
+    end
+  endtask
+
+  // Age flags of entries whose requests waited before enqueue. Nothing is
+  // picked until every entry has passed the cap.
+  task automatic case_age_from_waited();
+    int unsigned read_waits [7] = '{0, 1, 30, 63, 64, 65, 4095};
+    int unsigned write_waits[4] = '{0, 40, 64, 100};
+    int unsigned checks;
+    case_begin("age_from_waited");
+    allow_read       = 1'b0;
+    allow_write      = 1'b0;
+    allow_fill       = 1'b0;
+    age_watch_enable = 1'b1;
+    checks           = count_age_checks;
+    foreach (read_waits[index]) begin
+      lmc_req_t req;
+      req        = read_request(LMC_REQ_HOST_RD, fixed_addr(0, 2, 40 + index));
+      req.waited = LMC_WAIT_W'(read_waits[index]);
+      send(req);
+    end
+    foreach (write_waits[index]) begin
+      lmc_req_t req;
+      req        = write_request(LMC_REQ_HOST_WR, fixed_addr(1, 2, 50 + index), '1);
+      req.waited = LMC_WAIT_W'(write_waits[index]);
+      send(req);
+    end
+    wait_sent();
+    age_watch_enable = 1'b0;
+    run_cycles(int'(cfg.sched.age_cap) + 4);
+    age_watches.delete();
+    drain("age_from_waited");
+    if (count_age_checks - checks < ($size(read_waits) + $size(write_waits)) *
+                                    int'(cfg.sched.age_cap)) begin
+      fail("age_from_waited: too few age checks");
+    end
+  endtask
+
   // A full write queue holds writes back while reads still enter, until both queues hold 64
   task automatic case_full_queues();
     int unsigned accepted;
@@ -1515,6 +1641,8 @@ module tb_cmd_queue;
       case_fill_overtaken();
       case_write_during_fill_merge();
       case_two_frees();
+      case_scrub_write_back_once();
+      case_age_from_waited();
     end else begin
       $display("[%0d] cases that hold writes back are skipped below 8 entries", cycle);
     end
@@ -1600,8 +1728,8 @@ module tb_cmd_queue;
         cycle, count_accepted, count_forward, count_forward_slverr, count_dram_reads, count_fills,
         count_wlines, count_scrub_drop, count_poison_events, model.dropped_write_backs,
         count_ready_low);
-    $display("[%0d] %0d age order checks, %0d fast picks", cycle, count_order_checks,
-             count_fast_picks);
+    $display("[%0d] %0d age order checks, %0d fast picks, %0d age flag checks", cycle,
+             count_order_checks, count_fast_picks, count_age_checks);
     $display(
         "[%0d] covered: %0d copy fills, %0d merge read-modify-writes, %0d mirror halves, %0d write-after-read waits, %0d write-after-write waits",
         cycle, cover_copy_fill, cover_rmw_merge, cover_mirror_half, cover_war_wait, cover_waw_wait);
