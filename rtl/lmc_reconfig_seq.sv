@@ -18,7 +18,6 @@ module lmc_reconfig_seq
   input logic                 scrub_seq_idle,
   output logic                seq_host_hold,
   output logic                seq_sched_quiesce,
-  input logic                 sched_all_quiesced,
   output lmc_row_cmd_t        seq_sched_cmd,
   input logic                 sched_seq_ready,
   input lmc_cmd_issue_t       sched_all_cmd,
@@ -27,7 +26,7 @@ module lmc_reconfig_seq
   output logic                seq_pwr_block,
   output logic                phy_rate_req,
   output logic                phy_rate_half,
-  input logic                 phy_rate_ack,
+  input logic                 phy_seq_rate_ack,
   output lmc_int_req_t        seq_map_copy_req,
   output logic                seq_map_copy_valid,
   input logic                 map_seq_copy_ready,
@@ -65,12 +64,15 @@ module lmc_reconfig_seq
   logic                       new_set_q;
   logic                       commit_latch;
   logic                       abort_q;
+  logic                       abort_d;
   logic                       abort_set;
   logic [1:0]                 settle_q;
   logic [MRW_INDEX_W-1:0]     mrw_index_q;
+  logic [MRW_INDEX_W-1:0]     mrw_index_d;
   logic                       mrw_index_en;
   logic                       mrw_go;
   logic [LMC_LAYERS_MAX-1:0]  exit_refresh_q;
+  logic [LMC_LAYERS_MAX-1:0]  exit_refresh_d;
   logic [LMC_LAYERS_MAX-1:0]  refresh_forced;
   logic [LMC_LAYERS_MAX-1:0]  refresh_issued;
   logic                       hold_q;
@@ -86,7 +88,10 @@ module lmc_reconfig_seq
   logic                       copy_seq_quiet;
   logic                       rate_change;
   logic                       active_half;
-  lmc_mrw_t                   mrw_entry;
+  logic                       mrw_enable;
+  lmc_mrw_t                   mrw_entry_d;
+  lmc_row_cmd_t               cmd_q;
+  lmc_row_cmd_t               cmd_d;
   logic                       row0_valid;
   lmc_row_op_e                row0_op;
   logic                       sre_issue;
@@ -119,8 +124,8 @@ module lmc_reconfig_seq
                        && copy_seq_quiet;
   assign active_half = cfg.timing[cfg.timing_sel].half_rate;
   assign rate_change = cfg.timing[new_set_q].half_rate != rate_half_q;
-  assign mrw_entry   = cfg.mrw[new_set_q][mrw_index_q];
-  assign cmd_accept  = seq_sched_cmd.valid && sched_seq_ready;
+  assign mrw_enable  = cfg.mrw[new_set_q][mrw_index_q].enable;
+  assign cmd_accept  = cmd_q.valid && sched_seq_ready;
   assign apply_ready = regs_seq_commit.valid && bank_pwr_selfrefresh && (!commit_map_q || idle_all);
 
   // Track power-down and self-refresh from the issued commands
@@ -179,12 +184,15 @@ module lmc_reconfig_seq
         end
       end
       SEQ_QUIESCE: begin
+        // Present SRE once no refresh is forced, without waiting for idle banks.
+        // Forced refreshes start under quiesce until SRE is pending, so at the
+        // quarter refresh interval some bank is always inside its tRFC.
         if (settle_q == 2'(QUIESCE_SETTLE)) begin
           if (powerdown_q) begin
             state_d = SEQ_PDX;
           end else if (selfrefresh_q) begin
             state_d = SEQ_SR_WAIT;
-          end else if (sched_all_quiesced) begin
+          end else if (refresh_forced == '0) begin
             state_d = SEQ_SRE;
           end
         end
@@ -205,9 +213,9 @@ module lmc_reconfig_seq
             abort_set = 1'b1;
             state_d   = SEQ_SRX;
           end else if (rate_change) begin
-            rate_start  = !phy_rate_ack;
+            rate_start  = !phy_seq_rate_ack;
             rate_target = cfg.timing[new_set_q].half_rate;
-            state_d     = phy_rate_ack ? SEQ_SR_WAIT : SEQ_RATE_REQ;
+            state_d     = phy_seq_rate_ack ? SEQ_SR_WAIT : SEQ_RATE_REQ;
           end else if (apply_ready) begin
             apply   = 1'b1;
             state_d = SEQ_SRX;
@@ -217,7 +225,7 @@ module lmc_reconfig_seq
         end
       end
       SEQ_RATE_REQ: begin
-        if (phy_rate_ack) begin
+        if (phy_seq_rate_ack) begin
           state_d = abort_q ? SEQ_SRX : SEQ_APPLY;
         end
       end
@@ -227,7 +235,7 @@ module lmc_reconfig_seq
         end else if (apply_ready) begin
           apply   = 1'b1;
           state_d = SEQ_SRX;
-        end else if ((!regs_seq_commit.valid || (commit_map_q && !idle_all)) && !phy_rate_ack) begin
+        end else if ((!regs_seq_commit.valid || (commit_map_q && !idle_all)) && !phy_seq_rate_ack) begin
           // Undo the rate change so the stack leaves self-refresh as it entered
           abort_set = 1'b1;
           if (rate_half_q != active_half) begin
@@ -277,13 +285,20 @@ module lmc_reconfig_seq
     end
   end
 
+  always_comb begin
+    abort_d = abort_q;
+    if (abort_set) begin
+      abort_d = 1'b1;
+    end else if (state_q == SEQ_END) begin
+      abort_d = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_q <= 1'b0;
-    end else if (abort_set) begin
-      abort_q <= 1'b1;
-    end else if (state_q == SEQ_END) begin
-      abort_q <= 1'b0;
+    end else if (abort_set || state_q == SEQ_END) begin
+      abort_q <= abort_d;
     end
   end
 
@@ -299,7 +314,7 @@ module lmc_reconfig_seq
   end
 
   // Walk the new set's mode-register table
-  assign mrw_index_en = (state_q == SEQ_MRW) && mrw_go && !abort_q && (!mrw_entry.enable || cmd_accept);
+  assign mrw_index_en = (state_q == SEQ_MRW) && mrw_go && !abort_q && (!mrw_enable || cmd_accept);
 
   // Refreshes owed at self-refresh exit
   // A layer whose refresh was forced at SRE must get that refresh before any
@@ -323,25 +338,32 @@ module lmc_reconfig_seq
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      exit_refresh_q <= '0;
-    end else if (state_q == SEQ_SRX && cmd_accept) begin
-      exit_refresh_q <= refresh_forced;
+  always_comb begin
+    exit_refresh_d = exit_refresh_q & ~refresh_issued;
+    if (state_q == SEQ_SRX && cmd_accept) begin
+      exit_refresh_d = refresh_forced;
     end else if (state_q == SEQ_END) begin
-      exit_refresh_q <= '0;
-    end else if ((exit_refresh_q & refresh_issued) != '0) begin
-      exit_refresh_q <= exit_refresh_q & ~refresh_issued;
+      exit_refresh_d = '0;
     end
   end
 
-  assign mrw_go = exit_refresh_q == '0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exit_refresh_q <= '0;
+    end else if ((state_q == SEQ_SRX && cmd_accept) || state_q == SEQ_END
+                 || (exit_refresh_q & refresh_issued) != '0) begin
+      exit_refresh_q <= exit_refresh_d;
+    end
+  end
+
+  assign mrw_go      = exit_refresh_q == '0;
+  assign mrw_index_d = mrw_index_en ? mrw_index_q + 1'b1 : mrw_index_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mrw_index_q <= '0;
     end else if (mrw_index_en) begin
-      mrw_index_q <= mrw_index_q + 1'b1;
+      mrw_index_q <= mrw_index_d;
     end
   end
 
@@ -374,7 +396,7 @@ module lmc_reconfig_seq
     end else begin
       if (rate_start) begin
         rate_req_q <= 1'b1;
-      end else if (phy_rate_ack) begin
+      end else if (phy_seq_rate_ack) begin
         rate_req_q <= 1'b0;
       end
       if (rate_start) begin
@@ -386,34 +408,48 @@ module lmc_reconfig_seq
   end
 
   // Self-refresh entry and exit, power-down exit and mode-register writes
-  // SRX waits for the rate acknowledge to fall so the PHY has settled first.
+  // The command is built from the next state and loaded into a register, because
+  // the scheduler reads it in its pick stage. SRX waits for the rate acknowledge
+  // to fall so the PHY has settled first.
+  assign mrw_entry_d = cfg.mrw[new_set_q][mrw_index_d];
+
   always_comb begin
-    seq_sched_cmd            = '0;
-    seq_sched_cmd.all_layers = 1'b1;
-    unique case (state_q)
+    cmd_d            = '0;
+    cmd_d.all_layers = 1'b1;
+    unique case (state_d)
       SEQ_PDX: begin
-        seq_sched_cmd.valid = 1'b1;
-        seq_sched_cmd.op    = LMC_ROW_PDX;
+        cmd_d.valid = 1'b1;
+        cmd_d.op    = LMC_ROW_PDX;
       end
       SEQ_SRE: begin
-        seq_sched_cmd.valid = 1'b1;
-        seq_sched_cmd.op    = LMC_ROW_SRE;
+        cmd_d.valid = 1'b1;
+        cmd_d.op    = LMC_ROW_SRE;
       end
       SEQ_SRX: begin
-        seq_sched_cmd.valid = !phy_rate_ack;
-        seq_sched_cmd.op    = LMC_ROW_SRX;
+        cmd_d.valid = !phy_seq_rate_ack;
+        cmd_d.op    = LMC_ROW_SRX;
       end
       SEQ_MRW: begin
-        seq_sched_cmd.valid   = mrw_entry.enable && mrw_go && !abort_q;
-        seq_sched_cmd.op      = LMC_ROW_MRW;
-        seq_sched_cmd.mr_addr = mrw_entry.addr;
-        seq_sched_cmd.mr_data = mrw_entry.data;
+        cmd_d.valid   = mrw_entry_d.enable && (exit_refresh_d == '0) && !abort_d;
+        cmd_d.op      = LMC_ROW_MRW;
+        cmd_d.mr_addr = mrw_entry_d.addr;
+        cmd_d.mr_data = mrw_entry_d.data;
       end
       default: begin
-        seq_sched_cmd.op = LMC_ROW_NOP;
+        cmd_d.op = LMC_ROW_NOP;
       end
     endcase
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_q <= '0;
+    end else begin
+      cmd_q <= cmd_d;
+    end
+  end
+
+  assign seq_sched_cmd = cmd_q;
 
   assign seq_regs_commit_apply = apply;
   assign seq_regs_busy         = (state_q != SEQ_IDLE);

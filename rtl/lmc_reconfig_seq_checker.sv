@@ -24,7 +24,7 @@ module lmc_reconfig_seq_checker
   input logic                                  seq_pwr_block,
   input logic                                  phy_rate_req,
   input logic                                  phy_rate_half,
-  input logic                                  phy_rate_ack,
+  input logic                                  phy_seq_rate_ack,
   input lmc_int_req_t                          seq_map_copy_req,
   input logic                                  seq_map_copy_valid,
   input logic                                  map_seq_copy_ready,
@@ -63,11 +63,11 @@ module lmc_reconfig_seq_checker
                               |-> seq_sched_cmd.op inside {LMC_ROW_PDX, LMC_ROW_SRE, LMC_ROW_SRX, LMC_ROW_MRW}
                                   && seq_sched_cmd.all_layers);
   a_cmd_quiesced: assert property (seq_sched_cmd.valid |-> seq_sched_quiesce && seq_pwr_block);
-  a_cmd_held: assert property (seq_sched_cmd.valid && !sched_seq_ready && !phy_rate_ack
+  a_cmd_held: assert property (seq_sched_cmd.valid && !sched_seq_ready && !phy_seq_rate_ack
                                |=> seq_sched_cmd.valid && $stable(seq_sched_cmd));
-  a_rate_held: assert property (phy_rate_req && !phy_rate_ack |=> phy_rate_req && $stable(phy_rate_half));
+  a_rate_held: assert property (phy_rate_req && !phy_seq_rate_ack |=> phy_rate_req && $stable(phy_rate_half));
   a_rate_in_sr: assert property (phy_rate_req |-> selfrefresh_q && seq_sched_quiesce && seq_pwr_block);
-  a_rate_drop: assert property (phy_rate_req && phy_rate_ack |=> !phy_rate_req);
+  a_rate_drop: assert property (phy_rate_req && phy_seq_rate_ack |=> !phy_rate_req);
 
   // Copy requests and the swap
   a_copy_held: assert property (seq_map_copy_valid && !map_seq_copy_ready

@@ -13,7 +13,7 @@ module lmc_refresh_power
   input lmc_cfg_t                           cfg,
   // verilator lint_on UNUSEDSIGNAL
   input logic                               init_all_done,
-  input logic [1:0]                         phy_temp_rate,
+  input logic [1:0]                         phy_pwr_temp_rate,
   input logic                               host_pwr_wake,
   input logic                               sched_pwr_idle,
   // verilator lint_off UNUSEDSIGNAL
@@ -31,6 +31,7 @@ module lmc_refresh_power
   output lmc_row_cmd_t                      pwr_sched_cmd,
   input logic                               sched_pwr_ready,
   output logic                              pwr_sched_quiesce,
+  output logic                              pwr_sched_powerdown,
   output logic [LMC_LAYERS_MAX-1:0][4:0]    pwr_regs_debt,
   output logic [1:0]                        pwr_regs_state
 );
@@ -49,17 +50,6 @@ module lmc_refresh_power
   localparam logic signed [SUM_W-1:0] TRAIN_AHEAD = -2;
   localparam logic signed [SUM_W-1:0] DEBT_TOP   = 15;
 
-  // Register the temperature rate
-  logic [1:0] temp_rate_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      temp_rate_q <= '0;
-    end else begin
-      temp_rate_q <= phy_temp_rate;
-    end
-  end
-
   // Refresh interval.
   // Every layer counts the same interval and pauses together, so one timer
   // serves them all. The rate is sampled in the first cycle of each interval.
@@ -77,7 +67,7 @@ module lmc_refresh_power
   assign refresh_on     = init_all_done && cfg.power.refresh_enable;
   assign timer_run      = refresh_on && !bank_pwr_selfrefresh;
   assign interval_start = (elapsed_q == '0);
-  assign interval_rate  = interval_start ? temp_rate_q : interval_rate_q;
+  assign interval_rate  = interval_start ? phy_pwr_temp_rate : interval_rate_q;
   assign interval_shift = 3'(cfg.power.all_bank ? 0 : BANK_SHIFT)
                           + ((interval_rate == 2'd0) ? 3'd0 : (interval_rate == 2'd1) ? 3'd1 : 3'd2);
   assign interval       = cfg.timing[cfg.timing_sel].t_refi >> interval_shift;
@@ -88,7 +78,7 @@ module lmc_refresh_power
     if (!rst_n) begin
       interval_rate_q <= '0;
     end else if (interval_start) begin
-      interval_rate_q <= temp_rate_q;
+      interval_rate_q <= phy_pwr_temp_rate;
     end
   end
 
@@ -221,15 +211,17 @@ module lmc_refresh_power
       end
     end
 
-    // Force refreshes under the training quiesce, because the scheduler issues only forced
-    // ones then. Hold every request while the PHY trains, because no command may reach the
-    // stack then.
+    // Force refreshes under the training and switch quiesces, because the scheduler issues
+    // only forced ones then. A switch pays the owed debt before SRE, since the timers run
+    // again through tXS. Hold every request while the PHY trains, because no command may
+    // reach the stack then.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         ref_sched_req[l] <= '0;
       end else begin
         ref_sched_req[l].valid  <= (owed_next[l] || pull_in || train_fill) && !init_pwr_training;
-        ref_sched_req[l].forced <= (forced_next[l] || (init_sched_quiesce && (owed_next[l] || train_fill)))
+        ref_sched_req[l].forced <= (forced_next[l] || ((init_sched_quiesce || seq_sched_quiesce) && owed_next[l])
+                                    || (init_sched_quiesce && train_fill))
                                    && !init_pwr_training;
         ref_sched_req[l].bank   <= pointer_next;
       end
@@ -306,14 +298,12 @@ module lmc_refresh_power
   pwr_state_e state_q;
   pwr_state_e state_d;
   logic       stack_awake;
-  logic       wake_exit;
+  logic       chan_pde;
+  logic       chan_pdx;
 
   assign stack_awake = !bank_pwr_powerdown && !bank_pwr_selfrefresh;
-
-  // Present the exit in the wake cycle itself, straight from the host port.
-  // This combinational path lets tXP overlap the request pipeline.
-  assign wake_exit = host_pwr_wake
-                     && ((state_q == PWR_POWERDOWN) || ((state_q == PWR_SELFREFRESH) && !sr_hold));
+  assign chan_pde    = sched_all_cmd.row[0].valid && (sched_all_cmd.row[0].op == LMC_ROW_PDE);
+  assign chan_pdx    = sched_all_cmd.row[0].valid && (sched_all_cmd.row[0].op == LMC_ROW_PDX);
 
   always_comb begin
     state_d = state_q;
@@ -334,20 +324,24 @@ module lmc_refresh_power
           state_d = PWR_ACTIVE;
         end
       end
+
+      // The scheduler issues PDX on its own for a host wake, so any PDX ends power-down
       PWR_PDE_SENT: begin
-        if (bank_pwr_powerdown) begin
+        if (chan_pdx) begin
+          state_d = PWR_PDX_SENT;
+        end else if (bank_pwr_powerdown) begin
           state_d = pd_leave ? PWR_PDX_ASK : PWR_POWERDOWN;
         end
       end
       PWR_POWERDOWN: begin
-        if (wake_exit && sched_pwr_ready) begin
+        if (chan_pdx) begin
           state_d = PWR_PDX_SENT;
         end else if (pd_leave) begin
           state_d = PWR_PDX_ASK;
         end
       end
       PWR_PDX_ASK: begin
-        if (sched_pwr_ready) begin
+        if (sched_pwr_ready || chan_pdx) begin
           state_d = PWR_PDX_SENT;
         end
       end
@@ -369,9 +363,7 @@ module lmc_refresh_power
         end
       end
       PWR_SELFREFRESH: begin
-        if (wake_exit && sched_pwr_ready) begin
-          state_d = PWR_SRX_SENT;
-        end else if (sr_leave) begin
+        if (sr_leave) begin
           state_d = PWR_SRX_ASK;
         end
       end
@@ -399,38 +391,72 @@ module lmc_refresh_power
     end
   end
 
-  // Decode the command request from the state
+  // Decode the command request from the next state
+  lmc_row_cmd_t pwr_cmd_d;
+  lmc_row_cmd_t pwr_cmd_q;
+
   always_comb begin
-    pwr_sched_cmd            = '0;
-    pwr_sched_cmd.all_layers = 1'b1;
-    unique case (state_q)
+    pwr_cmd_d            = '0;
+    pwr_cmd_d.all_layers = 1'b1;
+    unique case (state_d)
       PWR_PDE_ASK: begin
-        pwr_sched_cmd.valid = 1'b1;
-        pwr_sched_cmd.op    = LMC_ROW_PDE;
+        pwr_cmd_d.valid = 1'b1;
+        pwr_cmd_d.op    = LMC_ROW_PDE;
       end
-      PWR_POWERDOWN,
       PWR_PDX_ASK: begin
-        pwr_sched_cmd.valid = (state_q == PWR_PDX_ASK) || wake_exit;
-        pwr_sched_cmd.op    = LMC_ROW_PDX;
+        pwr_cmd_d.valid = 1'b1;
+        pwr_cmd_d.op    = LMC_ROW_PDX;
       end
       PWR_SRE_ASK: begin
-        pwr_sched_cmd.valid = 1'b1;
-        pwr_sched_cmd.op    = LMC_ROW_SRE;
+        pwr_cmd_d.valid = 1'b1;
+        pwr_cmd_d.op    = LMC_ROW_SRE;
       end
-      PWR_SELFREFRESH,
       PWR_SRX_ASK: begin
-        pwr_sched_cmd.valid = (state_q == PWR_SRX_ASK) || wake_exit;
-        pwr_sched_cmd.op    = LMC_ROW_SRX;
+        pwr_cmd_d.valid = 1'b1;
+        pwr_cmd_d.op    = LMC_ROW_SRX;
       end
       default: begin
-        pwr_sched_cmd.op = LMC_ROW_NOP;
+        pwr_cmd_d.op = LMC_ROW_NOP;
       end
     endcase
   end
 
-  // Quiesce until self-refresh entry is seen
-  assign pwr_sched_quiesce = (state_q == PWR_SRE_ASK)
-                             || ((state_q == PWR_SRE_SENT) && !bank_pwr_selfrefresh);
+  // Follow self-refresh as the bank engine will see it next cycle
+  logic chan_sre;
+  logic chan_srx;
+  logic selfrefresh_next;
+
+  assign chan_sre         = sched_all_cmd.row[0].valid && (sched_all_cmd.row[0].op == LMC_ROW_SRE);
+  assign chan_srx         = sched_all_cmd.row[0].valid && (sched_all_cmd.row[0].op == LMC_ROW_SRX);
+  assign selfrefresh_next = chan_sre || (bank_pwr_selfrefresh && !chan_srx);
+
+  // Register the command and the quiesce until self-refresh entry is seen
+  logic quiesce_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwr_cmd_q <= '0;
+      quiesce_q <= 1'b0;
+    end else begin
+      pwr_cmd_q <= pwr_cmd_d;
+      quiesce_q <= (state_d == PWR_SRE_ASK) || ((state_d == PWR_SRE_SENT) && !selfrefresh_next);
+    end
+  end
+
+  // Track power-down from the issued commands until a PDX is issued
+  logic powerdown_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      powerdown_q <= 1'b0;
+    end else if (chan_pde || chan_pdx) begin
+      powerdown_q <= chan_pde;
+    end
+  end
+
+  assign pwr_sched_cmd       = pwr_cmd_q;
+  assign pwr_sched_quiesce   = quiesce_q;
+  assign pwr_sched_powerdown = powerdown_q;
 
   // Report the power state
   assign pwr_regs_state = bank_pwr_selfrefresh ? 2'd2 : bank_pwr_powerdown ? 2'd1 : 2'd0;

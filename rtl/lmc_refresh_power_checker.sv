@@ -17,6 +17,7 @@ module lmc_refresh_power_checker
   input lmc_row_cmd_t                      pwr_sched_cmd,
   // verilator lint_on UNUSEDSIGNAL
   input logic                              pwr_sched_quiesce,
+  input logic                              pwr_sched_powerdown,
   input logic [LMC_LAYERS_MAX-1:0][4:0]    pwr_regs_debt,
   input logic [1:0]                        pwr_regs_state
 );
@@ -86,6 +87,10 @@ module lmc_refresh_power_checker
     pwr_sched_quiesce |-> !bank_pwr_powerdown && !bank_pwr_selfrefresh
   ) else $error("quiesce requested in a power state");
 
+  // The power-down flag for the scheduler follows the stack exactly
+  a_powerdown_flag : assert property (pwr_sched_powerdown == bank_pwr_powerdown)
+    else $error("power-down flag differs from the stack state");
+
   a_state_code : assert property (pwr_regs_state != 2'd3)
     else $error("invalid power state code");
 
@@ -103,6 +108,7 @@ bind lmc_refresh_power lmc_refresh_power_checker #(
   .ref_sched_req        (ref_sched_req),
   .pwr_sched_cmd        (pwr_sched_cmd),
   .pwr_sched_quiesce    (pwr_sched_quiesce),
+  .pwr_sched_powerdown  (pwr_sched_powerdown),
   .pwr_regs_debt        (pwr_regs_debt),
   .pwr_regs_state       (pwr_regs_state)
 );

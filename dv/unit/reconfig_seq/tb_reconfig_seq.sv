@@ -8,6 +8,10 @@ module tb_reconfig_seq;
   localparam int unsigned QUEUE_CAP       = 12;
   localparam int unsigned COLUMNS         = 64;
 
+  // Forced refreshes at the quarter interval of the default set, in cycles
+  localparam int unsigned STORM_INTERVAL  = 20;
+  localparam int unsigned STORM_RFC       = 44;
+
   // Request kinds inside the pipeline model
   localparam int KIND_HOST    = 0;
   localparam int KIND_SCRUB   = 1;
@@ -55,7 +59,7 @@ module tb_reconfig_seq;
   logic                 scrub_seq_idle;
   logic                 seq_host_hold;
   logic                 seq_sched_quiesce;
-  logic                 sched_all_quiesced;
+  logic                 sched_drained;
   lmc_row_cmd_t         seq_sched_cmd;
   logic                 sched_seq_ready;
   lmc_cmd_issue_t       sched_all_cmd;
@@ -65,6 +69,7 @@ module tb_reconfig_seq;
   logic                 phy_rate_req;
   logic                 phy_rate_half;
   logic                 phy_rate_ack;
+  logic                 phy_seq_rate_ack;
   lmc_int_req_t         seq_map_copy_req;
   logic                 seq_map_copy_valid;
   logic                 map_seq_copy_ready;
@@ -91,7 +96,6 @@ module tb_reconfig_seq;
     .scrub_seq_idle        (scrub_seq_idle),
     .seq_host_hold         (seq_host_hold),
     .seq_sched_quiesce     (seq_sched_quiesce),
-    .sched_all_quiesced    (sched_all_quiesced),
     .seq_sched_cmd         (seq_sched_cmd),
     .sched_seq_ready       (sched_seq_ready),
     .sched_all_cmd         (sched_all_cmd),
@@ -100,7 +104,7 @@ module tb_reconfig_seq;
     .seq_pwr_block         (seq_pwr_block),
     .phy_rate_req          (phy_rate_req),
     .phy_rate_half         (phy_rate_half),
-    .phy_rate_ack          (phy_rate_ack),
+    .phy_seq_rate_ack      (phy_seq_rate_ack),
     .seq_map_copy_req      (seq_map_copy_req),
     .seq_map_copy_valid    (seq_map_copy_valid),
     .map_seq_copy_ready    (map_seq_copy_ready),
@@ -124,6 +128,7 @@ module tb_reconfig_seq;
   int  knob_err_rate;        // percent of copy reads returned with an error
   int  knob_restart_delay;   // 0 or 1 cycles from a host write to its restart
   bit  knob_copy_row;        // host writes aim at the row being copied
+  bit  knob_storm;           // forced refreshes overlap under quiesce
   bit  scrub_force;          // one scrub request now, whatever the rate
 
   int  checks = 0;
@@ -218,6 +223,17 @@ module tb_reconfig_seq;
   bit           power_owned_sr;
   bit           sched_issue_active; // bursts may issue (queue drains)
 
+  // Forced refresh storm on the last layer: a refresh is forced every interval and
+  // the scheduler issues it unless a maintenance command is pending, each keeping
+  // a bank busy for tRFC
+  localparam int unsigned STORM_LAYER = LMC_LAYERS_MAX - 1;
+  bit  storm_due;
+  bit  storm_issue_q;
+  int  storm_left;
+  int  storm_gap;
+  int  storm_starts = 0;
+  int  storm_overlap = 0;
+
   // Refresh model: layers forced at SRE keep their request through self-refresh
   logic [LMC_LAYERS_MAX-1:0] forced_q;
   logic [LMC_LAYERS_MAX-1:0] exit_owed;
@@ -228,8 +244,8 @@ module tb_reconfig_seq;
   always_comb begin
     for (int layer = 0; layer < LMC_LAYERS_MAX; layer++) begin
       ref_sched_req[layer]        = '0;
-      ref_sched_req[layer].valid  = forced_q[layer];
-      ref_sched_req[layer].forced = forced_q[layer];
+      ref_sched_req[layer].valid  = forced_q[layer] || (layer == STORM_LAYER && storm_due);
+      ref_sched_req[layer].forced = ref_sched_req[layer].valid;
     end
     refresh_layer = 0;
     for (int layer = LMC_LAYERS_MAX - 1; layer >= 0; layer--) begin
@@ -242,7 +258,8 @@ module tb_reconfig_seq;
     timing = cfg_q.timing[cfg_q.timing_sel];
     unique case (command.op)
       LMC_ROW_SRE: return !stack_sr && !stack_pd && !issue_q.valid
-                          && (sched_all_quiesced || (command == power_cmd_q && queue_size_q == 0));
+                          && storm_left == 0
+                          && (sched_drained || (command == power_cmd_q && queue_size_q == 0));
       LMC_ROW_SRX: return stack_sr && (now + 1 - last_sre) >= longint'(timing.t_ckesr);
       LMC_ROW_PDE: return !stack_sr && !stack_pd && !issue_q.valid;
       LMC_ROW_PDX: return stack_pd && (now + 1 - last_pde) >= longint'(timing.t_cke);
@@ -385,7 +402,11 @@ module tb_reconfig_seq;
     power_cmd_q         <= '0;
     block_seen_q        <= 1'b0;
     power_owned_sr      = 1'b0;
-    sched_all_quiesced  <= 1'b0;
+    sched_drained       <= 1'b0;
+    storm_due           = 1'b0;
+    storm_issue_q       <= 1'b0;
+    storm_left          = 0;
+    storm_gap           = 0;
     host_pending_q      <= 0;
     scrub_pending_q     <= 1'b0;
     scrub_line_q        <= 0;
@@ -396,6 +417,7 @@ module tb_reconfig_seq;
     restart_q           <= 1'b0;
     restart_col_q       <= '0;
     phy_rate_ack        <= 1'b0;
+    phy_seq_rate_ack    <= 1'b0;
     phy_rate            = 1'b0;
     rate_count          = 0;
     cpl_q               <= '0;
@@ -458,8 +480,9 @@ module tb_reconfig_seq;
     spare_start_raise = 1'b0;
   endtask
 
-  // PHY rate handshake
+  // PHY rate handshake, with the acknowledge registered at the PHY boundary
   task automatic step_phy();
+    phy_seq_rate_ack <= phy_rate_ack;
     if (phy_rate_req && !phy_rate_ack) begin
       check(stack_sr, "rate change requested outside self-refresh");
       if (rate_count == 0) begin
@@ -482,14 +505,21 @@ module tb_reconfig_seq;
   task automatic step_sched();
     lmc_row_cmd_t next_issue;
     lmc_timing_t  timing;
+    bit           storm_take;
     timing       = cfg_q.timing[cfg_q.timing_sel];
     next_issue   = '0;
     refresh_take = forced_q != '0 && !stack_sr && !stack_pd && !issue_q.valid
                    && (cycle + 1 - last_srx) >= longint'(timing.t_xs) && chance(50);
+    storm_take   = storm_due && !seq_sched_cmd.valid && !power_cmd_q.valid && !stack_sr && !stack_pd
+                   && !issue_q.valid && (cycle + 1 - last_srx) >= longint'(timing.t_xs);
     if (seq_take) begin
       next_issue = seq_sched_cmd;
     end else if (power_take) begin
       next_issue = power_cmd_q;
+    end else if (storm_take) begin
+      next_issue.valid = 1'b1;
+      next_issue.op    = LMC_ROW_REFPB;
+      next_issue.layer = LMC_LAYER_W'(STORM_LAYER);
     end else if (refresh_take) begin
       next_issue.valid = 1'b1;
       next_issue.op    = LMC_ROW_REFPB;
@@ -497,6 +527,7 @@ module tb_reconfig_seq;
     end
     issue_q          <= next_issue;
     issue_from_seq_q <= seq_take;
+    storm_issue_q    <= storm_take && !seq_take && !power_take;
     if (!seq_sched_quiesce && exit_owed != '0) begin
       check(1'b0, "switch ended before a refresh that was forced at SRE");
     end
@@ -523,7 +554,13 @@ module tb_reconfig_seq;
           exit_owed = issue_from_seq_q ? forced_q : '0;
         end
         LMC_ROW_REFPB: begin
-          check(forced_q[issue_q.layer], "refresh of a layer with no request");
+          if (storm_issue_q) begin
+            storm_overlap += storm_left > 0;
+            storm_left    = STORM_RFC;
+            storm_starts++;
+          end else begin
+            check(forced_q[issue_q.layer], "refresh of a layer with no request");
+          end
           forced_q[issue_q.layer] <= 1'b0;
           exit_refreshes += exit_owed[issue_q.layer];
           exit_owed[issue_q.layer] = 1'b0;
@@ -544,21 +581,37 @@ module tb_reconfig_seq;
       endcase
     end
 
-    // Quiesce: a drain time, no answer in power-down, always quiesced in self-refresh
+    // Drain: precharge and burst time, none in power-down, always drained in self-refresh
     if (!seq_sched_quiesce) begin
       quiesce_seen = 1'b0;
-      sched_all_quiesced <= 1'b0;
+      sched_drained <= 1'b0;
     end else begin
       if (!quiesce_seen || stack_pd) begin
         drain_count  = $urandom_range(knob_drain_max);
         quiesce_seen = 1'b1;
-        sched_all_quiesced <= 1'b0;
+        sched_drained <= 1'b0;
       end else if (stack_sr) begin
-        sched_all_quiesced <= 1'b1;
+        sched_drained <= 1'b1;
       end else if (drain_count == 0) begin
-        sched_all_quiesced <= 1'b1;
+        sched_drained <= 1'b1;
       end else begin
         drain_count--;
+      end
+    end
+
+    // Force a storm refresh every interval, and hold the timer in self-refresh
+    if (storm_left > 0) begin
+      storm_left--;
+    end
+    if (storm_take && !seq_take && !power_take) begin
+      storm_due = 1'b0;
+    end
+    if (knob_storm && !stack_sr) begin
+      if (storm_gap > 0) begin
+        storm_gap--;
+      end else begin
+        storm_due = 1'b1;
+        storm_gap = STORM_INTERVAL - 1;
       end
     end
     sched_issue_active = !seq_sched_quiesce && !stack_sr && !stack_pd;
@@ -875,7 +928,7 @@ module tb_reconfig_seq;
     if (seq_sched_quiesce && mon_quiesce_time < 0) begin
       mon_quiesce_time = cycle;
     end
-    if (sched_all_quiesced && mon_quiesced_time < 0) begin
+    if (sched_drained && storm_left == 0 && mon_quiesced_time < 0) begin
       mon_quiesced_time = cycle;
     end
     if (seq_regs_commit_apply) begin
@@ -1092,6 +1145,49 @@ module tb_reconfig_seq;
     end
   endtask
 
+  // Switches while forced refreshes overlap, as at the quarter refresh interval.
+  // The scheduler stops starting refreshes only once SRE is pending, so SRE must
+  // not wait for every bank to be idle.
+  task automatic test_refresh_storm(input int count);
+    int     applied_before;
+    int     starts_before;
+    int     over_refresh;
+    longint quiesce_at;
+    longint sre_at;
+    set_traffic(20, 0, 0);
+    knob_drain_max   = 5;
+    knob_ready_stall = 0;
+    wait_idle(10000);
+    knob_storm     = 1'b1;
+    applied_before = commits_applied;
+    starts_before  = storm_starts;
+    over_refresh   = 0;
+    for (int i = 0; i < count; i++) begin
+      wait_cycles(2 * STORM_INTERVAL + $urandom_range(STORM_INTERVAL));
+      while (stack_pd || stack_sr || power_cmd_q.valid) @(posedge clk);
+      randomize_tables();
+      commit(1'b0, 1'b1);
+      while (!seq_sched_quiesce) @(posedge clk);
+      quiesce_at = cycle;
+      while (!(seq_sched_cmd.valid && seq_sched_cmd.op == LMC_ROW_SRE)) begin
+        @(posedge clk);
+        if (cycle - quiesce_at > 1000) fail("SRE not presented under overlapping refreshes");
+      end
+      sre_at = cycle;
+      over_refresh += storm_left > 0;
+      check(sre_at - quiesce_at >= 4, $sformatf("SRE presented %0d cycles after quiesce", sre_at - quiesce_at));
+      check(sre_at - quiesce_at <= 4 + STORM_INTERVAL, $sformatf("SRE presented %0d cycles after quiesce, past the forced refresh",
+                                                                 sre_at - quiesce_at));
+      wait_idle(5000);
+    end
+    knob_storm = 1'b0;
+    while (storm_due) @(posedge clk);
+    check(commits_applied - applied_before == count, "switch lost under overlapping refreshes");
+    check(over_refresh > 0, "no SRE was presented while a forced refresh ran");
+    $display("[%0d] %0d switches under overlapping refreshes, %0d presented SRE while a refresh ran, %0d refreshes, %0d overlapping",
+             cycle, count, over_refresh, storm_starts - starts_before, storm_overlap);
+  endtask
+
   // Measure the switch overhead
   task automatic measure_switch(input string name, input bit rate_change, input int drain, input int rate_delay,
                                 input bit tables);
@@ -1129,6 +1225,7 @@ module tb_reconfig_seq;
     knob_err_rate        = 15;
     knob_restart_delay   = 0;
     knob_copy_row        = 1'b0;
+    knob_storm           = 1'b0;
     init_all_done        = 1'b0;
     set_traffic(0, 0, 0);
     rst_n = 1'b0;
@@ -1168,6 +1265,9 @@ module tb_reconfig_seq;
     run_commits("switch with address map", 20, 1'b1, 1'b1, 40000);
     $display("[%0d] %0d switches, %0d exits from self-refresh without a change", cycle, switches_done,
              switch_aborts);
+
+    // Forced refreshes that never leave every bank idle
+    test_refresh_storm(8);
 
     // A request that slips into the pipeline during a map and set change
     test_slip(1'b0);

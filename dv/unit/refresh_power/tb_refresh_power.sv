@@ -40,6 +40,7 @@ module tb_refresh_power;
   lmc_cfg_t                          cfg;
   logic                              init_all_done;
   logic [1:0]                        phy_temp_rate;
+  logic [1:0]                        phy_pwr_temp_rate;
   logic                              host_pwr_wake;
   logic                              sched_pwr_idle;
   lmc_cmd_issue_t                    sched_all_cmd;
@@ -52,6 +53,7 @@ module tb_refresh_power;
   logic                              pwr_init_debt_clear;
   lmc_ref_req_t [LMC_LAYERS_MAX-1:0] ref_sched_req;
   lmc_row_cmd_t                      pwr_sched_cmd;
+  logic                              pwr_sched_powerdown;
   logic                              sched_pwr_ready;
   logic                              pwr_sched_quiesce;
   logic [LMC_LAYERS_MAX-1:0][4:0]    pwr_regs_debt;
@@ -65,7 +67,7 @@ module tb_refresh_power;
     .rst_n                (rst_n),
     .cfg                  (cfg),
     .init_all_done        (init_all_done),
-    .phy_temp_rate        (phy_temp_rate),
+    .phy_pwr_temp_rate    (phy_pwr_temp_rate),
     .host_pwr_wake        (host_pwr_wake),
     .sched_pwr_idle       (sched_pwr_idle),
     .sched_all_cmd        (sched_all_cmd),
@@ -80,6 +82,7 @@ module tb_refresh_power;
     .pwr_sched_cmd        (pwr_sched_cmd),
     .sched_pwr_ready      (sched_pwr_ready),
     .pwr_sched_quiesce    (pwr_sched_quiesce),
+    .pwr_sched_powerdown  (pwr_sched_powerdown),
     .pwr_regs_debt        (pwr_regs_debt),
     .pwr_regs_state       (pwr_regs_state)
   );
@@ -164,6 +167,9 @@ module tb_refresh_power;
     init_sched_quiesce <= stim_init_quiesce;
     init_pwr_training  <= stim_init_quiesce && stim_training;
     phy_temp_rate      <= stim_rate;
+
+    // Stand in for the boundary register of the PHY interface
+    phy_pwr_temp_rate  <= phy_temp_rate;
   end
 
   function automatic int layer_count();
@@ -188,11 +194,9 @@ module tb_refresh_power;
     end
   endfunction
 
-  // The host wake presents PDX or SRX in its own cycle
-  function automatic bit wake_exit_expected();
-    return host_pwr_wake && ((model_state == M_POWERDOWN)
-                             || ((model_state == M_SELFREFRESH)
-                                 && !(cfg.power.sr_request && init_all_done)));
+  // A PDX from any source ends power-down
+  function automatic bit pdx_issued();
+    return sched_all_cmd.row[0].valid && (sched_all_cmd.row[0].op == LMC_ROW_PDX);
   endfunction
 
   // Compare the DUT with the reference model
@@ -243,14 +247,6 @@ module tb_refresh_power;
       M_PDX_ASK: expect_op = LMC_ROW_PDX;
       M_SRE_ASK: expect_op = LMC_ROW_SRE;
       M_SRX_ASK: expect_op = LMC_ROW_SRX;
-      M_POWERDOWN: begin
-        expect_valid = wake_exit_expected();
-        expect_op    = LMC_ROW_PDX;
-      end
-      M_SELFREFRESH: begin
-        expect_valid = wake_exit_expected();
-        expect_op    = LMC_ROW_SRX;
-      end
       default:   expect_valid = 1'b0;
     endcase
     expect_quiesce = (model_state == M_SRE_ASK)
@@ -259,6 +255,9 @@ module tb_refresh_power;
         || (expect_valid && (pwr_sched_cmd.op != expect_op))) begin
       fail($sformatf("power command %0b/%0d, expected %0b/%0d", pwr_sched_cmd.valid,
                      pwr_sched_cmd.op, expect_valid, expect_op));
+    end
+    if (pwr_sched_powerdown !== bank_pwr_powerdown) begin
+      fail($sformatf("power-down flag %0b, stack in power-down %0b", pwr_sched_powerdown, bank_pwr_powerdown));
     end
     if (pwr_sched_quiesce !== expect_quiesce) begin
       fail($sformatf("quiesce %0b, expected %0b", pwr_sched_quiesce, expect_quiesce));
@@ -335,7 +334,8 @@ module tb_refresh_power;
                             || (idle_now && !init_sched_quiesce && (model_debt[l] > DEBT_FLOOR)));
       model_forced[l] = refresh_on && !init_pwr_training
                         && ((model_debt[l] >= DEBT_FORCE)
-                            || (init_sched_quiesce && ((model_debt[l] >= 1) || train_fill)));
+                            || ((init_sched_quiesce || seq_sched_quiesce) && (model_debt[l] >= 1))
+                            || (init_sched_quiesce && train_fill));
       model_bank[l]   = model_pointer[l];
       if (refresh_on && (model_debt[l] >= DEBT_FORCE)) forced_any = 1'b1;
     end
@@ -351,7 +351,7 @@ module tb_refresh_power;
     pd_leave = !idle_now || forced_any || !cfg.power.pd_enable || others_own || sr_go;
     sr_leave = others_own || (!sr_hold && (!idle_now || !cfg.power.sr_enable));
     awake    = !bank_pwr_powerdown && !bank_pwr_selfrefresh;
-    wake     = wake_exit_expected();
+    wake     = pdx_issued();
     unique case (model_state)
       M_ACTIVE: begin
         if (awake && sr_go) model_state = M_SRE_ASK;
@@ -362,13 +362,14 @@ module tb_refresh_power;
         else if (!pd_go || sr_go) model_state = M_ACTIVE;
       end
       M_PDE_SENT: begin
-        if (bank_pwr_powerdown) model_state = pd_leave ? M_PDX_ASK : M_POWERDOWN;
+        if (wake) model_state = M_PDX_SENT;
+        else if (bank_pwr_powerdown) model_state = pd_leave ? M_PDX_ASK : M_POWERDOWN;
       end
       M_POWERDOWN: begin
-        if (wake && sched_pwr_ready) model_state = M_PDX_SENT;
+        if (wake) model_state = M_PDX_SENT;
         else if (pd_leave) model_state = M_PDX_ASK;
       end
-      M_PDX_ASK: if (sched_pwr_ready) model_state = M_PDX_SENT;
+      M_PDX_ASK: if (sched_pwr_ready || wake) model_state = M_PDX_SENT;
       M_PDX_SENT: if (!bank_pwr_powerdown) model_state = M_ACTIVE;
       M_SRE_ASK: begin
         if (sched_pwr_ready) model_state = M_SRE_SENT;
@@ -377,10 +378,7 @@ module tb_refresh_power;
       M_SRE_SENT: begin
         if (bank_pwr_selfrefresh) model_state = sr_leave ? M_SRX_ASK : M_SELFREFRESH;
       end
-      M_SELFREFRESH: begin
-        if (wake && sched_pwr_ready) model_state = M_SRX_SENT;
-        else if (sr_leave) model_state = M_SRX_ASK;
-      end
+      M_SELFREFRESH: if (sr_leave) model_state = M_SRX_ASK;
       M_SRX_ASK: if (sched_pwr_ready) model_state = M_SRX_SENT;
       default: if (!bank_pwr_selfrefresh) model_state = M_ACTIVE;
     endcase
@@ -394,9 +392,17 @@ module tb_refresh_power;
     taken     = 1'b0;
     port_busy = '{1'b0, 1'b0};
 
-    // Accept a power command now and issue it next cycle
+    // Issue PDX for a host wake on the power-down flag, ahead of any power command
     sched_pwr_ready = 1'b0;
-    if (pwr_sched_cmd.valid && (int'($urandom_range(99)) < accept_percent)) begin
+    if (pwr_sched_powerdown && host_pwr_wake && !sched_all_cmd.row[0].valid && (residency >= 3)) begin
+      next_cmd.row[0].valid      = 1'b1;
+      next_cmd.row[0].op         = LMC_ROW_PDX;
+      next_cmd.row[0].all_layers = 1'b1;
+      taken                      = 1'b1;
+    end
+
+    // Accept a power command now and issue it next cycle
+    if (!taken && pwr_sched_cmd.valid && (int'($urandom_range(99)) < accept_percent)) begin
       bit legal;
       unique case (pwr_sched_cmd.op)
         LMC_ROW_PDE: legal = !bank_pwr_powerdown && !bank_pwr_selfrefresh;
@@ -717,7 +723,7 @@ module tb_refresh_power;
     $display("  held through 200 cycles of wake, left %0d cycles after the request cleared",
              waited);
 
-    // Idle entry leaves in the wake cycle
+    // Idle entry asks for SRX in the cycle after the wake, from a register
     cfg.power.sr_enable = 1'b1;
     cfg.power.sr_idle   = 16'd50;
     stim_idle           = 1'b1;
@@ -725,8 +731,8 @@ module tb_refresh_power;
     cycles(10);
     stim_wake = 1'b1;
     wait_for("SRX request", 5, P_PWR_REQUEST, 1'b1, waited);
-    if ((waited != 1) || (pwr_sched_cmd.op != LMC_ROW_SRX)) begin
-      fail($sformatf("SRX request %0d edges after wake, expected 1", waited));
+    if ((waited != 2) || (pwr_sched_cmd.op != LMC_ROW_SRX)) begin
+      fail($sformatf("SRX request %0d edges after wake, expected 2", waited));
     end
     stim_wake = 1'b0;
     stim_idle = 1'b0;
@@ -762,10 +768,17 @@ module tb_refresh_power;
         3: stim_seq_quiesce = 1'b1;
         default: stim_init_quiesce = 1'b1;
       endcase
-      wait_for("PDX request", 10, P_PWR_REQUEST, 1'b1, waited);
-      if ((waited != ((exit_cause == 0) ? 1 : 2)) || (pwr_sched_cmd.op != LMC_ROW_PDX)) begin
-        fail($sformatf("exit cause %0d: PDX request %0d edges after the cause", exit_cause,
-                       waited));
+      if (exit_cause == 0) begin
+        wait_for("power-down exit", 10, P_POWERDOWN, 1'b0, waited);
+        if (waited != 3) begin
+          fail($sformatf("wake: power-down left %0d edges after the wake, expected 3", waited));
+        end
+      end else begin
+        wait_for("PDX request", 10, P_PWR_REQUEST, 1'b1, waited);
+        if ((waited != 2) || (pwr_sched_cmd.op != LMC_ROW_PDX)) begin
+          fail($sformatf("exit cause %0d: PDX request %0d edges after the cause", exit_cause,
+                         waited));
+        end
       end
       wait_for("power-down exit", 10, P_POWERDOWN, 1'b0, waited);
       stim_wake         = 1'b0;
@@ -775,7 +788,7 @@ module tb_refresh_power;
       stim_init_quiesce = 1'b0;
       cycles(10);
     end
-    $display("  PDE one cycle after 37 idle cycles, PDX in the wake cycle, a cycle after 4 other causes");
+    $display("  PDE one cycle after 37 idle cycles, PDX issued in the wake cycle, requested a cycle after 4 other causes");
 
     // A forced refresh ends power-down in the cycle it is raised
     cfg.power.refresh_enable = 1'b1;

@@ -1,0 +1,392 @@
+-- Timing-set switch handshake, cycle by cycle
+
+const
+  BANKS: 4;
+  TRAFFIC_BANKS: 1;
+  INTERVAL: 5;
+  T_RFC: 11;
+  T_RP: 1;
+  BURST: 2;
+  T_CKESR: 1;
+  T_XS: 22;
+  SETTLE: 3;
+  DEBT_OWED: 1;
+  DEBT_FORCE: 5;
+  DEBT_LIMIT: 8;
+
+  -- Cycles the sequencer may wait to present SRE after the quiesce has
+  -- settled, and the scheduler to issue it once presented
+  STALL_LIMIT: 60;
+
+  -- The counterexample of the SRE rule is a stall, which the debt check
+  -- would cut short, so that run switches the debt check off.
+  CHECK_DEBT: true;
+
+  -- Each fault brings back one rule as it stood before a fix, so that the
+  -- run script can show the counterexample that the fix removes.
+  FAULT: 0;
+  F_SRE_WAITS_FOR_QUIESCED: 1;
+  F_OWED_NOT_FORCED: 2;
+
+type
+  bank_t: 0..BANKS-1;
+  busy_t: 0..T_RFC;
+  debt_t: 0..DEBT_LIMIT+2;
+  op_t: enum { OP_NONE, OP_ACT, OP_PRE, OP_PREA, OP_REFPB, OP_SRE, OP_SRX };
+  seq_t: enum { S_IDLE, S_QUIESCE, S_SRE, S_SR_WAIT, S_RATE, S_APPLY, S_SRX,
+                S_EXIT, S_END };
+
+  -- what the queue offers the scheduler in a cycle: nothing, an activate
+  -- or a column command to one bank
+  traffic_t: 0..2*TRAFFIC_BANKS;
+
+  bank_rec_t: record
+    open: boolean;
+    busy: busy_t;
+  end;
+
+var
+  -- sequencer
+  seq: seq_t;
+  settle: 0..SETTLE;
+  stall: 0..STALL_LIMIT;
+  quiesce: boolean;
+  seq_cmd: op_t;
+  commit: boolean;
+  exit_owed: boolean;
+  rate_req: boolean;
+  rate_half: boolean;
+  active_half: boolean;
+
+  -- PHY and its boundary register
+  phy_half: boolean;
+  ack_pin: boolean;
+  ack_reg: boolean;
+
+  -- scheduler, bank engine and the issue register
+  bank: array[bank_t] of bank_rec_t;
+  burst: 0..BURST;
+  row_op: op_t;
+  row_bank: bank_t;
+  col_valid: boolean;
+  closed_q: boolean;
+
+  -- stack power state
+  selfrefresh: boolean;
+  ckesr: 0..T_CKESR;
+  xs: 0..T_XS;
+
+  -- refresh unit
+  timer: 0..INTERVAL-1;
+  debt: debt_t;
+  pointer: bank_t;
+  ref_valid: boolean;
+  ref_forced: boolean;
+  ref_bank: bank_t;
+
+-- Helpers
+
+function bank_idle(b: bank_t): boolean;
+begin
+  return !bank[b].open & bank[b].busy = 0;
+end;
+
+function all_idle(): boolean;
+begin
+  return forall b: bank_t do bank_idle(b) end;
+end;
+
+function any_open(): boolean;
+begin
+  return exists b: bank_t do bank[b].open end;
+end;
+
+-- A bank command in the issue register masks its bank for one more cycle
+function bank_in_issue(b: bank_t): boolean;
+begin
+  return (row_op = OP_ACT | row_op = OP_PRE | row_op = OP_REFPB) & row_bank = b;
+end;
+
+function cmd_empty(): boolean;
+begin
+  return row_op = OP_NONE & !col_valid;
+end;
+
+function quiesced(): boolean;
+begin
+  return quiesce & closed_q & cmd_empty() & burst = 0;
+end;
+
+-- The stack takes bank commands only when awake and past tXS, and a channel
+-- command in the issue register masks every bank for one more cycle
+function awake(): boolean;
+begin
+  return !selfrefresh & xs = 0 & row_op != OP_SRE & row_op != OP_SRX & row_op != OP_PREA;
+end;
+
+-- Scheduler legality of the sequencer's command
+function maint_legal(op: op_t): boolean;
+begin
+  switch op
+  case OP_SRE: return !selfrefresh & all_idle() & burst = 0;
+  case OP_SRX: return selfrefresh & ckesr = 0;
+  else return false;
+  end;
+end;
+
+-- The sequencer sees the rate acknowledge through the PHY boundary register
+function seq_ack(): boolean;
+begin
+  return ack_reg;
+end;
+
+startstate "reset"
+begin
+  seq := S_IDLE;
+  undefine settle;
+  undefine stall;
+  quiesce := false;
+  seq_cmd := OP_NONE;
+  commit := false;
+  exit_owed := false;
+  rate_req := false;
+  rate_half := false;
+  active_half := false;
+  phy_half := false;
+  ack_pin := false;
+  ack_reg := false;
+  for b: bank_t do
+    bank[b].open := false;
+    bank[b].busy := 0;
+  end;
+  burst := 0;
+  row_op := OP_NONE;
+  undefine row_bank;
+  col_valid := false;
+  closed_q := true;
+  selfrefresh := false;
+  undefine ckesr;
+  xs := 0;
+  timer := 0;
+  debt := 0;
+  pointer := 0;
+  ref_valid := false;
+  ref_forced := false;
+  ref_bank := 0;
+end;
+
+-- One controller cycle. The queue's offer t, a commit request c and the PHY's
+-- answer k are free choices of the environment. Requests queued for the
+-- refresh bank (due) hold back only polite refreshes.
+
+ruleset t: traffic_t; c: boolean; k: boolean do
+  rule "cycle"
+    true
+  ==>
+  var next_op: op_t; next_bank: bank_t; next_col: boolean; col_bank: bank_t;
+      accept: boolean; maint_pending: boolean; due: boolean;
+      close: boolean; tick: boolean; paid: boolean; debt_next: 0..DEBT_LIMIT+3;
+      seq_next: seq_t; b: bank_t; pointer_next: bank_t;
+  begin
+    -- Stack and PHY checks of the command in the issue register
+    if row_op = OP_SRX & (ack_pin | phy_half != active_half) then
+      error "SRX with the PHY rate not settled";
+    end;
+    if row_op = OP_SRE & (!all_idle() | burst != 0) then
+      error "SRE with a bank busy or a burst in flight";
+    end;
+
+    -- Scheduler: one row command and one column command
+    maint_pending := seq_cmd != OP_NONE;
+    due := t != 0;
+    close := ref_forced;
+    next_op := OP_NONE;
+    undefine next_bank;
+    next_col := false;
+    accept := false;
+    if maint_pending & cmd_empty() & maint_legal(seq_cmd) then
+      next_op := seq_cmd;
+      accept := true;
+    elsif quiesce & cmd_empty() & any_open() & awake() then
+      next_op := OP_PREA;
+    elsif close & !maint_pending & awake()
+          & !bank_in_issue(ref_bank) then
+      if bank[ref_bank].open then
+        next_op := OP_PRE;
+        next_bank := ref_bank;
+      elsif bank[ref_bank].busy = 0 & row_op != OP_ACT & row_op != OP_REFPB then
+        next_op := OP_REFPB;
+        next_bank := ref_bank;
+      end;
+    end;
+    if next_op = OP_NONE & t >= 1 & t <= TRAFFIC_BANKS & !quiesce & !maint_pending & awake() then
+      b := t - 1;
+      if bank_idle(b) & !(close & b = ref_bank) & row_op != OP_ACT & row_op != OP_REFPB
+         & !bank_in_issue(b) then
+        next_op := OP_ACT;
+        next_bank := b;
+      end;
+    end;
+    if next_op = OP_NONE & ref_valid & !ref_forced & !due & !quiesce & !maint_pending & awake()
+       & bank_idle(ref_bank) & row_op != OP_ACT & row_op != OP_REFPB
+       & !bank_in_issue(ref_bank) then
+      next_op := OP_REFPB;
+      next_bank := ref_bank;
+    end;
+    if t > TRAFFIC_BANKS & !quiesce & !maint_pending & awake() then
+      col_bank := t - TRAFFIC_BANKS - 1;
+      if bank[col_bank].open & !(close & col_bank = ref_bank)
+         & !bank_in_issue(col_bank) then
+        next_col := true;
+      end;
+    end;
+
+    -- Refresh debt, paid by the REFPB in the issue register
+    tick := !selfrefresh & timer = INTERVAL - 1;
+    paid := row_op = OP_REFPB;
+    debt_next := debt + (tick ? 1 : 0);
+    if paid & debt_next > 0 then debt_next := debt_next - 1; end;
+    if CHECK_DEBT & debt_next > DEBT_LIMIT then
+      error "refresh debt past its limit";
+    end;
+    pointer_next := pointer;
+    if paid then pointer_next := (row_bank = BANKS - 1) ? 0 : row_bank + 1; end;
+    if paid & seq = S_EXIT then exit_owed := false; end;
+
+    -- Sequencer
+    seq_next := seq;
+    switch seq
+    case S_IDLE:
+      if commit then
+        seq_next := S_QUIESCE;
+        settle := 0;
+        stall := 0;
+      end;
+    case S_QUIESCE:
+      if settle < SETTLE then
+        settle := settle + 1;
+      elsif FAULT = F_SRE_WAITS_FOR_QUIESCED ? quiesced() : !ref_forced then
+        seq_next := S_SRE;
+        undefine settle;
+        stall := 0;
+      elsif stall = STALL_LIMIT then
+        error "SRE not presented within its bound";
+      else
+        stall := stall + 1;
+      end;
+    case S_SRE:
+      if accept then
+        seq_next := S_SR_WAIT;
+        undefine stall;
+      elsif stall = STALL_LIMIT then
+        error "SRE not issued within its bound";
+      else
+        stall := stall + 1;
+      end;
+    case S_SR_WAIT:
+      if selfrefresh & !seq_ack() then
+        if rate_req then error "rate request raised twice"; end;
+        if ack_pin then error "rate request raised over a high acknowledge"; end;
+        rate_req := true;
+        rate_half := !active_half;
+        seq_next := S_RATE;
+      end;
+    case S_RATE:
+      if seq_ack() then
+        rate_req := false;
+        seq_next := S_APPLY;
+      end;
+    case S_APPLY:
+      if !selfrefresh | phy_half != rate_half then
+        error "timing set applied outside self-refresh or before the PHY rate";
+      end;
+      active_half := rate_half;
+      seq_next := S_SRX;
+    case S_SRX:
+      if accept then
+        seq_next := S_EXIT;
+        exit_owed := ref_forced;
+      end;
+    case S_EXIT:
+      if !exit_owed then seq_next := S_END; end;
+    case S_END:
+      commit := false;
+      seq_next := S_IDLE;
+    end;
+    if seq = S_IDLE & !commit & c then commit := true; end;
+
+    -- Register the sequencer's outputs from the next state
+    quiesce := seq_next != S_IDLE & seq_next != S_END;
+    switch seq_next
+    case S_SRE: seq_cmd := OP_SRE;
+    case S_SRX: seq_cmd := seq_ack() ? OP_NONE : OP_SRX;
+    else seq_cmd := OP_NONE;
+    end;
+    seq := seq_next;
+
+    -- PHY: answers a rate request, then drops its acknowledge after the request
+    ack_reg := ack_pin;
+    if k & rate_req & !ack_pin then
+      ack_pin := true;
+      phy_half := rate_half;
+    elsif k & !rate_req & ack_pin then
+      ack_pin := false;
+    end;
+
+    -- Stack power state from the issue register
+    if row_op = OP_SRE then
+      selfrefresh := true;
+      ckesr := T_CKESR;
+    elsif row_op = OP_SRX then
+      selfrefresh := false;
+      undefine ckesr;
+      xs := T_XS;
+    else
+      if selfrefresh & ckesr > 0 then ckesr := ckesr - 1; end;
+      if xs > 0 then xs := xs - 1; end;
+    end;
+
+    -- Banks and bursts age, then take the issued commands
+    for x: bank_t do
+      if bank[x].busy > 0 then bank[x].busy := bank[x].busy - 1; end;
+    end;
+    if burst > 0 then burst := burst - 1; end;
+    switch row_op
+    case OP_ACT:
+      bank[row_bank].open := true;
+    case OP_PRE:
+      bank[row_bank].open := false;
+      bank[row_bank].busy := T_RP;
+    case OP_PREA:
+      for x: bank_t do
+        if bank[x].open then
+          bank[x].open := false;
+          bank[x].busy := T_RP;
+        end;
+      end;
+    case OP_REFPB:
+      bank[row_bank].busy := T_RFC;
+    else
+    end;
+    if next_col then burst := BURST; end;
+    row_op := next_op;
+    if next_op = OP_ACT | next_op = OP_PRE | next_op = OP_REFPB then
+      row_bank := next_bank;
+    else
+      undefine row_bank;
+    end;
+    col_valid := next_col;
+    closed_q := all_idle();
+
+    -- Refresh unit registers
+    if !selfrefresh then
+      timer := (timer = INTERVAL - 1) ? 0 : timer + 1;
+    end;
+    debt := (debt_next > DEBT_LIMIT + 2) ? DEBT_LIMIT + 2 : debt_next;
+    pointer := pointer_next;
+    ref_valid := debt_next >= DEBT_OWED;
+    ref_forced := debt_next >= DEBT_FORCE
+                  | (quiesce & FAULT != F_OWED_NOT_FORCED & debt_next >= DEBT_OWED);
+    ref_bank := pointer_next;
+  end;
+end;
