@@ -49,7 +49,11 @@ module lmc_phy_if
   input logic                                      phy_train_done,
   input logic                                      phy_retrain_req,
   output logic                                     phy_retrain_ack,
-  input logic                                      phy_retrain_done
+  input logic                                      phy_retrain_done,
+  input logic                                      phy_rate_ack,
+  output logic                                     phy_seq_rate_ack,
+  input logic [1:0]                                phy_temp_rate,
+  output logic [1:0]                               phy_pwr_temp_rate
 );
 
   // Initialization and training steps, visible in the status register
@@ -88,12 +92,42 @@ module lmc_phy_if
   logic                            train_req_q;
   logic                            retrain_ack_q;
   logic                            quiesce_q;
-  lmc_mrw_t                        mrw_entry;
+  logic                            mrw_enable;
   logic                            mrw_last;
 
+  // Register every PHY status input before any logic reads it
+  typedef struct packed {
+    logic       init_done;
+    logic       train_ack;
+    logic       train_done;
+    logic       retrain_req;
+    logic       retrain_done;
+    logic       rate_ack;
+    logic [1:0] temp_rate;
+  } phy_status_t;
+
+  phy_status_t status_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_q <= '0;
+    end else begin
+      status_q.init_done    <= phy_init_done;
+      status_q.train_ack    <= phy_train_ack;
+      status_q.train_done   <= phy_train_done;
+      status_q.retrain_req  <= phy_retrain_req;
+      status_q.retrain_done <= phy_retrain_done;
+      status_q.rate_ack     <= phy_rate_ack;
+      status_q.temp_rate    <= phy_temp_rate;
+    end
+  end
+
+  assign phy_seq_rate_ack  = status_q.rate_ack;
+  assign phy_pwr_temp_rate = status_q.temp_rate;
+
   // Mode-register table of the active set
-  assign mrw_entry = cfg.mrw[cfg.timing_sel][mrw_index_q];
-  assign mrw_last  = (mrw_index_q == MRW_LAST);
+  assign mrw_enable = cfg.mrw[cfg.timing_sel][mrw_index_q].enable;
+  assign mrw_last   = (mrw_index_q == MRW_LAST);
 
   // Initialization sequence
   always_comb begin
@@ -105,12 +139,12 @@ module lmc_phy_if
         end
       end
       INIT_WAIT_PHY: begin
-        if (phy_init_done) begin
+        if (status_q.init_done) begin
           init_state_d = INIT_MRW;
         end
       end
       INIT_MRW: begin
-        if ((!mrw_entry.enable || sched_init_ready) && mrw_last) begin
+        if ((!mrw_enable || sched_init_ready) && mrw_last) begin
           init_state_d = INIT_MRD_WAIT;
         end
       end
@@ -120,14 +154,14 @@ module lmc_phy_if
         end
       end
       INIT_TRAIN_REQ: begin
-        if (phy_train_ack && phy_train_done) begin
+        if (status_q.train_ack && status_q.train_done) begin
           init_state_d = INIT_REFRESH;
-        end else if (phy_train_ack) begin
+        end else if (status_q.train_ack) begin
           init_state_d = INIT_TRAIN_WAIT;
         end
       end
       INIT_TRAIN_WAIT: begin
-        if (phy_train_done) begin
+        if (status_q.train_done) begin
           init_state_d = INIT_REFRESH;
         end
       end
@@ -137,7 +171,7 @@ module lmc_phy_if
         end
       end
       INIT_DONE: begin
-        if (phy_retrain_req) begin
+        if (status_q.retrain_req) begin
           init_state_d = INIT_RT_QUIESCE;
         end
       end
@@ -147,12 +181,12 @@ module lmc_phy_if
         end
       end
       INIT_RT_ACTIVE: begin
-        if (phy_retrain_done) begin
+        if (status_q.retrain_done) begin
           init_state_d = INIT_RT_RELEASE;
         end
       end
       INIT_RT_RELEASE: begin
-        if (!phy_retrain_req) begin
+        if (!status_q.retrain_req) begin
           init_state_d = INIT_DONE;
         end
       end
@@ -171,7 +205,7 @@ module lmc_phy_if
   end
 
   // Walk the mode-register table, skipping disabled entries
-  assign mrw_index_en = (init_state_q == INIT_MRW) && (!mrw_entry.enable || sched_init_ready);
+  assign mrw_index_en = (init_state_q == INIT_MRW) && (!mrw_enable || sched_init_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -238,7 +272,7 @@ module lmc_phy_if
       if (init_state_q == INIT_IDLE && regs_init_start) begin
         init_started_q <= 1'b1;
       end
-      if (init_state_q == INIT_WAIT_PHY && phy_init_done) begin
+      if (init_state_q == INIT_WAIT_PHY && status_q.init_done) begin
         cmd_open_q <= 1'b1;
       end
       if (init_state_q == INIT_DONE) begin
@@ -246,7 +280,7 @@ module lmc_phy_if
       end
       if (init_state_d == INIT_TRAIN_REQ) begin
         train_req_q <= 1'b1;
-      end else if (train_req_q && phy_train_done) begin
+      end else if (train_req_q && status_q.train_done) begin
         train_req_q <= 1'b0;
       end
       if (init_state_d == INIT_RT_ACTIVE) begin
@@ -285,20 +319,38 @@ module lmc_phy_if
   assign init_pwr_training  = (init_state_d == INIT_RT_ACTIVE);
   assign init_sched_quiesce = quiesce_q;
 
-  // Present mode-register writes and the closing all-layer refresh
+  // Register mode-register writes and the closing all-layer refresh
+  logic [MRW_INDEX_W-1:0] mrw_index_d;
+  lmc_mrw_t               mrw_entry_d;
+  lmc_row_cmd_t           init_cmd_d;
+  lmc_row_cmd_t           init_cmd_q;
+
+  assign mrw_index_d = mrw_index_en ? mrw_index_q + 1'b1 : mrw_index_q;
+  assign mrw_entry_d = cfg.mrw[cfg.timing_sel][mrw_index_d];
+
   always_comb begin
-    init_sched_cmd            = '0;
-    init_sched_cmd.all_layers = 1'b1;
-    if (init_state_q == INIT_MRW && mrw_entry.enable) begin
-      init_sched_cmd.valid   = 1'b1;
-      init_sched_cmd.op      = LMC_ROW_MRW;
-      init_sched_cmd.mr_addr = mrw_entry.addr;
-      init_sched_cmd.mr_data = mrw_entry.data;
-    end else if (init_state_q == INIT_REFRESH) begin
-      init_sched_cmd.valid = 1'b1;
-      init_sched_cmd.op    = LMC_ROW_REFAB;
+    init_cmd_d            = '0;
+    init_cmd_d.all_layers = 1'b1;
+    if (init_state_d == INIT_MRW && mrw_entry_d.enable) begin
+      init_cmd_d.valid   = 1'b1;
+      init_cmd_d.op      = LMC_ROW_MRW;
+      init_cmd_d.mr_addr = mrw_entry_d.addr;
+      init_cmd_d.mr_data = mrw_entry_d.data;
+    end else if (init_state_d == INIT_REFRESH) begin
+      init_cmd_d.valid = 1'b1;
+      init_cmd_d.op    = LMC_ROW_REFAB;
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_cmd_q <= '0;
+    end else begin
+      init_cmd_q <= init_cmd_d;
+    end
+  end
+
+  assign init_sched_cmd = init_cmd_q;
 
   // Drive the command pins from the scheduler output register
   // No extra flop is placed here because the scheduler register is the

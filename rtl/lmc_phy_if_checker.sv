@@ -22,9 +22,11 @@ module lmc_phy_if_checker
   input logic                                     init_all_done,
   input logic                                     init_host_open,
   input logic                                     phy_train_req,
-  input logic                                     phy_train_ack,
   input logic                                     phy_train_done,
   input logic                                     phy_retrain_ack,
+  input logic                                     phy_retrain_done,
+  input logic                                     phy_rate_ack,
+  input logic                                     phy_seq_rate_ack,
   input logic                                     cmd_open_q,
   input logic                                     init_started_q
 );
@@ -64,7 +66,12 @@ module lmc_phy_if_checker
   // Initialization handshakes
   a_init_cmd_held: assert property (init_sched_cmd.valid && !sched_init_ready
                                     |=> init_sched_cmd.valid && $stable(init_sched_cmd));
-  a_train_held: assert property (phy_train_req && !phy_train_ack && !phy_train_done |=> phy_train_req);
+  a_train_held: assert property (phy_train_req && !$past(phy_train_done) |=> phy_train_req);
+
+  // Status inputs pass one boundary register, so responses come a cycle after the pins
+  a_train_drop: assert property (phy_train_done |=> ##1 !phy_train_req);
+  a_retrain_drop: assert property (phy_retrain_done |=> ##1 !phy_retrain_ack);
+  a_status_registered: assert property ($past(rst_n) |-> phy_seq_rate_ack == $past(phy_rate_ack));
   a_done_sticky: assert property (init_all_done |=> init_all_done);
   a_host_open: assert property (init_host_open == init_all_done);
 

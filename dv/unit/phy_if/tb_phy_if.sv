@@ -63,6 +63,10 @@ module tb_phy_if;
   logic                                     phy_retrain_req;
   logic                                     phy_retrain_ack;
   logic                                     phy_retrain_done;
+  logic                                     phy_rate_ack;
+  logic                                     phy_seq_rate_ack;
+  logic [1:0]                               phy_temp_rate;
+  logic [1:0]                               phy_pwr_temp_rate;
 
   lmc_phy_if dut (
     .clk                  (clk),
@@ -111,7 +115,11 @@ module tb_phy_if;
     .phy_train_done       (phy_train_done),
     .phy_retrain_req      (phy_retrain_req),
     .phy_retrain_ack      (phy_retrain_ack),
-    .phy_retrain_done     (phy_retrain_done)
+    .phy_retrain_done     (phy_retrain_done),
+    .phy_rate_ack         (phy_rate_ack),
+    .phy_seq_rate_ack     (phy_seq_rate_ack),
+    .phy_temp_rate        (phy_temp_rate),
+    .phy_pwr_temp_rate    (phy_pwr_temp_rate)
   );
 
   int checks = 0;
@@ -142,6 +150,7 @@ module tb_phy_if;
   int          retrain_count;
   int          retrain_drop;
   bit          retrain_wanted;
+  bit          retrain_active;
   int          quiesce_count;
   lmc_row_cmd_t init_issue_q;     // init command accepted last cycle
   lmc_cmd_issue_t traffic_q;
@@ -161,6 +170,16 @@ module tb_phy_if;
 
   // Previous-cycle lanes for the capture check
   bit                                      started_q;
+
+  // Status pins of the last two cycles, for the boundary register checks
+  bit          train_done_d1;
+  bit          train_done_d2;
+  bit          retrain_done_d1;
+  bit          retrain_done_d2;
+  bit          retrain_ack_at_done;
+  bit          rate_ack_d1;
+  logic [1:0]  temp_rate_d1;
+  bit          train_armed;
 
   assign sched_init_ready = init_sched_cmd.valid && !stall_q && !init_issue_q.valid;
 
@@ -211,11 +230,22 @@ module tb_phy_if;
     train_count    = 0;
     retrain_count  = 0;
     retrain_drop   = 0;
+    retrain_active = 1'b0;
     quiesce_count  = 0;
     training_seen  = 1'b0;
     refresh_seen   = 1'b0;
     last_mrw_cycle = -1000;
     started_q      = 1'b0;
+    train_done_d1  = 1'b0;
+    train_done_d2  = 1'b0;
+    retrain_done_d1 = 1'b0;
+    retrain_done_d2 = 1'b0;
+    retrain_ack_at_done = 1'b0;
+    rate_ack_d1    = 1'b0;
+    temp_rate_d1   = '0;
+    train_armed    = 1'b1;
+    phy_rate_ack   <= 1'b0;
+    phy_temp_rate  <= '0;
     expect_mrw.delete();
     for (int entry = 0; entry < LMC_MR_ENTRIES; entry++) begin
       if (cfg.mrw[cfg.timing_sel][entry].enable) expect_mrw.push_back(cfg.mrw[cfg.timing_sel][entry]);
@@ -265,9 +295,14 @@ module tb_phy_if;
     if (started_q && !phy_ready_q && chance(10)) begin
       phy_ready_q <= 1'b1;
     end
-    if (phy_train_req && !phy_train_ack && !phy_train_done && chance(30)) begin
+    // A request still high after the done pulse is the old one, so wait for it to fall
+    if (!phy_train_req) begin
+      train_armed = 1'b1;
+    end
+    if (phy_train_req && train_armed && !phy_train_ack && !phy_train_done && chance(30)) begin
       phy_train_ack <= 1'b1;
       train_count   = 5 + $urandom_range(20);
+      train_armed   = 1'b0;
     end else if (phy_train_ack) begin
       if (train_count == 0) begin
         phy_train_ack  <= 1'b0;
@@ -276,12 +311,15 @@ module tb_phy_if;
         train_count--;
       end
     end
+    // The acknowledge stays high for a cycle after done, which is not a new grant
     if (retrain_wanted && !phy_retrain_req) begin
       phy_retrain_req <= 1'b1;
       retrain_count   = 5 + $urandom_range(20);
       retrain_wanted  = 1'b0;
-    end else if (phy_retrain_req && phy_retrain_ack && !phy_retrain_done) begin
+      retrain_active  = 1'b1;
+    end else if (retrain_active && phy_retrain_req && phy_retrain_ack && !phy_retrain_done) begin
       if (retrain_count == 0) begin
+        retrain_active = 1'b0;
         phy_retrain_done <= 1'b1;
         // Some PHYs drop the request a little after the done pulse
         retrain_drop = $urandom_range(2);
@@ -309,6 +347,8 @@ module tb_phy_if;
       slot_phy_wr_beat[lane].mask      <= LMC_BEAT_WORDS'($urandom());
     end
     slot_phy_frame_start <= chance(50);
+    phy_rate_ack         <= chance(50);
+    phy_temp_rate        <= 2'($urandom());
   endtask
 
   // Checks on the pins, written from the interface rules
@@ -389,6 +429,33 @@ module tb_phy_if;
     if (!init_sched_quiesce) begin
       quiesce_cycle = -1;
     end
+    // Status inputs reach other units one cycle later, through the boundary register
+    check(phy_seq_rate_ack == rate_ack_d1, "rate acknowledge not registered once");
+    check(phy_pwr_temp_rate == temp_rate_d1, "temperature rate not registered once");
+    rate_ack_d1  = phy_rate_ack;
+    temp_rate_d1 = phy_temp_rate;
+
+    // Training request and retraining acknowledge fall in the second cycle after done
+    if (train_done_d1) begin
+      check(phy_train_req, "training request fell in the cycle after done");
+    end
+    if (train_done_d2) begin
+      check(!phy_train_req, "training request still high in the second cycle after done");
+    end
+    if (retrain_done_d1) begin
+      check(phy_retrain_ack == retrain_ack_at_done, "retraining acknowledge changed in the cycle after done");
+    end
+    if (retrain_done_d2) begin
+      check(!phy_retrain_ack, "retraining acknowledge still high in the second cycle after done");
+    end
+    train_done_d2   = train_done_d1;
+    train_done_d1   = phy_train_done;
+    retrain_done_d2 = retrain_done_d1;
+    retrain_done_d1 = phy_retrain_done;
+    if (phy_retrain_done) begin
+      retrain_ack_at_done = phy_retrain_ack;
+    end
+
     // The grant decision one cycle earlier saw the debt clear
     if (phy_retrain_ack && !retrain_ack_d1) begin
       check(debt_clear_q, "retraining acknowledged with refresh debt owed");
@@ -399,7 +466,7 @@ module tb_phy_if;
     debt_clear_q   = pwr_init_debt_clear;
     retrain_ack_d1 = phy_retrain_ack;
     if (phy_retrain_ack) begin
-      check(init_pwr_training || phy_retrain_done, "refresh not held while the PHY retrains");
+      check(init_pwr_training || retrain_done_d2, "refresh not held while the PHY retrains");
       check(init_sched_quiesce && sched_all_quiesced, "retraining acknowledged before quiesced");
       check(!phy_col_valid && phy_row_valid == '0, "command while the PHY retrains");
     end
@@ -474,6 +541,9 @@ module tb_phy_if;
       wait_cycles(20 + $urandom_range(50));
       retrain_wanted = 1'b1;
       while (retrains_done == retrains_before + i) @(posedge clk);
+
+      // The done pulse passes the boundary register first
+      @(posedge clk);
       check(!init_sched_quiesce && !phy_retrain_ack, "retraining held the scheduler after done");
       wait_cycles(5);
       check(!init_sched_quiesce && !phy_retrain_ack && init_regs_state == LMC_INIT_DONE, "retraining did not release");
