@@ -45,6 +45,10 @@ module lmc_addr_map
     return (kind == LMC_REQ_HOST_RD) || (kind == LMC_REQ_SCRUB_RD) || (kind == LMC_REQ_COPY_RD);
   endfunction
 
+  function automatic logic is_host_kind(lmc_req_kind_e kind);
+    return (kind == LMC_REQ_HOST_RD) || (kind == LMC_REQ_HOST_WR);
+  endfunction
+
   function automatic logic lines_meet(lmc_dram_addr_t first_addr, logic first_mirror,
                                       logic [LMC_ROW_W-1:0] first_mirror_row,
                                       lmc_dram_addr_t second_addr, logic second_mirror,
@@ -324,6 +328,7 @@ module lmc_addr_map
       next_req_s0.qos_high  = host_map_rd.qos_high;
       next_req_s0.tag.kind  = LMC_RET_HOST;
       next_req_s0.tag.index = host_map_rd.tag;
+      next_req_s0.waited    = lmc_wait_step(host_map_rd.waited);
     end else if (grant_write_s0) begin
       next_valid_s0          = 1'b1;
       next_req_s0.kind       = LMC_REQ_HOST_WR;
@@ -334,6 +339,7 @@ module lmc_addr_map
       next_req_s0.qos_high   = host_map_wr.qos_high;
       next_req_s0.strb       = host_map_wr.strb;
       next_req_s0.data       = host_map_wr.data;
+      next_req_s0.waited     = lmc_wait_step(host_map_wr.waited);
     end else if (grant_internal_s0) begin
       next_valid_s0         = !internal_drop_s0;
       next_req_s0.kind      = internal_req_s0.kind;
@@ -368,6 +374,17 @@ module lmc_addr_map
                                   grant_write_s0 ? write_meets_head_s0 : internal_meets_head_s0;
   assign next_is_read_s0        = grant_read_s0 || (grant_internal_s0 && internal_is_read_s0);
 
+  // Age the held host requests, while internal requests keep zero
+  lmc_req_t head_req_aged;
+  lmc_req_t pass_req_aged;
+
+  always_comb begin
+    head_req_aged        = head_req_q;
+    head_req_aged.waited = is_host_kind(head_req_q.kind) ? lmc_wait_step(head_req_q.waited) : '0;
+    pass_req_aged        = pass_req_q;
+    pass_req_aged.waited = is_host_kind(pass_req_q.kind) ? lmc_wait_step(pass_req_q.waited) : '0;
+  end
+
   // Decide the contents of the next cycle
   logic     load_head_s0;
   logic     load_pass_s0;
@@ -394,11 +411,11 @@ module lmc_addr_map
 
   always_comb begin
     if (offer_pass_next) begin
-      offer_req_next = load_pass_s0 ? next_req_s0 : pass_req_q;
+      offer_req_next = load_pass_s0 ? next_req_s0 : pass_req_aged;
     end else if (load_head_s0) begin
       offer_req_next = next_req_s0;
     end else begin
-      offer_req_next = head_taken ? pass_req_q : head_req_q;
+      offer_req_next = head_taken ? pass_req_aged : head_req_aged;
     end
   end
 
@@ -431,10 +448,14 @@ module lmc_addr_map
     if (load_head_s0) begin
       head_req_q <= next_req_s0;
     end else if (head_taken) begin
-      head_req_q <= pass_req_q;
+      head_req_q <= pass_req_aged;
+    end else if (head_valid_q) begin
+      head_req_q.waited <= head_req_aged.waited;
     end
     if (load_pass_s0) begin
       pass_req_q <= next_req_s0;
+    end else if (pass_valid_q) begin
+      pass_req_q.waited <= pass_req_aged.waited;
     end
     if (head_valid_next) begin
       offer_req_q <= offer_req_next;

@@ -38,6 +38,23 @@ module lmc_addr_map_checker
     return kind inside {LMC_REQ_HOST_RD, LMC_REQ_SCRUB_RD, LMC_REQ_COPY_RD};
   endfunction
 
+  function automatic bit from_host(lmc_req_kind_e kind);
+    return kind inside {LMC_REQ_HOST_RD, LMC_REQ_HOST_WR};
+  endfunction
+
+  // Request without its wait count, which moves while the request is held
+  function automatic lmc_req_t unaged(lmc_req_t req);
+    lmc_req_t result;
+    result        = req;
+    result.waited = '0;
+    return result;
+  endfunction
+
+  // Wait count one cycle on
+  function automatic logic [LMC_WAIT_W-1:0] aged(lmc_req_t req);
+    return from_host(req.kind) ? lmc_wait_step(req.waited) : '0;
+  endfunction
+
   // Lines that each request touches, the spare row of a mirrored write included
   function automatic bit share_line(lmc_req_t first, lmc_req_t second);
     lmc_dram_addr_t first_lines [2];
@@ -78,11 +95,22 @@ module lmc_addr_map_checker
 
   // Held requests stay put until the queue takes them
   a_head_stable : assert property (@(posedge clk) disable iff (!rst_n)
-    head_valid_q && !head_taken |=> head_valid_q && $stable(head_req_q));
+    head_valid_q && !head_taken |=> head_valid_q && $stable(unaged(head_req_q)));
 
   a_pass_stable : assert property (@(posedge clk) disable iff (!rst_n)
     pass_valid_q && !head_taken && !(offer_pass_q && offered_taken)
-    |=> pass_valid_q && $stable(pass_req_q));
+    |=> pass_valid_q && $stable(unaged(pass_req_q)));
+
+  // Held host requests count every cycle, and internal requests count nothing
+  a_head_ages : assert property (@(posedge clk) disable iff (!rst_n)
+    head_valid_q && !head_taken |=> head_req_q.waited == aged($past(head_req_q)));
+
+  a_pass_ages : assert property (@(posedge clk) disable iff (!rst_n)
+    pass_valid_q && !head_taken && !(offer_pass_q && offered_taken)
+    |=> pass_req_q.waited == aged($past(pass_req_q)));
+
+  a_internal_unaged : assert property (@(posedge clk) disable iff (!rst_n)
+    map_queue_valid && !from_host(map_queue_req.kind) |-> map_queue_req.waited == '0);
 
   // At most one request of each direction waits, the oldest in the head
   a_pass_behind_head : assert property (@(posedge clk) disable iff (!rst_n)

@@ -89,7 +89,7 @@ module lmc_axi_host
   logic                        split_tags_burst_end;
   logic                        split_tags_decerr;
   logic                        split_decerr_event;
-  logic                        split_idle;
+  logic                        split_burst_valid;
 
   lmc_host_read_split u_read_split (
     .clk                  (clk),
@@ -116,7 +116,7 @@ module lmc_axi_host
     .split_tags_burst_end (split_tags_burst_end),
     .split_tags_decerr    (split_tags_decerr),
     .split_decerr_event   (split_decerr_event),
-    .split_idle           (split_idle)
+    .split_burst_valid    (split_burst_valid)
   );
 
   // Track read tags in per-ID order
@@ -199,7 +199,7 @@ module lmc_axi_host
 
   // Split write bursts and answer on B
   logic write_decerr_event;
-  logic write_idle;
+  logic write_idle_next;
 
   lmc_host_write u_write (
     .clk                (clk),
@@ -229,10 +229,28 @@ module lmc_axi_host
     .map_host_wr_ready  (map_host_wr_ready),
     .queue_host_wr_ack  (queue_host_wr_ack),
     .write_decerr_event (write_decerr_event),
-    .write_idle         (write_idle)
+    .write_idle_next    (write_idle_next)
   );
 
-  assign host_seq_idle = split_idle && write_idle;
+  // Register the safe-point flag from the state of the next cycle
+  // A flag registered from the present state would still read idle in the cycle
+  // after an AR or AW taken just before the hold rises, so the flag is loaded from
+  // next-cycle values and always equals the decoded state of its own cycle.
+  logic ar_fire;
+  logic read_idle_next;
+
+  assign ar_fire        = axi_arvalid && axi_arready;
+  assign read_idle_next = split_tags_alloc ? (split_tags_burst_end && split_tags_decerr)
+                          : (!split_burst_valid && !ar_fire
+                             && (!host_map_rd_valid || map_host_rd_ready));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_seq_idle <= 1'b1;
+    end else begin
+      host_seq_idle <= read_idle_next && write_idle_next;
+    end
+  end
 
   // Pulse once per out-of-range access, carrying over when a read and a write meet
   localparam int unsigned DECERR_PENDING_W   = 6;

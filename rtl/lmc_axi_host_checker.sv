@@ -58,7 +58,11 @@ module lmc_axi_host_checker
   input logic [LMC_TAG_IDX_W-1:0]      data_tags_bypass_tag,
   input logic                          data_tags_complete,
   input logic [LMC_TAG_IDX_W-1:0]      data_tags_complete_tag,
-  input logic [2:0]                    r_occupancy
+  input logic [2:0]                    r_occupancy,
+  input logic                          host_seq_idle,
+  input logic                          read_burst_valid,
+  input logic                          write_gen_active,
+  input logic [LMC_HOST_READS-1:0]     tags_tail_match
 );
 
   localparam int unsigned TAGS = LMC_HOST_READS;
@@ -72,11 +76,27 @@ module lmc_axi_host_checker
   a_b_stable : assert property (@(posedge clk) disable iff (!rst_n)
     axi_bvalid && !axi_bready |=> axi_bvalid && $stable({axi_bid, axi_bresp}));
 
+  // Accesses to the request pipeline hold, except for the wait count, which counts every cycle
   a_map_rd_stable : assert property (@(posedge clk) disable iff (!rst_n)
-    host_map_rd_valid && !map_host_rd_ready |=> host_map_rd_valid && $stable(host_map_rd));
+    host_map_rd_valid && !map_host_rd_ready |=> host_map_rd_valid
+    && $stable({host_map_rd.block, host_map_rd.id, host_map_rd.qos_high, host_map_rd.tag}));
 
   a_map_wr_stable : assert property (@(posedge clk) disable iff (!rst_n)
-    host_map_wr_valid && !map_host_wr_ready |=> host_map_wr_valid && $stable(host_map_wr));
+    host_map_wr_valid && !map_host_wr_ready |=> host_map_wr_valid
+    && $stable({host_map_wr.block, host_map_wr.qos_high, host_map_wr.strb, host_map_wr.data}));
+
+  a_map_rd_ages : assert property (@(posedge clk) disable iff (!rst_n)
+    host_map_rd_valid && !map_host_rd_ready |=> host_map_rd.waited == lmc_wait_step($past(host_map_rd.waited)));
+
+  a_map_wr_ages : assert property (@(posedge clk) disable iff (!rst_n)
+    host_map_wr_valid && !map_host_wr_ready |=> host_map_wr.waited == lmc_wait_step($past(host_map_wr.waited)));
+
+  // Every access has waited at least the cycle of its own handshake
+  a_map_rd_counted : assert property (@(posedge clk) disable iff (!rst_n)
+    host_map_rd_valid |-> host_map_rd.waited != '0);
+
+  a_map_wr_counted : assert property (@(posedge clk) disable iff (!rst_n)
+    host_map_wr_valid |-> host_map_wr.waited != '0);
 
   // Master inputs hold until their handshake
   a_ar_stable : assert property (@(posedge clk) disable iff (!rst_n)
@@ -111,6 +131,11 @@ module lmc_axi_host_checker
 
   a_hold_stops_bursts : assert property (@(posedge clk) disable iff (!rst_n)
     seq_host_hold |-> !axi_arready && !axi_awready);
+
+  // Check the registered safe-point flag against the state it describes
+  a_idle_exact : assert property (@(posedge clk) disable iff (!rst_n)
+    host_seq_idle == (!read_burst_valid && !host_map_rd_valid && !write_gen_active
+                      && !host_map_wr_valid));
 
   // At most one line leaves for the R channel per cycle, and the stage never overflows
   logic select_fire;
@@ -206,6 +231,10 @@ module lmc_axi_host_checker
     queue_all_fwd.valid && (queue_all_fwd.tag.kind == LMC_RET_HOST)
     |-> allocated[queue_all_fwd.tag.index] && !completed[queue_all_fwd.tag.index]);
 
+  // Every ID has at most one newest tag
+  a_one_tail : assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0(tags_tail_match));
+
   a_id_order : assert property (@(posedge clk) disable iff (!rst_n)
     retire_fire |-> tag_order[retire_tag] == id_returned[tag_id[retire_tag]]);
 
@@ -298,5 +327,9 @@ bind lmc_axi_host lmc_axi_host_checker u_checker (
   .data_tags_bypass_tag    (data_tags_bypass_tag),
   .data_tags_complete      (data_tags_complete),
   .data_tags_complete_tag  (data_tags_complete_tag),
-  .r_occupancy             (u_read_data.r_occupancy)
+  .r_occupancy             (u_read_data.r_occupancy),
+  .host_seq_idle           (host_seq_idle),
+  .read_burst_valid        (split_burst_valid),
+  .write_gen_active        (u_write.gen_active),
+  .tags_tail_match         (u_read_tags.tail_match)
 );

@@ -27,7 +27,7 @@ module lmc_host_read_split
   output logic                            split_tags_burst_end,
   output logic                            split_tags_decerr,
   output logic                            split_decerr_event,
-  output logic                            split_idle
+  output logic                            split_burst_valid
 );
 
   // Keep the burst that is still being split
@@ -39,6 +39,7 @@ module lmc_host_read_split
   logic [8:0]                    burst_left_q;
   logic [LMC_AXI_ID_WIDTH-1:0]   burst_id_q;
   logic                          burst_qos_q;
+  logic [LMC_WAIT_W-1:0]         burst_waited_q;
 
   logic ar_fire;
 
@@ -53,24 +54,27 @@ module lmc_host_read_split
   logic [8:0]                    source_left;
   logic [LMC_AXI_ID_WIDTH-1:0]   source_id;
   logic                          source_qos;
+  logic [LMC_WAIT_W-1:0]         source_waited;
 
   always_comb begin
     if (burst_valid_q) begin
-      source_addr = burst_addr_q;
-      source_len  = burst_len_q;
-      source_size = burst_size_q;
-      source_type = burst_type_q;
-      source_left = burst_left_q;
-      source_id   = burst_id_q;
-      source_qos  = burst_qos_q;
+      source_addr   = burst_addr_q;
+      source_len    = burst_len_q;
+      source_size   = burst_size_q;
+      source_type   = burst_type_q;
+      source_left   = burst_left_q;
+      source_id     = burst_id_q;
+      source_qos    = burst_qos_q;
+      source_waited = burst_waited_q;
     end else begin
-      source_addr = axi_araddr;
-      source_len  = axi_arlen;
-      source_size = axi_arsize;
-      source_type = axi_arburst;
-      source_left = {1'b0, axi_arlen} + 9'd1;
-      source_id   = axi_arid;
-      source_qos  = axi_arqos >= qos_threshold;
+      source_addr   = axi_araddr;
+      source_len    = axi_arlen;
+      source_size   = axi_arsize;
+      source_type   = axi_arburst;
+      source_left   = {1'b0, axi_arlen} + 9'd1;
+      source_id     = axi_arid;
+      source_qos    = axi_arqos >= qos_threshold;
+      source_waited = '0;
     end
   end
 
@@ -142,6 +146,13 @@ module lmc_host_read_split
     end
   end
 
+  // Age the held burst from its AR handshake
+  always_ff @(posedge clk) begin
+    if (burst_valid_q || ar_fire) begin
+      burst_waited_q <= lmc_wait_step(source_waited);
+    end
+  end
+
   // Register the access for the request pipeline
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -157,9 +168,12 @@ module lmc_host_read_split
       host_map_rd.id       <= source_id;
       host_map_rd.qos_high <= source_qos;
       host_map_rd.tag      <= tags_split_tag;
+      host_map_rd.waited   <= lmc_wait_step(source_waited);
+    end else if (host_map_rd_valid) begin
+      host_map_rd.waited <= lmc_wait_step(host_map_rd.waited);
     end
   end
 
-  assign split_idle = !burst_valid_q && !host_map_rd_valid;
+  assign split_burst_valid = burst_valid_q;
 
 endmodule

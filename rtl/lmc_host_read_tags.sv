@@ -31,7 +31,6 @@ module lmc_host_read_tags
 );
 
   localparam int unsigned TAGS = LMC_HOST_READS;
-  localparam int unsigned IDS  = 1 << LMC_AXI_ID_WIDTH;
 
   // Tag state, tags free from the pick onwards
   logic [TAGS-1:0]                        free_q;
@@ -44,9 +43,8 @@ module lmc_host_read_tags
   logic [TAGS-1:0]                        burst_end_q;
   lmc_resp_e [TAGS-1:0]                   resp_q;
 
-  // Newest tag of every ID that has not left for the R channel
-  logic [IDS-1:0]                         tail_valid_q;
-  logic [IDS-1:0][LMC_TAG_IDX_W-1:0]      tail_tag_q;
+  // Newest tag of its ID, kept per tag so that a new access needs one ID compare
+  logic [TAGS-1:0]                        tail_q;
 
   // Hand out the lowest free tag
   always_comb begin
@@ -102,19 +100,9 @@ module lmc_host_read_tags
   assign tags_data_bypass_burst_end = burst_end_q[data_tags_bypass_tag];
 
   // Retire a tag when its line leaves for the R channel
-  logic                        select_fire;
-  logic                        retire_fire;
-  logic [LMC_TAG_IDX_W-1:0]    retire_tag;
-  logic [LMC_AXI_ID_WIDTH-1:0] retire_id;
-  logic                        retire_next_valid;
-  logic [LMC_TAG_IDX_W-1:0]    retire_next_tag;
+  logic select_fire;
 
-  assign select_fire       = tags_data_pick_valid && data_tags_select_enable;
-  assign retire_fire       = select_fire || data_tags_bypass_fire;
-  assign retire_tag        = data_tags_bypass_fire ? data_tags_bypass_tag : tags_data_pick_tag;
-  assign retire_id         = id_q[retire_tag];
-  assign retire_next_valid = next_valid_q[retire_tag];
-  assign retire_next_tag   = next_tag_q[retire_tag];
+  assign select_fire = tags_data_pick_valid && data_tags_select_enable;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -124,15 +112,53 @@ module lmc_host_read_tags
     end
   end
 
-  // Link a new tag behind the newest one of its ID
-  logic                     link_tail_valid;
-  logic [LMC_TAG_IDX_W-1:0] link_tail_tag;
-  logic                     link_behind;
+  // Decode the retiring tag and its successor with the bypass fire last
+  // The bypass fire comes from the early completion late in the cycle, so both
+  // candidates are looked up in parallel and the fire only selects.
+  logic                     bypass_next_valid;
+  logic [LMC_TAG_IDX_W-1:0] bypass_next_tag;
+  logic                     pick_next_valid;
+  logic [LMC_TAG_IDX_W-1:0] pick_next_tag;
+  logic [TAGS-1:0]          bypass_hit;
+  logic [TAGS-1:0]          pick_hit;
+  logic [TAGS-1:0]          retire_hit;
+  logic [TAGS-1:0]          promote_hit;
 
-  assign link_tail_tag   = tail_tag_q[split_tags_id];
-  assign link_tail_valid = tail_valid_q[split_tags_id]
-                           && !(retire_fire && (retire_tag == link_tail_tag));
-  assign link_behind     = split_tags_alloc && link_tail_valid;
+  assign bypass_next_valid = next_valid_q[data_tags_bypass_tag];
+  assign bypass_next_tag   = next_tag_q[data_tags_bypass_tag];
+  assign pick_next_valid   = next_valid_q[tags_data_pick_tag];
+  assign pick_next_tag     = next_tag_q[tags_data_pick_tag];
+
+  for (genvar tag = 0; tag < TAGS; tag++) begin : g_retire
+    assign bypass_hit[tag]  = data_tags_bypass_tag == LMC_TAG_IDX_W'(tag);
+    assign pick_hit[tag]    = tags_data_pick_tag == LMC_TAG_IDX_W'(tag);
+    assign retire_hit[tag]  = data_tags_bypass_fire ? bypass_hit[tag]
+                              : (select_fire && pick_hit[tag]);
+    assign promote_hit[tag] = data_tags_bypass_fire
+                              ? (bypass_next_valid && (bypass_next_tag == LMC_TAG_IDX_W'(tag)))
+                              : (select_fire && pick_next_valid
+                                 && (pick_next_tag == LMC_TAG_IDX_W'(tag)));
+  end
+
+  // Link a new tag behind the newest one of its ID, unless that one retires now
+  // An ID has at most one tail, so whether the tail retires reduces to two
+  // lookups that do not wait for the bypass fire.
+  logic [TAGS-1:0] tail_match;
+  logic [TAGS-1:0] link_hit;
+  logic            tail_bypass;
+  logic            tail_pick;
+  logic            tail_retire;
+  logic            link_behind;
+
+  for (genvar tag = 0; tag < TAGS; tag++) begin : g_link
+    assign tail_match[tag] = tail_q[tag] && (id_q[tag] == split_tags_id);
+    assign link_hit[tag]   = split_tags_alloc && tail_match[tag] && !retire_hit[tag];
+  end
+
+  assign tail_bypass = |(tail_match & bypass_hit);
+  assign tail_pick   = |(tail_match & pick_hit);
+  assign tail_retire = data_tags_bypass_fire ? tail_bypass : (select_fire && tail_pick);
+  assign link_behind = split_tags_alloc && (|tail_match) && !tail_retire;
 
   // Update every tag
   for (genvar tag = 0; tag < TAGS; tag++) begin : g_tag
@@ -143,12 +169,11 @@ module lmc_host_read_tags
     logic link_here;
 
     assign alloc_here    = split_tags_alloc && (tags_split_tag == LMC_TAG_IDX_W'(tag));
-    assign retire_here   = retire_fire && (retire_tag == LMC_TAG_IDX_W'(tag));
+    assign retire_here   = retire_hit[tag];
     assign complete_here = data_tags_complete
                            && (data_tags_complete_tag == LMC_TAG_IDX_W'(tag));
-    assign promote_here  = retire_fire && retire_next_valid
-                           && (retire_next_tag == LMC_TAG_IDX_W'(tag));
-    assign link_here     = link_behind && (link_tail_tag == LMC_TAG_IDX_W'(tag));
+    assign promote_here  = promote_hit[tag];
+    assign link_here     = link_hit[tag];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -197,6 +222,16 @@ module lmc_host_read_tags
       end
     end
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tail_q[tag] <= 1'b0;
+      end else if (alloc_here) begin
+        tail_q[tag] <= 1'b1;
+      end else if (retire_here || link_here) begin
+        tail_q[tag] <= 1'b0;
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (link_here) begin
         next_tag_q[tag] <= tags_split_tag;
@@ -208,32 +243,6 @@ module lmc_host_read_tags
         id_q[tag]        <= split_tags_id;
         last_beat_q[tag] <= split_tags_last_beat;
         burst_end_q[tag] <= split_tags_burst_end;
-      end
-    end
-  end
-
-  // Update the tail of every ID
-  for (genvar id = 0; id < IDS; id++) begin : g_id
-    logic alloc_here;
-    logic retire_here;
-
-    assign alloc_here  = split_tags_alloc && (split_tags_id == LMC_AXI_ID_WIDTH'(id));
-    assign retire_here = retire_fire && (retire_id == LMC_AXI_ID_WIDTH'(id))
-                         && (tail_tag_q[id] == retire_tag);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        tail_valid_q[id] <= 1'b0;
-      end else if (alloc_here) begin
-        tail_valid_q[id] <= 1'b1;
-      end else if (retire_here) begin
-        tail_valid_q[id] <= 1'b0;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (alloc_here) begin
-        tail_tag_q[id] <= tags_split_tag;
       end
     end
   end

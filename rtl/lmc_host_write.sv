@@ -33,7 +33,7 @@ module lmc_host_write
   input  logic                          map_host_wr_ready,
   input  logic                          queue_host_wr_ack,
   output logic                          write_decerr_event,
-  output logic                          write_idle
+  output logic                          write_idle_next
 );
 
   localparam int unsigned BURST_PTR_W = $clog2(BURSTS);
@@ -86,6 +86,19 @@ module lmc_host_write
     end
   end
 
+  // Age every burst from its AW handshake
+  logic [BURSTS-1:0][LMC_WAIT_W-1:0] aw_waited_q;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned index = 0; index < BURSTS; index++) begin
+      if (aw_fire && (alloc_ptr_q[BURST_PTR_W-1:0] == BURST_PTR_W'(index))) begin
+        aw_waited_q[index] <= lmc_wait_step('0);
+      end else begin
+        aw_waited_q[index] <= lmc_wait_step(aw_waited_q[index]);
+      end
+    end
+  end
+
   // W beats, which may arrive before their AW
   logic [W_DEPTH-1:0][LMC_AXI_DATA_WIDTH-1:0] w_data_q;
   logic [W_DEPTH-1:0][LMC_AXI_STRB_WIDTH-1:0] w_strb_q;
@@ -118,6 +131,19 @@ module lmc_host_write
     if (w_fire) begin
       w_data_q[w_tail_q] <= axi_wdata;
       w_strb_q[w_tail_q] <= axi_wstrb;
+    end
+  end
+
+  // Age every W beat from its handshake
+  logic [W_DEPTH-1:0][LMC_WAIT_W-1:0] w_waited_q;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned index = 0; index < W_DEPTH; index++) begin
+      if (w_fire && (w_tail_q == W_PTR_W'(index))) begin
+        w_waited_q[index] <= lmc_wait_step('0);
+      end else begin
+        w_waited_q[index] <= lmc_wait_step(w_waited_q[index]);
+      end
     end
   end
 
@@ -251,6 +277,15 @@ module lmc_host_write
     end
   end
 
+  // Count an access from the later of its AW handshake and its closing W beat
+  logic [LMC_WAIT_W-1:0] burst_waited;
+  logic [LMC_WAIT_W-1:0] beat_waited;
+  logic [LMC_WAIT_W-1:0] access_waited;
+
+  assign burst_waited  = aw_waited_q[gen_ptr_q[BURST_PTR_W-1:0]];
+  assign beat_waited   = w_waited_q[w_head_q];
+  assign access_waited = (burst_waited < beat_waited) ? burst_waited : beat_waited;
+
   // Register the access for the request pipeline
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -266,6 +301,9 @@ module lmc_host_write
       host_map_wr.qos_high <= gen_entry_qos;
       host_map_wr.strb     <= merged_strb;
       host_map_wr.data     <= merged_data;
+      host_map_wr.waited   <= lmc_wait_step(access_waited);
+    end else if (host_map_wr_valid) begin
+      host_map_wr.waited <= lmc_wait_step(host_map_wr.waited);
     end
   end
 
@@ -317,6 +355,15 @@ module lmc_host_write
   end
 
   assign write_decerr_event = access_done && access_decerr;
-  assign write_idle         = !gen_active && !host_map_wr_valid;
+
+  // Report whether the next cycle holds no burst or access
+  logic [BURST_PTR_W:0] gen_ptr_next;
+  logic [BURST_PTR_W:0] alloc_ptr_next;
+  logic                 output_valid_next;
+
+  assign gen_ptr_next      = gen_ptr_q + (BURST_PTR_W + 1)'(burst_done);
+  assign alloc_ptr_next    = alloc_ptr_q + (BURST_PTR_W + 1)'(aw_fire);
+  assign output_valid_next = output_free ? access_send : host_map_wr_valid;
+  assign write_idle_next   = (gen_ptr_next == alloc_ptr_next) && !output_valid_next;
 
 endmodule

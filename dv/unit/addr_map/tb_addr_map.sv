@@ -359,6 +359,7 @@ module tb_addr_map;
   map_model   model;
   copy_engine engine;
   lmc_req_t   expected[$];
+  int unsigned expected_since[$];
 
   // Stimulus knobs
   int unsigned read_rate;
@@ -430,6 +431,38 @@ module tb_addr_map;
     if (want.kind inside {LMC_REQ_SCRUB_WB, LMC_REQ_COPY_WR} && got.poison != want.poison) begin
       fail($sformatf("%s: poison", where));
     end
+    if (got.waited != want.waited) fail($sformatf("%s: waited %0d, expected %0d", where, got.waited, want.waited));
+  endfunction
+
+  // Age a host request by the cycles it spent in the stage, saturating, while internal requests keep zero
+  int unsigned count_waited_saturated;
+  int unsigned waited_stage_max;
+
+  function automatic lmc_req_t aged(lmc_req_t item, int unsigned since);
+    longint unsigned total;
+    if (!(item.kind inside {LMC_REQ_HOST_RD, LMC_REQ_HOST_WR})) return item;
+    if (cycle - since > waited_stage_max) waited_stage_max = cycle - since;
+    total = longint'(item.waited) + longint'(cycle - since);
+    if (total >= (1 << LMC_WAIT_W)) begin
+      total = (1 << LMC_WAIT_W) - 1;
+      count_waited_saturated++;
+    end
+    item.waited = LMC_WAIT_W'(total);
+    return item;
+  endfunction
+
+  // Pop an expected request with its arrival cycle
+  function automatic lmc_req_t take_expected(int unsigned index);
+    lmc_req_t item;
+    item = aged(expected[index], expected_since[index]);
+    expected.delete(index);
+    expected_since.delete(index);
+    return item;
+  endfunction
+
+  function automatic void push_expected(lmc_req_t item);
+    expected.push_back(item);
+    expected_since.push_back(cycle);
   endfunction
 
   // Lines a request touches, the spare row of a mirrored write included
@@ -475,21 +508,19 @@ module tb_addr_map;
     end
     // The two waiting requests differ in direction, so the direction names the one taken
     if (taken && (is_read_kind(map_queue_req.kind) == is_read_kind(expected[0].kind))) begin
-      check_output(map_queue_req, expected[0]);
       count_out[int'(expected[0].kind)]++;
-      void'(expected.pop_front());
+      check_output(map_queue_req, take_expected(0));
       head_ready_before = 1'b0;
     end else if (taken && may_pass) begin
-      check_output(map_queue_req, expected[1]);
       count_out[int'(expected[1].kind)]++;
       count_passed++;
-      expected.delete(1);
+      check_output(map_queue_req, take_expected(1));
       if (head_ready && head_ready_before) begin
         fail($sformatf("cycle %0d: oldest request passed in its second ready cycle", cycle));
       end
       head_ready_before |= head_ready;
     end else if (taken) begin
-      check_output(map_queue_req, expected[0]);
+      check_output(map_queue_req, aged(expected[0], expected_since[0]));
       fail($sformatf("cycle %0d: request handed over out of order", cycle));
     end else begin
       if (head_ready && head_ready_before) begin
@@ -509,8 +540,9 @@ module tb_addr_map;
     item.qos_high  = request.qos_high;
     item.tag.kind  = LMC_RET_HOST;
     item.tag.index = request.tag;
+    item.waited    = request.waited;
     if (item.addr.row != model.map_block(request.block).row) count_spared++;
-    expected.push_back(item);
+    push_expected(item);
   endfunction
 
   function automatic void accept_host_write(lmc_host_wr_t request, lmc_copy_window_t window);
@@ -524,6 +556,7 @@ module tb_addr_map;
     item.qos_high = request.qos_high;
     item.strb     = request.strb;
     item.data     = request.data;
+    item.waited   = request.waited;
     if (model.in_window(window, addr)) begin
       if (model.copied[addr.col]) begin
         item.mirror     = 1'b1;
@@ -539,7 +572,7 @@ module tb_addr_map;
         count_restart++;
       end
     end
-    expected.push_back(item);
+    push_expected(item);
   endfunction
 
   function automatic void accept_internal(lmc_int_req_t request, lmc_copy_window_t window);
@@ -576,7 +609,7 @@ module tb_addr_map;
     if (drop) begin
       count_drop++;
     end else begin
-      expected.push_back(item);
+      push_expected(item);
     end
   endfunction
 
@@ -590,11 +623,21 @@ module tb_addr_map;
   int unsigned  swap_index;
   int unsigned  table_clear_next = SPARE_ENTRIES;
 
+  // Wait counts of arriving host requests, some close to saturation
+  function automatic logic [LMC_WAIT_W-1:0] random_waited();
+    case (chance(4))
+      0:       return LMC_WAIT_W'($urandom_range(8, 1));
+      1:       return '1 - LMC_WAIT_W'($urandom_range(8, 0));
+      default: return LMC_WAIT_W'($urandom());
+    endcase
+  endfunction
+
   function automatic lmc_host_wr_t new_write(logic [LMC_BLOCK_W-1:0] block);
     lmc_host_wr_t request;
     request.block    = block;
     request.qos_high = 1'($urandom());
     request.strb     = {$urandom(), $urandom()};
+    request.waited   = random_waited();
     for (int word = 0; word < 16; word++) request.data[word*32 +: 32] = $urandom();
     return request;
   endfunction
@@ -623,6 +666,7 @@ module tb_addr_map;
     window_now = seq_map_copy_window;
     if (!rst_n) begin
       expected.delete();
+      expected_since.delete();
       head_ready_before = 1'b0;
       restart_due = 1'b0;
     end else begin
@@ -738,6 +782,7 @@ module tb_addr_map;
       read_req.id       = LMC_AXI_ID_WIDTH'($urandom());
       read_req.qos_high = 1'($urandom());
       read_req.tag      = LMC_TAG_IDX_W'($urandom());
+      read_req.waited   = random_waited();
     end
     if (!write_pending && chance(100) < write_rate) begin
       write_pending = 1'b1;
@@ -983,6 +1028,9 @@ module tb_addr_map;
       int unsigned reads_before;
       int unsigned writes_before;
       int unsigned waits_before;
+      // Empty the stage first, so that no request that has already seen its direction ready blocks the round
+      set_traffic(0, 0, 0, 100, 90);
+      run_cycles(8);
       set_traffic(60, 60, 10, 80, 90);
       if (round[0]) read_ready_rate = 0;
       else write_ready_rate = 0;
@@ -1008,6 +1056,9 @@ module tb_addr_map;
     run_cycles(50);
     if (expected.size() != 0) fail("requests left in the stage");
     check_counts("total");
+    $display("  host requests with a saturated wait %0d, longest stay in the stage %0d cycles",
+             count_waited_saturated, waited_stage_max);
+    if (count_waited_saturated == 0) fail("no host request reached the saturated wait");
     $display("  copies %0d, stale copy writes sent %0d, restarts seen %0d, table reads %0d",
              copies_done, engine.stale_sent, engine.restarts_seen, count_readback);
     if (error_count == 0) $display("TEST PASSED");

@@ -163,6 +163,8 @@ module tb_axi_host;
     int unsigned                   burst_serial;
     logic [LMC_AXI_ID_WIDTH-1:0]   id;
     logic [3:0]                    qos;
+    int unsigned                   address_cycle;
+    int unsigned                   close_cycle;
   endclass
 
   // An AXI burst and the accesses it splits into
@@ -179,6 +181,7 @@ module tb_axi_host;
     logic [LMC_AXI_DATA_WIDTH-1:0] wdata[$];
     logic [LMC_AXI_STRB_WIDTH-1:0] wstrb[$];
     access_item                    accesses[$];
+    int unsigned                   beat_access[$];
     int unsigned                   sendable;
     int unsigned                   acked;
     bit                            any_decerr;
@@ -227,6 +230,7 @@ module tb_axi_host;
     function void split(int unsigned capacity_log2);
       access_item item;
       accesses.delete();
+      beat_access.delete();
       sendable   = 0;
       acked      = 0;
       any_decerr = 1'b0;
@@ -246,6 +250,7 @@ module tb_axi_host;
         end
         item = accesses[accesses.size() - 1];
         item.beats++;
+        beat_access.push_back(accesses.size() - 1);
         if (write) begin
           for (int lane = 0; lane < LMC_AXI_STRB_WIDTH; lane++) begin
             if (wstrb[index][lane]) begin
@@ -326,6 +331,8 @@ module tb_axi_host;
   int unsigned bypass_checks;
   int unsigned r_wait;
   int unsigned b_wait;
+  int unsigned waited_max;
+  int unsigned count_waited_saturated[string];
 
   // Build a random burst that keeps to the AXI rules
   function automatic burst_item new_burst(bit write);
@@ -393,12 +400,27 @@ module tb_axi_host;
     return burst;
   endfunction
 
+  // Wait an access must carry, counted from the later of its address and closing data handshakes
+  function automatic void check_waited(string what, access_item item, logic [LMC_WAIT_W-1:0] got);
+    int unsigned start;
+    int unsigned want;
+    start = (item.close_cycle > item.address_cycle) ? item.close_cycle : item.address_cycle;
+    want  = cycle - start;
+    if (want >= (1 << LMC_WAIT_W)) begin
+      want = (1 << LMC_WAIT_W) - 1;
+      count_waited_saturated[what]++;
+    end
+    if (int'(got) != want) fail($sformatf("%s access waited %0d, expected %0d", what, got, want));
+    if (want > waited_max) waited_max = want;
+  endfunction
+
   // Expect the accesses and R beats of an accepted read
   function automatic void accept_read(burst_item burst);
     count_ar++;
     foreach (burst.accesses[index]) begin
       access_item item;
       item = burst.accesses[index];
+      item.address_cycle = cycle;
       if (item.decerr) decerr_expected++;
       else map_read_expect.push_back(item);
       r_expect_access[burst.id].push_back(item);
@@ -408,6 +430,7 @@ module tb_axi_host;
   function automatic void accept_write(burst_item burst);
     count_aw++;
     foreach (burst.accesses[index]) begin
+      burst.accesses[index].address_cycle = cycle;
       if (burst.accesses[index].decerr) decerr_expected++;
       else map_write_expect.push_back(burst.accesses[index]);
     end
@@ -536,6 +559,7 @@ module tb_axi_host;
         if (w_beat == 0 && aw_pending.size() > 0 && aw_pending[0].serial == w_pending[0].serial) begin
           count_w_early++;
         end
+        w_pending[0].accesses[w_pending[0].beat_access[w_beat]].close_cycle = cycle;
         w_beat++;
         if (w_beat == w_pending[0].beat_addr.size()) begin
           w_beat = 0;
@@ -555,6 +579,7 @@ module tb_axi_host;
         end
         if (host_map_rd.id != item.id) fail("read access carries the wrong ID");
         if (host_map_rd.qos_high != (item.qos >= cfg.sched.qos_threshold)) fail("read QoS class");
+        check_waited("read", item, host_map_rd.waited);
         if (tag_busy[tag]) fail($sformatf("tag %0d handed out twice", tag));
         if (probe_latency && cycle - ar_fire_cycle > map_latency_max) begin
           map_latency_max = cycle - ar_fire_cycle;
@@ -579,6 +604,7 @@ module tb_axi_host;
         end
         if (host_map_wr.strb != item.strb) fail("write strobes differ");
         if (host_map_wr.qos_high != (item.qos >= cfg.sched.qos_threshold)) fail("write QoS class");
+        check_waited("write", item, host_map_wr.waited);
         for (int lane = 0; lane < LMC_AXI_STRB_WIDTH; lane++) begin
           if (item.strb[lane] && host_map_wr.data[lane*8 +: 8] != item.data[lane*8 +: 8]) begin
             fail($sformatf("write data differs in byte %0d", lane));
@@ -1005,8 +1031,23 @@ module tb_axi_host;
     seq_host_hold = 1'b0;
     run_traffic("after hold", 0, 0);
 
+    // Accesses held past the top of the wait count
+    $display("phase 10: accesses held until their wait count saturates");
+    set_master(100, 100, 100, 100, 100);
+    set_slave(0, 1, 20, 30, 0);
+    reads_wanted  = 6;
+    writes_wanted = 6;
+    run_cycles((1 << LMC_WAIT_W) + 200);
+    set_slave(100, 1, 20, 30, 0);
+    run_traffic("held", 0, 0);
+    $display("  read and write accesses with a saturated wait %0d and %0d, longest wait %0d",
+             count_waited_saturated["read"], count_waited_saturated["write"], waited_max);
+    if (count_waited_saturated["read"] == 0 || count_waited_saturated["write"] == 0) begin
+      fail("a read or write access did not reach the saturated wait");
+    end
+
     // Reset under traffic, then bursts in the first cycle after reset
-    $display("phase 10: reset under traffic");
+    $display("phase 11: reset under traffic");
     set_master(80, 80, 80, 60, 60);
     reads_wanted  = 300;
     writes_wanted = 300;
