@@ -132,11 +132,14 @@ module lmc_bank_timing
 
   // Minimum power-down and self-refresh residency
   logic                       stay_load;
+  logic [LMC_BANK_LONG_W-1:0] stay_ckesr;
   logic [LMC_BANK_LONG_W-1:0] stay_value;
   logic                       stay_zero;
 
+  // Take the longer tCKESR of the two sets, because a switch can change the active set before SRX
+  assign stay_ckesr = (limits_q[1].ckesr > limits_q[0].ckesr) ? limits_q[1].ckesr : limits_q[0].ckesr;
   assign stay_load  = chan_pde || chan_sre;
-  assign stay_value = chan_sre ? limits.ckesr : LMC_BANK_LONG_W'(limits.cke);
+  assign stay_value = chan_sre ? stay_ckesr : LMC_BANK_LONG_W'(limits.cke);
 
   lmc_bank_timer #(
     .WIDTH (LMC_BANK_LONG_W)

@@ -44,6 +44,7 @@ package lmc_pkg;
   localparam int unsigned LMC_MR_ENTRIES   = 8;
   localparam int unsigned LMC_COPY_SLOTS   = 4;
   localparam int unsigned LMC_ERR_LOG_ENTRIES = 8;
+  localparam int unsigned LMC_WAIT_W       = 12;
 
   // Initialization and training steps reported to the register block
   localparam logic [3:0] LMC_INIT_WAIT_START   = 4'd0;
@@ -151,6 +152,7 @@ package lmc_pkg;
     logic [LMC_AXI_ID_WIDTH-1:0] id;
     logic                        qos_high;
     logic [LMC_TAG_IDX_W-1:0]    tag;
+    logic [LMC_WAIT_W-1:0]       waited;
   } lmc_host_rd_t;
 
   // Host write access after burst split
@@ -159,6 +161,7 @@ package lmc_pkg;
     logic                          qos_high;
     logic [LMC_AXI_STRB_WIDTH-1:0] strb;
     logic [LMC_LINE_BITS-1:0]      data;
+    logic [LMC_WAIT_W-1:0]         waited;
   } lmc_host_wr_t;
 
   // Internal request sources entering the request pipeline
@@ -195,6 +198,7 @@ package lmc_pkg;
     logic [LMC_AXI_STRB_WIDTH-1:0] strb;
     logic [LMC_WORDS-1:0]          poison;
     logic [LMC_LINE_BITS-1:0]      data;
+    logic [LMC_WAIT_W-1:0]         waited;
   } lmc_req_t;
 
   // Per-entry view that the queues give the scheduler
@@ -322,6 +326,7 @@ package lmc_pkg;
     logic [6:0]  wr_high_mark;
     logic [6:0]  wr_low_mark;
     logic [11:0] age_cap;
+    logic [5:0]  hit_limit;
     logic [3:0]  switch_after;
     logic [3:0]  qos_threshold;
     logic [7:0]  page_idle;
@@ -443,6 +448,11 @@ package lmc_pkg;
       input logic [LMC_BANK_W-1:0]  bank
   );
     return {layer, bank};
+  endfunction
+
+  // Advance a wait count by one cycle, saturating at all ones
+  function automatic logic [LMC_WAIT_W-1:0] lmc_wait_step(input logic [LMC_WAIT_W-1:0] waited);
+    return (&waited) ? waited : waited + LMC_WAIT_W'(1);
   endfunction
 
 endpackage

@@ -140,6 +140,9 @@ module lmc_regs_config
       if (policy_we[POL_PAGE]) begin
         shadow_policy_q.sched.page_idle <= wdata[7:0];
       end
+      if (policy_we[POL_HIT_LIMIT]) begin
+        shadow_policy_q.sched.hit_limit <= wdata[5:0];
+      end
       if (policy_we[POL_REFRESH]) begin
         shadow_policy_q.refresh_enable <= wdata[0];
         shadow_policy_q.all_bank       <= wdata[1];
@@ -415,6 +418,9 @@ module lmc_regs_config
     end
     if (regs_config_sel.policy[POL_PAGE]) begin
       config_regs_rdata[7:0] |= shadow_policy_q.sched.page_idle;
+    end
+    if (regs_config_sel.policy[POL_HIT_LIMIT]) begin
+      config_regs_rdata[5:0] |= shadow_policy_q.sched.hit_limit;
     end
     if (regs_config_sel.policy[POL_REFRESH]) begin
       config_regs_rdata[0] |= shadow_policy_q.refresh_enable;

@@ -5,7 +5,7 @@ package lmc_regs_pkg;
 
   // Register groups inside the select vector
   localparam int unsigned MAP_REGS    = 9;
-  localparam int unsigned POLICY_REGS = 8;
+  localparam int unsigned POLICY_REGS = 9;
   localparam int unsigned TS_REGS     = 9;
   localparam int unsigned PERF_REGS   = 6;
   localparam int unsigned ERR_COUNTS  = 7;
@@ -26,6 +26,7 @@ package lmc_regs_pkg;
   localparam int unsigned POL_SR_IDLE        = 5;
   localparam int unsigned POL_SCRUB          = 6;
   localparam int unsigned POL_SCRUB_INTERVAL = 7;
+  localparam int unsigned POL_HIT_LIMIT      = 8;
 
   localparam int unsigned TS_ROW  = 0;
   localparam int unsigned TS_ACT  = 1;
@@ -144,6 +145,7 @@ package lmc_regs_pkg;
     sel.cfg.policy[POL_SCHED]          = addr == 12'h080;
     sel.cfg.policy[POL_AGE_CAP]        = addr == 12'h084;
     sel.cfg.policy[POL_PAGE]           = addr == 12'h088;
+    sel.cfg.policy[POL_HIT_LIMIT]      = addr == 12'h08C;
     sel.cfg.policy[POL_REFRESH]        = addr == 12'h0A0;
     sel.cfg.policy[POL_POWER]          = addr == 12'h0A4;
     sel.cfg.policy[POL_SR_IDLE]        = addr == 12'h0A8;
@@ -206,7 +208,8 @@ package lmc_regs_pkg;
       in_order: 1'b0,
       wr_high_mark: 7'd48,
       wr_low_mark: 7'd16,
-      age_cap: 12'd256,
+      age_cap: 12'd328,
+      hit_limit: 6'd2,
       switch_after: 4'd4,
       qos_threshold: 4'd8,
       page_idle: 8'd16

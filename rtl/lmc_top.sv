@@ -237,8 +237,10 @@ module lmc_top
   logic              seq_sched_quiesce;
   logic              init_sched_quiesce;
   logic              pwr_sched_quiesce;
+  logic              pwr_sched_powerdown;
   logic              pwr_init_debt_clear;
   logic              init_pwr_training;
+  logic              phy_seq_rate_ack;
 
   // Refresh requests
   lmc_ref_req_t [LMC_LAYERS_MAX-1:0] ref_sched_req;
@@ -282,6 +284,9 @@ module lmc_top
   logic                                      scrub_seq_idle;
   logic [3:0]                                init_regs_state;
   logic                                      seq_regs_spare_done;
+
+  // Registered PHY status
+  logic [1:0]                                phy_pwr_temp_rate;
 
   // Register block and APB crossing
   lmc_apb_cdc u_apb_cdc (
@@ -516,6 +521,8 @@ module lmc_top
     .ref_sched_req        (ref_sched_req),
     .pwr_sched_cmd        (pwr_sched_cmd),
     .sched_pwr_ready      (sched_pwr_ready),
+    .pwr_sched_powerdown  (pwr_sched_powerdown),
+    .host_sched_wake      (host_pwr_wake),
     .seq_sched_cmd        (seq_sched_cmd),
     .sched_seq_ready      (sched_seq_ready),
     .init_sched_cmd       (init_sched_cmd),
@@ -584,7 +591,7 @@ module lmc_top
     .rst_n                (core_rst_n),
     .cfg                  (regs_all_cfg),
     .init_all_done        (init_all_done),
-    .phy_temp_rate        (phy_temp_rate),
+    .phy_pwr_temp_rate    (phy_pwr_temp_rate),
     .host_pwr_wake        (host_pwr_wake),
     .sched_pwr_idle       (sched_pwr_idle),
     .sched_all_cmd        (sched_all_cmd),
@@ -599,6 +606,7 @@ module lmc_top
     .pwr_sched_cmd        (pwr_sched_cmd),
     .sched_pwr_ready      (sched_pwr_ready),
     .pwr_sched_quiesce    (pwr_sched_quiesce),
+    .pwr_sched_powerdown  (pwr_sched_powerdown),
     .pwr_regs_debt        (pwr_regs_debt),
     .pwr_regs_state       (pwr_regs_state)
   );
@@ -636,7 +644,6 @@ module lmc_top
     .scrub_seq_idle        (scrub_seq_idle),
     .seq_host_hold         (seq_host_hold),
     .seq_sched_quiesce     (seq_sched_quiesce),
-    .sched_all_quiesced    (sched_all_quiesced),
     .seq_sched_cmd         (seq_sched_cmd),
     .sched_seq_ready       (sched_seq_ready),
     .sched_all_cmd         (sched_all_cmd),
@@ -645,7 +652,7 @@ module lmc_top
     .seq_pwr_block         (seq_pwr_block),
     .phy_rate_req          (phy_rate_req),
     .phy_rate_half         (phy_rate_half),
-    .phy_rate_ack          (phy_rate_ack),
+    .phy_seq_rate_ack      (phy_seq_rate_ack),
     .seq_map_copy_req      (seq_map_copy_req),
     .seq_map_copy_valid    (seq_map_copy_valid),
     .map_seq_copy_ready    (map_seq_copy_ready),
@@ -705,7 +712,11 @@ module lmc_top
     .phy_train_done       (phy_train_done),
     .phy_retrain_req      (phy_retrain_req),
     .phy_retrain_ack      (phy_retrain_ack),
-    .phy_retrain_done     (phy_retrain_done)
+    .phy_retrain_done     (phy_retrain_done),
+    .phy_rate_ack         (phy_rate_ack),
+    .phy_seq_rate_ack     (phy_seq_rate_ack),
+    .phy_temp_rate        (phy_temp_rate),
+    .phy_pwr_temp_rate    (phy_pwr_temp_rate)
   );
 
 endmodule

@@ -116,12 +116,17 @@
 #define LMC_AGE_CAP                       0x084u
 #define LMC_AGE_CAP_SHIFT                 0
 #define LMC_AGE_CAP_WIDTH                 12
-#define LMC_AGE_CAP_RESET                 0x00000100u
+#define LMC_AGE_CAP_RESET                 0x00000148u
 
 #define LMC_PAGE                          0x088u
 #define LMC_PAGE_IDLE_SHIFT               0
 #define LMC_PAGE_IDLE_WIDTH               8
 #define LMC_PAGE_RESET                    0x00000010u
+
+#define LMC_HIT_LIMIT                     0x08Cu
+#define LMC_HIT_LIMIT_SHIFT               0
+#define LMC_HIT_LIMIT_WIDTH               6
+#define LMC_HIT_LIMIT_RESET               0x00000002u
 
 /* Refresh and power states */
 #define LMC_REFRESH                       0x0A0u

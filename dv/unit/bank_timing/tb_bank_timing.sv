@@ -272,7 +272,8 @@ module tb_bank_timing;
       N_XP:        return int'(timing.t_xp);
       N_CKE:       return int'(timing.t_cke);
       N_XS:        return int'(timing.t_xs);
-      N_CKESR:     return int'(timing.t_ckesr);
+      N_CKESR:     return int'((cfg.timing[0].t_ckesr > cfg.timing[1].t_ckesr) ? cfg.timing[0].t_ckesr
+                                                                              : cfg.timing[1].t_ckesr);
       N_MRD:       return int'(timing.t_mrd);
       N_READ_END:  return int'(timing.rl) + burst_span(set) + 1;
       N_WRITE_END: return int'(timing.wl) + burst_span(set) + 1;
