@@ -1,3 +1,4 @@
++incdir+dv/tb
 rtl/lmc_pkg.sv
 rtl/lmc_bank_pkg.sv
 rtl/lmc_regs_pkg.sv
@@ -5,11 +6,15 @@ dv/tb/lmc_axi_if.sv
 dv/tb/lmc_apb_if.sv
 dv/tb/lmc_stack_model.sv
 dv/tb/lmc_tb_pkg.sv
+dv/tb/lmc_regs_header.cpp
 dv/tests/lmc_test_base.sv
 dv/tests/lmc_ordering_tests.sv
 dv/tests/lmc_system_tests.sv
 dv/tests/lmc_config_tests.sv
 dv/tests/lmc_maintenance_tests.sv
+dv/tests/lmc_timing_tests.sv
+dv/tests/lmc_conformance_tests.sv
+dv/tests/lmc_reconfig_tests.sv
 dv/tests/lmc_tests.sv
 dv/tb/tb_top.sv
 dv/gls/fakeregfile_64x64.v

@@ -199,6 +199,7 @@ module lmc_stack_model
   bit           rate_changed;
   bit           retrain_ack_seen;
   bit           retrain_done_seen;
+  bit           retrain_done_before;
   longint       retrain_grants;
 
   // Report one violation
@@ -500,6 +501,7 @@ module lmc_stack_model
     rate_changed      = 1'b0;
     retrain_ack_seen  = 1'b0;
     retrain_done_seen = 1'b0;
+    retrain_done_before = 1'b0;
   endfunction
 
   initial begin
@@ -1187,14 +1189,17 @@ module lmc_stack_model
         end
       end
     end
-    if (retrain_ack_seen && !phy_retrain_ack && retrain_req_r && !retrain_done_seen) begin
+    if (retrain_ack_seen && !phy_retrain_ack && retrain_req_r && !retrain_done_seen && !retrain_done_before) begin
       violation("retrain acknowledge dropped before training finished");
     end
-    if (retrain_done_seen && phy_retrain_ack) begin
-      violation("retrain acknowledge still high in the cycle after training finished");
+
+    // The controller registers the done pulse, so the acknowledge falls in the second cycle after it
+    if (retrain_done_before && phy_retrain_ack) begin
+      violation("retrain acknowledge still high in the second cycle after training finished");
     end
-    retrain_ack_seen  = phy_retrain_ack;
-    retrain_done_seen = phy_retrain_done;
+    retrain_ack_seen    = phy_retrain_ack;
+    retrain_done_before = retrain_done_seen;
+    retrain_done_seen   = phy_retrain_done;
   endfunction
 
   // Frame start tracking

@@ -23,6 +23,7 @@ package lmc_tb_pkg;
   localparam logic [11:0] REG_SCHED          = 12'h080;
   localparam logic [11:0] REG_AGE_CAP        = 12'h084;
   localparam logic [11:0] REG_PAGE           = 12'h088;
+  localparam logic [11:0] REG_HIT_LIMIT      = 12'h08C;
   localparam logic [11:0] REG_REFRESH        = 12'h0A0;
   localparam logic [11:0] REG_POWER          = 12'h0A4;
   localparam logic [11:0] REG_SR_IDLE        = 12'h0A8;
@@ -239,6 +240,7 @@ package lmc_tb_pkg;
     int unsigned pd_idle        = 32;
     int unsigned page_idle      = 16;
     int unsigned age_cap        = 256;
+    int unsigned hit_limit      = 2;
     bit          in_order       = 1'b0;
     int unsigned wr_high_mark   = 48;
     int unsigned wr_low_mark    = 16;
@@ -1821,6 +1823,7 @@ package lmc_tb_pkg;
       logic [31:0] words [$];
       logic [11:0] offsets [$];
       lmc_timing_t t;
+      int          hit_limit;
 
       // Collect the values in offset order
       offsets.push_back(REG_BOOT);
@@ -1837,6 +1840,14 @@ package lmc_tb_pkg;
       words.push_back(32'(cfg.age_cap));
       offsets.push_back(REG_PAGE);
       words.push_back(32'(cfg.page_idle));
+
+      // Override HIT_LIMIT from the command line to measure away from its reset value
+      if ($value$plusargs("hit_limit=%d", hit_limit)) begin
+        cfg.hit_limit = hit_limit;
+      end
+      offsets.push_back(REG_HIT_LIMIT);
+      words.push_back({26'd0, 6'(cfg.hit_limit)});
+
       offsets.push_back(REG_REFRESH);
       words.push_back({30'd0, cfg.all_bank, cfg.refresh});
       offsets.push_back(REG_POWER);

@@ -612,6 +612,7 @@ package lmc_conformance_tests_pkg;
       // A write inside the window either took effect or returned PSLVERR and did not
       env.apb.expect_read(offset_of("AGE_CAP"), late_error ? header("AGE_CAP_RESET") : age_cap);
       env.apb.expect_read(REG_SCHED, SCHED_RESET);
+      env.apb.expect_read(offset_of("HIT_LIMIT"), header("HIT_LIMIT_RESET"));
       env.apb.expect_read(offset_of("STATUS"), 32'h0);
       env.apb.expect_read(offset_of("CTRL"), 32'h0);
       env.apb.expect_read(offset_of("INT_STATUS"), 32'h0);

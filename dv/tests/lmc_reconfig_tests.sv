@@ -41,6 +41,7 @@ package lmc_reconfig_tests_pkg;
     int          alt_row = -1;
     int unsigned col;
     longint      end_cycle = -1;
+    longint      read_matches [$];
 
     function longint start_cycle();
       if (txn.write) begin
@@ -60,6 +61,7 @@ package lmc_reconfig_tests_pkg;
     int unsigned        track_bank;
     int unsigned        track_row;
     int unsigned        track_spare;
+    bit                 swap_seen;
 
     // Run one timing-set switch under whatever traffic runs and check its PHY sequence
     task switch_set(input int unsigned to_set, output lmc_switch_record_t record);
@@ -157,10 +159,6 @@ package lmc_reconfig_tests_pkg;
         label = $sformatf("%s_%0d_to_set%0d", name, index, switches[index].to_set);
         measure(label, switches[index].overhead, SWITCH_BUDGET, 1'b1, "cycles beyond tCKESR + tXS");
         if (switches[index].overhead > worst) worst = switches[index].overhead;
-        if (switches[index].overhead > int'(SWITCH_BUDGET)) begin
-          report_error($sformatf("switch %0d to set %0d took %0d cycles beyond tCKESR + tXS, budget %0d", index,
-                                 switches[index].to_set, switches[index].overhead, SWITCH_BUDGET));
-        end
       end
       if (worst < 0) begin
         report_error("no switch was measured");
@@ -192,6 +190,7 @@ package lmc_reconfig_tests_pkg;
         return;
       end
       done_cycle = core_cycle;
+      swap_seen  = 1'b1;
       note($sformatf("sparing: copy done by cycle %0d, %0d cycles after the wait began", done_cycle,
                      done_cycle - start));
       env.apb.expect_read(REG_INT_STATUS, INT_SPARE_DONE, INT_SPARE_DONE);
@@ -225,7 +224,11 @@ package lmc_reconfig_tests_pkg;
       return 1'b0;
     endfunction
 
-    // Close watches from new PHY column commands and from forwarded reads, every cycle
+    // Close watches from new PHY column commands and from R beats, every cycle
+    //
+    // Copy reads of the source row and copy writes to the spare row look like host commands at the PHY.
+    // A write is therefore matched to the spare row only once the swap has been seen, and a read takes
+    // the last matching RD that is still early enough to have supplied its first R beat.
     task track_waits();
       forever begin
         lmc_col_record_t fresh [$];
@@ -241,28 +244,62 @@ package lmc_reconfig_tests_pkg;
           foreach (open_watches[index]) begin
             lmc_wait_watch watch;
             longint        start;
-            watch = open_watches[index];
-            start = watch.start_cycle();
+            bit            row_match;
+            watch     = open_watches[index];
+            start     = watch.start_cycle();
+            row_match = watch.row == fresh[entry].row ||
+                        (watch.alt_row == int'(fresh[entry].row) && (!watch.txn.write || swap_seen));
             if (start >= 0 && fresh[entry].cycle > start && watch.txn.write == fresh[entry].write &&
                 watch.layer == fresh[entry].layer && watch.bank == fresh[entry].bank &&
-                watch.col == fresh[entry].col &&
-                (watch.row == fresh[entry].row || watch.alt_row == int'(fresh[entry].row))) begin
-              watch.end_cycle = fresh[entry].cycle;
-              closed_watches.push_back(watch);
-              open_watches.delete(index);
+                watch.col == fresh[entry].col && row_match) begin
+              if (watch.txn.write) begin
+                watch.end_cycle = fresh[entry].cycle;
+                closed_watches.push_back(watch);
+                open_watches.delete(index);
+              end else begin
+                watch.read_matches.push_back(fresh[entry].cycle);
+              end
               break;
             end
           end
         end
+
+        // Close reads at their first R beat, on their own RD or, when forwarded, on the beat
         for (int index = open_watches.size() - 1; index >= 0; index--) begin
-          if (!open_watches[index].txn.write && open_watches[index].txn.first_valid_cycle >= 0) begin
-            open_watches[index].end_cycle = open_watches[index].txn.first_valid_cycle;
-            closed_watches.push_back(open_watches[index]);
-            open_watches.delete(index);
+          lmc_wait_watch watch;
+          longint        latest;
+          watch = open_watches[index];
+          if (watch.txn.write || watch.txn.first_valid_cycle < 0) continue;
+          latest          = watch.txn.first_valid_cycle - longint'(env.cfg.active_timing().rl);
+          watch.end_cycle = watch.txn.first_valid_cycle;
+          foreach (watch.read_matches[match]) begin
+            if (watch.read_matches[match] <= latest) watch.end_cycle = watch.read_matches[match];
           end
+          closed_watches.push_back(watch);
+          open_watches.delete(index);
         end
       end
     endtask
+
+    // Close a write to the spared row that went only to the spare row before the swap was seen
+    function void close_spare_writes();
+      for (int index = open_watches.size() - 1; index >= 0; index--) begin
+        lmc_wait_watch watch;
+        watch = open_watches[index];
+        if (!watch.txn.write || watch.alt_row < 0 || watch.start_cycle() < 0) continue;
+        foreach (env.monitor.col_log[entry]) begin
+          lmc_col_record_t record;
+          record = env.monitor.col_log[entry];
+          if (record.write && record.cycle > watch.start_cycle() && record.layer == watch.layer &&
+              record.bank == watch.bank && int'(record.row) == watch.alt_row && record.col == watch.col) begin
+            watch.end_cycle = record.cycle;
+            closed_watches.push_back(watch);
+            open_watches.delete(index);
+            break;
+          end
+        end
+      end
+    endfunction
 
     // Longest closed wait, and a failure for every request that never reached the PHY
     function longint worst_watch(output int unsigned count);
@@ -271,6 +308,7 @@ package lmc_reconfig_tests_pkg;
       int unsigned   over;
       worst = 0;
       over  = 0;
+      close_spare_writes();
       count = closed_watches.size();
       foreach (open_watches[index]) begin
         report_error($sformatf("%s never reached the PHY", open_watches[index].txn.describe()));
@@ -293,6 +331,13 @@ package lmc_reconfig_tests_pkg;
         note($sformatf("longest wait: %s (layer %0d bank %0d row %0d col %0d) from cycle %0d to %0d",
                        longest.txn.describe(), longest.layer, longest.bank, longest.row, longest.col,
                        longest.start_cycle(), longest.end_cycle));
+        if (!longest.txn.write) begin
+          string commands;
+          commands = "";
+          foreach (longest.read_matches[index]) commands = {commands, $sformatf(" %0d", longest.read_matches[index])};
+          note($sformatf("longest wait: first R beat in cycle %0d, RD to its line in cycles%s", longest.txn.first_valid_cycle,
+                         choose(commands == "", " (none, forwarded)", commands)));
+        end
       end
       return worst;
     endfunction
@@ -460,7 +505,9 @@ package lmc_reconfig_tests_pkg;
       configure(4, 1'b0);
       env.cfg.wr_high_mark = 64;
       env.cfg.wr_low_mark  = 32;
+      default_wait_limits();
       env.boot();
+      check_wait_limits();
       env.apb.write(REG_CLEAR, CLEAR_COUNTERS);
 
       // Give the source row known data and the spare row different data, then leave the spare lines alone
@@ -518,9 +565,6 @@ package lmc_reconfig_tests_pkg;
       worst = worst_watch(count);
       measure("sparing_worst_wait", worst, env.cfg.age_cap + 64, 1'b1,
               $sformatf("%0d requests, AGE_CAP %0d", count, env.cfg.age_cap));
-      if (worst > env.cfg.age_cap + 64) begin
-        report_error($sformatf("a request waited %0d cycles, limit AGE_CAP + 64 = %0d", worst, env.cfg.age_cap + 64));
-      end
       env.finish();
     endtask
 
@@ -606,10 +650,6 @@ package lmc_reconfig_tests_pkg;
       note($sformatf("restart limit: %0d writes to column %0d in %0d cycles of copy, %0d copy reads of it at the PHY",
                      hammer_count, COL, copy_done - copy_start, copy_reads));
       measure("sparing_column_copy_reads", copy_reads, 5, 1'b1, "first read and at most four restarts");
-      if (copy_reads > 5) begin
-        report_error($sformatf("column %0d was copy-read %0d times, more than one read and four restarts", COL,
-                               copy_reads));
-      end
 
       // Without the restart limit a write every cycle or two keeps the column's copy from ever finishing
       if (copy_done >= 0 && hammer_count * 2 < copy_done - copy_start) begin

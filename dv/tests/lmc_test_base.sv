@@ -4,6 +4,8 @@ package lmc_test_base_pkg;
   import lmc_pkg::*;
   import lmc_tb_pkg::*;
 
+  import "DPI-C" function int lmc_header_value(input string name);
+
   class lmc_test;
     lmc_env env;
 
@@ -48,14 +50,58 @@ package lmc_test_base_pkg;
       return env.map.encode(layer, bank, row, col);
     endfunction
 
-    // Print one figure against its target
+    // Print one figure against its target, and fail the test when it is missed
     function void measure(input string name, input real value, input real target, input bit at_most,
                           input string detail = "");
       bit met;
       met = at_most ? value <= target : value >= target;
       $display("MEASURE %s %0.1f target %0.1f %s%s", name, value, target, choose(met, "met", "missed"),
                choose(detail == "", "", {" (", detail, ")"}));
+      if (!met) begin
+        report_error($sformatf("%s is %0.1f, target %s %0.1f", name, value, choose(at_most, "at most", "at least"),
+                               target));
+      end
     endfunction
+
+    // Print a figure that has no target of its own
+    function void report_figure(input string name, input real value, input string detail = "");
+      $display("MEASURE %s %0.1f reported%s", name, value, choose(detail == "", "", {" (", detail, ")"}));
+    endfunction
+
+    // Take AGE_CAP from the register header's reset value, for tests whose wait bound holds at the defaults
+    function void default_wait_limits();
+      int value;
+      value = lmc_header_value("AGE_CAP_RESET");
+      if (value < 0) begin
+        report_error("register header has no AGE_CAP_RESET");
+        return;
+      end
+      env.cfg.age_cap = value;
+    endfunction
+
+    // Check that the controller runs with the reset AGE_CAP and, where the header has it, HIT_LIMIT
+    task check_wait_limits();
+      string       names [2];
+      logic [31:0] value;
+      names = '{"AGE_CAP", "HIT_LIMIT"};
+      foreach (names[index]) begin
+        int offset;
+        int reset_value;
+        offset      = lmc_header_value(names[index]);
+        reset_value = lmc_header_value({names[index], "_RESET"});
+        if (offset < 0 || reset_value < 0) begin
+          if (index == 0) report_error($sformatf("register header has no %s or %s_RESET", names[index], names[index]));
+          else note($sformatf("wait limits: the register header has no %s, so the controller keeps its own reset value",
+                              names[index]));
+          continue;
+        end
+        env.apb.read(12'(offset), value);
+        note($sformatf("wait limits: %s reads %0d, reset value %0d", names[index], value, reset_value));
+        if (value != 32'(reset_value)) begin
+          report_error($sformatf("%s is 0x%08h, expected its reset value 0x%08h", names[index], value, reset_value));
+        end
+      end
+    endtask
 
     // Highest occupancy of the write queue since the last clear
     task write_queue_peak(output int unsigned peak);

@@ -11,6 +11,8 @@ package lmc_tests_pkg;
   import lmc_timing_tests_pkg::*;
   import lmc_conformance_tests_pkg::*;
   import lmc_reconfig_tests_pkg::*;
+  import lmc_target_tests_pkg::*;
+  import lmc_policy_tests_pkg::*;
 
   // Random mixed traffic with backpressure
   class test_random extends lmc_test;
@@ -238,7 +240,23 @@ package lmc_tests_pkg;
         test_queue_held_direction test = new();
         return test;
       end
-      default: return lmc_reconfig_test_factory(name);
+      "sched_forced_refresh_late_qos": begin
+        test_forced_refresh_late_qos test = new();
+        return test;
+      end
+      "sched_hot_row_merged": begin
+        test_hot_row test = new(1'b0);
+        return test;
+      end
+      "sched_idle_close_fast_path": begin
+        test_idle_close_fast_path test = new();
+        return test;
+      end
+      "sched_hot_row_bank_misses": begin
+        test_hot_row test = new(1'b1);
+        return test;
+      end
+      default: return lmc_target_test_factory(name);
     endcase
   endfunction
 

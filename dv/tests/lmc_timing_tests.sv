@@ -8,6 +8,11 @@ package lmc_timing_tests_pkg;
 
   localparam logic [31:0] CTRL_SELF_REFRESH = 32'h1;
 
+  // Earliest issue after the AXI handshake, set by the request pipeline and the two scheduler stages
+  localparam longint ROW_AFTER_HANDSHAKE       = 5;
+  localparam longint COLUMN_AFTER_HANDSHAKE    = 5;
+  localparam longint FAST_PATH_AFTER_HANDSHAKE = 3;
+
   // One request of a directed scenario
   typedef struct {
     bit          write;
@@ -16,6 +21,17 @@ package lmc_timing_tests_pkg;
     int unsigned row;
     int unsigned col;
   } lmc_probe_t;
+
+  // Host request whose commands an audit judges, with its AXI handshake
+  typedef struct {
+    bit          write;
+    int unsigned layer;
+    int unsigned bank;
+    int unsigned row;
+    int unsigned col;
+    longint      handshake;
+    longint      done;
+  } lmc_timed_request_t;
 
   // Earliest issue cycle of every command of a window, from the timing rules and the commands before it
   class lmc_timing_audit;
@@ -28,6 +44,7 @@ package lmc_timing_tests_pkg;
     int unsigned policy;
     bit          judge_precharge = 1'b1;
     string       failures [$];
+    lmc_timed_request_t requests [$];
 
     function new(lmc_env env);
       this.env = env;
@@ -49,12 +66,34 @@ package lmc_timing_tests_pkg;
       end
     endfunction
 
+    // Cycle of the first command of an operation at or after a cycle, or -1
+    function longint next_row(input lmc_row_op_e op, input longint from);
+      foreach (env.monitor.row_log[index]) begin
+        if (env.monitor.row_log[index].cycle >= from && env.monitor.row_log[index].op == op) begin
+          return env.monitor.row_log[index].cycle;
+        end
+      end
+      return -1;
+    endfunction
+
     // Rules that hold off any command to a layer
     function void channel_bound(input int unsigned layer, input longint at, ref longint bound, ref string rule);
+      longint entry;
+      lmc_row_op_e exit_op;
+      entry = -1;
       foreach (env.monitor.row_log[index]) begin
         lmc_row_record_t record;
         record = env.monitor.row_log[index];
         if (record.cycle >= at) break;
+        case (record.op)
+          LMC_ROW_PDE, LMC_ROW_SRE: begin
+            entry   = record.cycle;
+            exit_op = (record.op == LMC_ROW_PDE) ? LMC_ROW_PDX : LMC_ROW_SRX;
+          end
+          default: begin
+          end
+        endcase
+        if (record.op == LMC_ROW_PDX || record.op == LMC_ROW_SRX) entry = -1;
         case (record.op)
           LMC_ROW_SRX: raise(bound, rule, record.cycle + t.t_xs, "tXS after SRX");
           LMC_ROW_PDX: raise(bound, rule, record.cycle + t.t_xp, "tXP after PDX");
@@ -65,6 +104,19 @@ package lmc_timing_tests_pkg;
           default: begin
           end
         endcase
+      end
+
+      // Hold a command that would fall inside power-down or self-refresh until after the exit
+      if (entry >= 0) begin
+        longint exit_cycle;
+        exit_cycle = next_row(exit_op, at);
+        if (exit_cycle < 0) begin
+          raise(bound, rule, longint'(1) << 60, "no exit yet");
+        end else if (exit_op == LMC_ROW_PDX) begin
+          raise(bound, rule, exit_cycle + t.t_xp, "tXP after PDX");
+        end else begin
+          raise(bound, rule, exit_cycle + t.t_xs, "tXS after SRX");
+        end
       end
     endfunction
 
@@ -277,7 +329,7 @@ package lmc_timing_tests_pkg;
                         input longint expected, input string rule);
       string line;
       checked++;
-      line = $sformatf("%s: %s in cycle %0d, queued by %0d, earliest %0d by %s", scenario, what, seen, ready,
+      line = $sformatf("%s: %s in cycle %0d, available from %0d, earliest %0d by %s", scenario, what, seen, ready,
                        expected, rule);
       if (rule == "availability") begin
         note($sformatf("timing: %s, not judged", line));
@@ -290,47 +342,256 @@ package lmc_timing_tests_pkg;
         report_error($sformatf("timing: %s, %0d cycles late", line, seen - expected));
       end else if (seen < expected) begin
         early++;
+        failures.push_back($sformatf("%s, %0d cycles early", line, expected - seen));
         report_error($sformatf("timing: %s, %0d cycles early", line, expected - seen));
       end else begin
         note($sformatf("timing: %s, exact", line));
       end
     endfunction
 
-    // Judge every ACT, PRE and column command issued after first and up to last, whose requests were all
-    // queued by ready
+    // Record a request once it is done, its handshake being the later of the address and the last data beat
+    function void add_request(lmc_axi_txn txn);
+      lmc_timed_request_t request;
+      int unsigned        layer;
+      int unsigned        bank;
+      int unsigned        row;
+      int unsigned        col;
+      env.map.decode(txn.addr >> 6, layer, bank, row, col);
+      request.write     = txn.write;
+      request.layer     = env.cfg.merged ? 0 : layer;
+      request.bank      = bank;
+      request.row       = row;
+      request.col       = col;
+      request.handshake = txn.request_cycle;
+      request.done      = txn.done_cycle;
+      foreach (txn.w_cycle[beat]) begin
+        if (txn.w_cycle[beat] > request.handshake) request.handshake = txn.w_cycle[beat];
+      end
+      requests.push_back(request);
+    endfunction
+
+    // Cycle of the column command that served a request, or -1
+    function longint column_of(input int index);
+      foreach (env.monitor.col_log[other]) begin
+        lmc_col_record_t record;
+        record = env.monitor.col_log[other];
+        if (record.cycle > requests[index].handshake && record.write == requests[index].write &&
+            record.layer == requests[index].layer && record.bank == requests[index].bank &&
+            record.row == requests[index].row && record.col == requests[index].col) begin
+          return record.cycle;
+        end
+      end
+      return -1;
+    endfunction
+
+    // Earliest handshake of the requests that waited for a row command, or -1. An ACT serves the requests
+    // to the row it opens, and a PRE those to another row of its bank.
+    function longint waiting_handshake(lmc_row_record_t command);
+      longint      found;
+      int unsigned row;
+      bit          row_known;
+      found     = -1;
+      row_known = 1'b0;
+      foreach (env.monitor.col_log[index]) begin
+        lmc_col_record_t record;
+        record = env.monitor.col_log[index];
+        if (record.layer != command.layer || record.bank != command.bank) continue;
+        if (command.op == LMC_ROW_ACT && record.cycle > command.cycle) begin
+          row       = record.row;
+          row_known = 1'b1;
+          break;
+        end
+        if (command.op == LMC_ROW_PRE) begin
+          if (record.cycle >= command.cycle) break;
+          row       = record.row;
+          row_known = 1'b1;
+        end
+      end
+      if (command.op == LMC_ROW_ACT && !row_known) return -1;
+      foreach (requests[index]) begin
+        longint issued;
+        if (requests[index].layer != command.layer || requests[index].bank != command.bank) continue;
+        if (requests[index].handshake >= command.cycle) continue;
+        if (command.op == LMC_ROW_ACT && requests[index].row != row) continue;
+        if (command.op == LMC_ROW_PRE && row_known && requests[index].row == row) continue;
+        issued = column_of(index);
+        if (issued <= command.cycle) continue;
+        if (found < 0 || requests[index].handshake < found) found = requests[index].handshake;
+      end
+      return found;
+    endfunction
+
+    // Index of the request that a column command served, or -1
+    function int served_request(lmc_col_record_t command);
+      int found;
+      found = -1;
+      foreach (requests[index]) begin
+        if (requests[index].handshake < command.cycle && requests[index].write == command.write &&
+            requests[index].layer == command.layer && requests[index].bank == command.bank &&
+            requests[index].row == command.row && requests[index].col == command.col &&
+            (found < 0 || requests[index].handshake > requests[found].handshake)) begin
+          found = index;
+        end
+      end
+      return found;
+    endfunction
+
+    // Tell whether the idle fast path was open to a read: 1 it was, 0 it was not, -1 the ports cannot tell.
+    // An entry is surely queued until its column command, and surely gone once a write has issued or a
+    // read's R handshake is done. In between it may still hold its queue.
+    function int fast_path(input int index, input longint issued);
+      longint handshake;
+      bit     clear;
+      handshake = requests[index].handshake;
+      clear     = 1'b1;
+      if (requests[index].write) return 0;
+      if (last_row(LMC_ROW_ACT, requests[index].layer, requests[index].bank, issued) > handshake) return 0;
+      foreach (requests[other]) begin
+        longint column;
+        longint gone;
+        if (other == index || requests[other].handshake > handshake) continue;
+        column = column_of(other);
+        gone   = requests[other].write ? column : requests[other].done;
+        if (column > handshake + 2) return 0;
+        if (gone < 0 || gone >= handshake) clear = 1'b0;
+      end
+      return clear ? 1 : -1;
+    endfunction
+
+    // First cycle from avail at which the timing rules and the row port allowed a row command
+    function longint earliest_row(input lmc_row_record_t command, input longint avail, input string avail_rule,
+                                  output string rule);
+      int unsigned port;
+      port = env.cfg.merged ? 0 : command.layer % 2;
+      rule = avail_rule;
+      if (avail > command.cycle) return avail;
+      for (longint at = avail; at <= command.cycle; at++) begin
+        longint bound;
+        string  binding;
+        binding = "availability";
+        if (at < command.cycle && row_port_busy(port, at)) continue;
+        bound = (command.op == LMC_ROW_ACT) ? act_bound(command.layer, command.bank, at, binding) :
+                                              pre_bound(command.layer, command.bank, at, command.cycle, binding);
+        if (at >= bound) begin
+          rule = (bound == at) ? binding : (at == avail) ? avail_rule : "row port";
+          return at;
+        end
+      end
+      rule = "no earlier cycle";
+      return command.cycle;
+    endfunction
+
+    // First cycle from avail at which the timing rules, the column port and the slots allowed a column command
+    function longint earliest_col(input lmc_col_record_t command, input longint avail, input string avail_rule,
+                                  output string rule);
+      rule = avail_rule;
+      if (avail > command.cycle) return avail;
+      for (longint at = avail; at <= command.cycle; at++) begin
+        longint bound;
+        string  binding;
+        binding = "availability";
+        if (at < command.cycle && col_port_busy(at)) continue;
+        bound = col_bound(command.write, command.layer, command.bank, at, command.cycle, binding);
+        if (at >= bound && slots_free(command.write, command.layer, at)) begin
+          rule = (bound == at) ? binding : (at == avail) ? avail_rule : "column port, slot occupancy or direction gap";
+          return at;
+        end
+      end
+      rule = "slot occupancy or direction gap";
+      return command.cycle;
+    endfunction
+
+    // Judge a precharge that no request waited for against the page idle timer, which stops in power-down.
+    // Whether the access cycle and the PDE and PDX cycles count is not stated, so a close inside that
+    // margin is noted rather than judged as a pair.
+    function void judge_idle_close(input string scenario, input lmc_row_record_t command);
+      longint access;
+      longint power_down_min;
+      longint power_down_max;
+      longint low;
+      longint high;
+      string  low_rule;
+      string  high_rule;
+      string  what;
+      what   = $sformatf("idle PRE layer %0d bank %0d", command.layer, command.bank);
+      access = last_row(LMC_ROW_ACT, command.layer, command.bank, command.cycle);
+      foreach (env.monitor.col_log[index]) begin
+        if (env.monitor.col_log[index].cycle >= command.cycle) break;
+        if (env.monitor.col_log[index].layer == command.layer && env.monitor.col_log[index].bank == command.bank &&
+            env.monitor.col_log[index].cycle > access) begin
+          access = env.monitor.col_log[index].cycle;
+        end
+      end
+      if (access < 0 || env.cfg.page_idle == 0) begin
+        note($sformatf("timing: %s: %s in cycle %0d with no access before it, not judged", scenario, what,
+                       command.cycle));
+        return;
+      end
+
+      // Count the power-down cycles since the last access, without and with the PDE and PDX cycles
+      power_down_min = 0;
+      power_down_max = 0;
+      foreach (env.monitor.row_log[index]) begin
+        lmc_row_record_t record;
+        longint          exit_cycle;
+        record = env.monitor.row_log[index];
+        if (record.cycle >= command.cycle) break;
+        if (record.cycle <= access || record.op != LMC_ROW_PDE) continue;
+        exit_cycle = next_row(LMC_ROW_PDX, record.cycle);
+        if (exit_cycle < 0 || exit_cycle > command.cycle) exit_cycle = command.cycle;
+        power_down_min += exit_cycle - record.cycle - 1;
+        power_down_max += exit_cycle - record.cycle + 1;
+      end
+
+      low  = earliest_row(command, access + env.cfg.page_idle + power_down_min, "PAGE_IDLE after the last access", low_rule);
+      high = earliest_row(command, access + env.cfg.page_idle + 1 + power_down_max, "PAGE_IDLE after the last access",
+                          high_rule);
+      if (command.cycle < low) begin
+        judge(scenario, what, command.cycle, access + env.cfg.page_idle + power_down_min, low, low_rule);
+      end else if (command.cycle > high) begin
+        judge(scenario, what, command.cycle, access + env.cfg.page_idle + 1 + power_down_max, high, high_rule);
+      end else begin
+        note($sformatf("timing: %s: %s in cycle %0d, last access %0d, %0d to %0d power-down cycles, within %0d to %0d, not judged as a pair",
+                       scenario, what, command.cycle, access, power_down_min, power_down_max, low, high));
+      end
+    endfunction
+
+    // Judge every ACT, PRE and column command issued after first and up to last. A command served by a
+    // recorded request is available from that request's handshake, any other one from ready.
     function void audit(input string scenario, input longint first, input longint ready, input longint last);
       foreach (env.monitor.row_log[index]) begin
         lmc_row_record_t record;
+        longint          waiting;
         longint          expected;
         longint          avail;
+        string           avail_rule;
         string           rule;
         record = env.monitor.row_log[index];
         if (record.cycle <= first || record.cycle > last) continue;
         if (record.op != LMC_ROW_ACT && (record.op != LMC_ROW_PRE || !judge_precharge)) continue;
-        avail = ready;
+        waiting = waiting_handshake(record);
+        if (record.op == LMC_ROW_PRE && waiting < 0) begin
+          judge_idle_close(scenario, record);
+          continue;
+        end
+        avail      = ready;
+        avail_rule = "availability";
+        if (waiting >= 0 && waiting + ROW_AFTER_HANDSHAKE >= avail) begin
+          avail      = waiting + ROW_AFTER_HANDSHAKE;
+          avail_rule = "request pipeline after the AXI handshake";
+        end
+
+        // Leave the bank to its hits before a precharge, which is policy
         if (record.op == LMC_ROW_PRE) begin
           foreach (env.monitor.col_log[other]) begin
             if (env.monitor.col_log[other].cycle < record.cycle && env.monitor.col_log[other].layer == record.layer &&
                 env.monitor.col_log[other].bank == record.bank && env.monitor.col_log[other].cycle >= avail) begin
-              avail = env.monitor.col_log[other].cycle + 1;
+              avail      = env.monitor.col_log[other].cycle + 1;
+              avail_rule = "availability";
             end
           end
         end
-        expected = record.cycle;
-        rule     = "";
-        for (longint at = avail; at <= record.cycle; at++) begin
-          longint bound;
-          string   binding;
-          binding = "availability";
-          if (at < record.cycle && row_port_busy(env.cfg.merged ? 0 : record.layer % 2, at)) continue;
-          bound = (record.op == LMC_ROW_ACT) ? act_bound(record.layer, record.bank, at, binding) :
-                                               pre_bound(record.layer, record.bank, at, record.cycle, binding);
-          if (at >= bound) begin
-            expected = at;
-            rule     = (bound == at) ? binding : (at == avail) ? "availability" : "row port";
-            break;
-          end
-        end
+        expected = earliest_row(record, avail, avail_rule, rule);
         if (record.op == LMC_ROW_ACT && write_activate_after_read(record, first)) begin
           policy++;
           note($sformatf("timing: %s: ACT layer %0d bank %0d for a write in cycle %0d, earliest %0d, not judged because reads went first",
@@ -338,31 +599,62 @@ package lmc_timing_tests_pkg;
           continue;
         end
         judge(scenario, $sformatf("%s layer %0d bank %0d", record.op == LMC_ROW_ACT ? "ACT" : "PRE", record.layer,
-                                  record.bank), record.cycle, avail, expected, rule == "" ? "no earlier cycle" : rule);
+                                  record.bank), record.cycle, avail, expected, rule);
       end
       foreach (env.monitor.col_log[index]) begin
         lmc_col_record_t record;
         longint          expected;
+        longint          avail;
+        string           avail_rule;
         string           rule;
+        string           what;
+        int              request;
         record = env.monitor.col_log[index];
         if (record.cycle <= first || record.cycle > last) continue;
-        expected = record.cycle;
-        rule     = "";
-        for (longint at = ready; at <= record.cycle; at++) begin
-          longint bound;
-          string   binding;
-          binding = "availability";
-          if (at < record.cycle && col_port_busy(at)) continue;
-          bound = col_bound(record.write, record.layer, record.bank, at, record.cycle, binding);
-          if (at >= bound && slots_free(record.write, record.layer, at)) begin
-            expected = at;
-            rule     = (bound == at) ? binding : (at == ready) ? "availability" : "column port, slot occupancy or direction gap";
-            break;
+        what       = $sformatf("%s layer %0d bank %0d col %0d", record.write ? "WR" : "RD", record.layer, record.bank,
+                               record.col);
+        avail      = ready;
+        avail_rule = "availability";
+        request    = served_request(record);
+        if (request >= 0) begin
+          longint queued;
+          longint fast;
+          int     path;
+          queued = requests[request].handshake + COLUMN_AFTER_HANDSHAKE;
+          fast   = requests[request].handshake + FAST_PATH_AFTER_HANDSHAKE;
+          path   = fast_path(request, record.cycle);
+
+          // Judge against the fast path at or before its cycle and against the queue at or after its cycle,
+          // when the ports do not show which one was open
+          if (path < 0) begin
+            longint by_queue;
+            longint by_fast;
+            string  queue_rule;
+            string  fast_rule;
+            by_queue = earliest_col(record, (queued > ready) ? queued : ready, "request pipeline after the AXI handshake",
+                                    queue_rule);
+            by_fast  = earliest_col(record, (fast > ready) ? fast : ready, "idle fast path after the AXI handshake",
+                                    fast_rule);
+            if (record.cycle <= by_fast) begin
+              judge(scenario, what, record.cycle, fast, by_fast, fast_rule);
+            end else if (record.cycle >= by_queue) begin
+              judge(scenario, what, record.cycle, queued, by_queue, queue_rule);
+            end else begin
+              note($sformatf("timing: %s: %s in cycle %0d, earliest %0d by the idle fast path or %0d through the queue, not judged because the ports do not show which one was open",
+                             scenario, what, record.cycle, by_fast, by_queue));
+            end
+            continue;
+          end
+          if (path == 1 && fast >= avail) begin
+            avail      = fast;
+            avail_rule = "idle fast path after the AXI handshake";
+          end else if (path != 1 && queued >= avail) begin
+            avail      = queued;
+            avail_rule = "request pipeline after the AXI handshake";
           end
         end
-        judge(scenario, $sformatf("%s layer %0d bank %0d col %0d", record.write ? "WR" : "RD", record.layer,
-                                  record.bank, record.col), record.cycle, ready, expected,
-              rule == "" ? "slot occupancy or direction gap" : rule);
+        expected = earliest_col(record, avail, avail_rule, rule);
+        judge(scenario, what, record.cycle, avail, expected, rule);
       end
     endfunction
   endclass
@@ -410,11 +702,11 @@ package lmc_timing_tests_pkg;
     endfunction
 
     // Queue the requests in self-refresh and release them together. Requests in follow are sent once the
-    // first column command of the trigger direction is seen, and count as queued two cycles after their
-    // handshake, the earliest the fast path can issue them.
+    // first column command of the trigger direction is seen.
     task scenario(input string name, input lmc_probe_t probes [$], input lmc_probe_t follow [$] = '{},
                   input bit trigger_write = 1'b1);
       lmc_axi_txn  txns [$];
+      lmc_axi_txn  sent [$];
       longint      srx;
       longint      trigger;
       longint      arrival;
@@ -425,6 +717,7 @@ package lmc_timing_tests_pkg;
       next_row += 8;
       enter_self_refresh();
       foreach (probes[index]) txns.push_back(send_probe(probes[index], row_base));
+      sent = txns;
       wait_requests_sent();
       foreach (txns[index]) begin
         if (txns[index].write) env.wait_done(txns[index], 2000);
@@ -447,6 +740,7 @@ package lmc_timing_tests_pkg;
         if (trigger < 0) report_error($sformatf("timing: %s: no %s after SRX", name, trigger_write ? "WR" : "RD"));
         txns.delete();
         foreach (follow[index]) txns.push_back(send_probe(follow[index], row_base));
+        foreach (txns[index]) sent.push_back(txns[index]);
         wait_requests_sent();
         foreach (txns[index]) begin
           if (txns[index].request_cycle > arrival) arrival = txns[index].request_cycle;
@@ -456,12 +750,9 @@ package lmc_timing_tests_pkg;
       end
       env.wait_idle();
       env.board.core_cycles(120);
-      if (arrival < 0) begin
-        audit.audit(name, srx, srx, core_cycle);
-      end else begin
-        audit.audit(name, srx, srx, arrival + 1);
-        audit.audit(name, arrival + 1, arrival + 2, core_cycle);
-      end
+      audit.requests.delete();
+      foreach (sent[index]) audit.add_request(sent[index]);
+      audit.audit(name, srx, srx, core_cycle);
     endtask
 
     function lmc_probe_t rd(input int unsigned layer, input int unsigned bank, input int unsigned row,
@@ -499,6 +790,8 @@ package lmc_timing_tests_pkg;
       env.boot_start();
       env.wait_done(txn);
       audit.start();
+      audit.requests.delete();
+      audit.add_request(txn);
       audit.audit("first request after initialization", env.monitor.init_refab_cycle, env.monitor.init_refab_cycle,
                   core_cycle);
     endtask
@@ -518,7 +811,8 @@ package lmc_timing_tests_pkg;
       end
     endfunction
 
-    // A read that arrives in power-down: PDX within a cycle or at tCKE, then the ACT at exactly tXP
+    // A read that arrives in power-down: PDX within a cycle or at tCKE, then its ACT at the later of tXP and
+    // the request pipeline
     task power_down_exit(input bit refresh_on);
       logic [11:0] offsets [$];
       logic [31:0] values [$];
@@ -568,6 +862,8 @@ package lmc_timing_tests_pkg;
         end else begin
           note($sformatf("timing: PDX in cycle %0d, within one cycle of ARVALID or at tCKE after PDE", pdx));
         end
+        audit.requests.delete();
+        audit.add_request(txn);
         audit.audit($sformatf("power-down exit %0d, refresh %s", round, refresh_on ? "on" : "off"), pdx, pdx,
                     core_cycle);
       end
@@ -608,6 +904,8 @@ package lmc_timing_tests_pkg;
         refresh = env.monitor.refreshes[env.monitor.refreshes.size() - 1];
         txn = env.line_read(line_at(refresh.layer, refresh.bank, next_row++, 7), 6);
         env.wait_done(txn);
+        audit.requests.delete();
+        audit.add_request(txn);
         audit.audit($sformatf("REFPB to layer %0d bank %0d, then a read", refresh.layer, refresh.bank),
                     txn.request_cycle + 1, txn.request_cycle + 2, core_cycle);
       end
@@ -664,7 +962,8 @@ package lmc_timing_tests_pkg;
         note($sformatf("timing summary: %s", audit.failures[index]));
       end
       measure("timing_exact_late_commands", real'(audit.late), 0.0, 1'b1,
-              $sformatf("%0d commands judged against their earliest legal cycle", audit.checked));
+              $sformatf("%0d commands judged against their earliest legal cycle, %0d early", audit.checked,
+                        audit.early));
     endtask
   endclass
 
