@@ -10,7 +10,8 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 
-# Units, their RTL files and the tests that run their faults, top-level tests first
+# Units, their RTL files and the tests that run.py --search tries on a new row, top-level
+# tests first because every copy shares one top-level build
 UNITS = {
     "scheduler":     ("rtl/lmc_scheduler.sv rtl/lmc_sched_*.sv",
                       "top_random_indep4,top_sched_write_stream_age_cap,unit_scheduler"),
@@ -143,12 +144,75 @@ def mutate(text):
     return None, None
 
 
+def diff_line(path, number):
+    # Follow one line through the changes to its file since the table was last committed
+    commit = subprocess.run(["git", "log", "-1", "--format=%H", "--", str(TABLE)], cwd=ROOT,
+                            capture_output=True, text=True).stdout.strip()
+    if not commit:
+        return None
+    diff = subprocess.run(["git", "diff", "-U0", commit, "--", path], cwd=ROOT,
+                          capture_output=True, text=True).stdout
+    shift = 0
+    for match in re.finditer(r"^@@ -(\d+)(?:,(\d+))? \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        old_start, old_count = int(match.group(1)), int(match.group(2) or 1)
+        new_count = int(match.group(4) or 1)
+        if old_count and old_start <= number < old_start + old_count:
+            return None
+        if (old_start if old_count else old_start + 1) > number:
+            break
+        shift += new_count - old_count
+    return number + shift
+
+
+def repoint(dry_run):
+    # Move each row whose old text is no longer at its line to the one line of
+    # its file that holds that text, and list the rows that have no such line
+    lines = TABLE.read_text().splitlines()
+    moved, lost = [], []
+    for position, line in enumerate(lines):
+        if not line or line.startswith("#") or line.startswith("id\t"):
+            continue
+        fields = line.split("\t")
+        ident, path, number, old = fields[0], ROOT / fields[2], int(fields[3]), fields[6]
+        source = path.read_text().splitlines() if path.exists() else []
+        if 0 < number <= len(source) and source[number - 1].strip() == old:
+            continue
+        matches = [index + 1 for index, text in enumerate(source) if text.strip() == old]
+        if len(matches) == 1:
+            fields[3] = str(matches[0])
+            lines[position] = "\t".join(fields)
+            moved.append(f"{ident} {fields[2]}: line {number} -> {matches[0]}")
+        elif matches:
+            # Name the line that the diff leads to, for the reader to check and set
+            hint = diff_line(fields[2], number)
+            hint = f", the diff since the table's commit leads to line {hint}" if hint in matches else ""
+            lost.append(f"{ident} {fields[2]}:{number}: ambiguous, old text on lines "
+                        f"{', '.join(map(str, matches))}{hint}")
+        else:
+            lost.append(f"{ident} {fields[2]}:{number}: gone, old text not in the file")
+
+    for note in moved:
+        print(f"moved  {note}", flush=True)
+    for note in lost:
+        print(f"FAIL   {note}", flush=True)
+    if moved and not dry_run:
+        TABLE.write_text("\n".join(lines) + "\n")
+    print(f"{len(moved)} rows {'to move' if dry_run else 'moved'}, {len(lost)} gone or ambiguous", flush=True)
+    return 1 if lost else 0
+
+
 def main():
-    parser = argparse.ArgumentParser(description="Add drawn rows to the mutant table")
-    parser.add_argument("--count", type=int, required=True, help="rows to add, at least half in control logic")
-    parser.add_argument("--seed", required=True, help="random source for shuf")
+    parser = argparse.ArgumentParser(description="Add drawn rows to the mutant table, or re-point its rows")
+    parser.add_argument("--count", type=int, help="rows to add, at least half in control logic")
+    parser.add_argument("--seed", help="random source for shuf")
+    parser.add_argument("--repoint", action="store_true",
+                        help="move rows whose old text left its line and list those whose text is gone or ambiguous")
     parser.add_argument("--dry-run", action="store_true", help="print the rows without writing the table")
     args = parser.parse_args()
+    if args.repoint:
+        sys.exit(repoint(args.dry_run))
+    if args.count is None or args.seed is None:
+        parser.error("a draw needs --count and --seed")
 
     header, rows, taken = [], [], set()
     for line in TABLE.read_text().splitlines():

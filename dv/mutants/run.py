@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-# Apply each mutant to a copy of the design and run the test that must catch it
+# Mutant runner
 
 import argparse
 import concurrent.futures
@@ -10,15 +10,29 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 BUILD = ROOT / os.environ.get("BUILD", "build")
+WORK = BUILD / "mutants"
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
 EQUIVALENCE = ROOT / "dv" / "mutants" / "equivalence"
 JOBS = int(os.environ.get("JOBS", os.cpu_count() or 2))
 WALL_LIMIT = 1200
 PROOF_LIMIT = 3600
+
+# Keep every module in its own C++ class and file, so that a copy with one faulted
+# module recompiles only that module's files and takes the rest from ccache. The DFG
+# optimizer is off because it numbers its temporaries across the whole design, and one
+# changed module would renumber them in every file.
+MUTANT_VFLAGS = "-fno-inline -fno-dfg --output-groups 0"
+CACHE = WORK / "ccache"
+
+
+def log(message):
+    print(message, flush=True)
 
 
 def load_rows():
@@ -46,6 +60,16 @@ def top_arguments():
 TOP_ARGS = top_arguments()
 
 
+def named_table(path):
+    table = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                table[name] = reason.strip()
+    return table
+
+
 def passing_tests():
     path = BUILD / "results" / "test.json"
     if not path.exists():
@@ -53,24 +77,63 @@ def passing_tests():
     return {r["name"] for r in json.loads(path.read_text()) if r["state"] == "PASS"}
 
 
-def known_failures():
-    table = {}
-    path = ROOT / "dv" / "tests" / "known_failures.txt"
-    for line in path.read_text().splitlines():
-        if line.strip() and not line.startswith("#"):
-            name, _, reason = line.partition(" ")
-            table[name] = reason.strip()
-    return table
+def binary_of(test):
+    if test.startswith("unit_"):
+        return f"build/unit/{test.removeprefix('unit_')}/Vtb"
+    if test.startswith("top_dual_"):
+        return "build/dual/Vtb"
+    return "build/top/Vtb"
 
 
-def waivers():
-    table = {}
-    if WAIVERS.exists():
-        for line in WAIVERS.read_text().splitlines():
-            if line.strip() and not line.startswith("#"):
-                ident, _, reason = line.partition(" ")
-                table[ident] = reason.strip()
-    return table
+def command_of(test):
+    binary = binary_of(test)
+    if test.startswith("unit_"):
+        return [binary, "+verilator+seed+1", "+verilator+rand+reset+2"]
+    return [binary, f"+test={test.removeprefix('top_')}", "+verilator+rand+reset+2", *TOP_ARGS.get(test, [])]
+
+
+def copy_design(work, fresh=True):
+    # Copy with the file times, so that make finds an earlier build of the same tree current
+    if fresh and work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True, exist_ok=True)
+    for item in ["rtl", "dv", "sw", "Makefile"]:
+        source = ROOT / item
+        if source.is_dir():
+            shutil.copytree(source, work / item, dirs_exist_ok=True)
+        else:
+            shutil.copy2(source, work / item)
+
+
+def build(work, binary, jobs):
+    # Build one testbench of a copy with the shared cache
+    env = dict(os.environ, CCACHE_DIR=str(CACHE), CCACHE_BASEDIR=str(work), CCACHE_NOHASHDIR="1")
+    for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL"):
+        env.pop(name, None)
+    start = time.monotonic()
+    result = subprocess.run(["make", "-s", "BUILD=build", f"JOBS={jobs}", f"VEXTRA={MUTANT_VFLAGS}", binary],
+                            cwd=work, capture_output=True, text=True, env=env)
+    return result.returncode == 0, result.stdout + result.stderr, time.monotonic() - start
+
+
+def fault_line(row):
+    # The old text must stand at the row's own line, never found elsewhere
+    path = ROOT / row["file"]
+    if not path.exists():
+        return None
+    lines = path.read_text().splitlines()
+    number = int(row["line"])
+    if 0 < number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return number
+    return None
+
+
+def apply_fault(row, work):
+    target = work / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    number = int(row["line"]) - 1
+    lines[number] = lines[number].replace(row["old"], row["new"], 1)
+    target.write_text("".join(lines))
 
 
 def prove_equivalent(row, work):
@@ -96,110 +159,194 @@ def prove_equivalent(row, work):
     return "DONE (PASS, rc=0)" in output
 
 
-def run_one(row):
-    work = BUILD / "mutants" / row["id"]
-    if work.exists():
-        shutil.rmtree(work)
-    work.mkdir(parents=True)
-    for item in ["rtl", "dv", "sw", "Makefile"]:
-        source = ROOT / item
-        if source.is_dir():
-            shutil.copytree(source, work / item)
-        else:
-            shutil.copy(source, work / item)
+def run_test(work, test):
+    # Only the cycle watchdog or a failing check kills, never a crash or the wall clock
+    try:
+        run = subprocess.run(command_of(test), cwd=work, capture_output=True, text=True, timeout=WALL_LIMIT)
+        output, code = run.stdout + run.stderr, run.returncode
+    except subprocess.TimeoutExpired as expired:
+        output, code = f"{expired.stdout or ''}{expired.stderr or ''}\nwall-clock limit reached\n", None
+    (work / f"{test}.log").write_text(output)
+    if code not in (None, 0) and re.search(r"TEST FAILED|Assertion failed|%Error: .*(assert|Assertion)", output):
+        return "killed"
+    return "survived" if code is not None else "wall-clock limit"
 
-    # Apply the fault to the copy only
-    target = work / row["file"]
-    lines = target.read_text().splitlines(keepends=True)
-    number = int(row["line"]) - 1
 
-    # Follow a line that edits above it have moved, when its text is still unique
-    if number >= len(lines) or lines[number].strip() != row["old"]:
-        matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
-            return row, "gone", "line no longer matches the table"
-        number = matches[0]
-    lines[number] = lines[number].replace(row["old"], row["new"], 1)
-    target.write_text("".join(lines))
+class Bases:
+    # Build each testbench once from an unchanged copy, to fill the cache before the mutants
+    def __init__(self):
+        self.pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, JOBS // 2))
+        self.futures = {}
+        self.copied = threading.Lock()
+        self.submitted = threading.Lock()
+        self.copy = None
+
+    def ready(self, binary):
+        self.start([binary])
+        return self.futures[binary].result()
+
+    def start(self, binaries):
+        with self.submitted:
+            for binary in binaries:
+                if binary not in self.futures:
+                    self.futures[binary] = self.pool.submit(self.build, binary)
+
+    def build(self, binary):
+        work = WORK / "base"
+        with self.copied:
+            if self.copy is None:
+                copy_design(work, fresh=False)
+                self.copy = work
+        log(f"building the unchanged {binary} for the mutants")
+        ok, output, elapsed = build(work, binary, max(2, JOBS // 2))
+        (work / f"build_{binary.split('/', 1)[1].replace('/', '_')}.log").write_text(output)
+        log(f"unchanged {binary} {'built' if ok else 'FAILED to build'} ({elapsed:.0f} s)")
+        return ok
+
+
+def run_row(row, tests, bases):
+    start = time.monotonic()
+    work = WORK / row["id"]
+    copy_design(work)
+    apply_fault(row, work)
 
     # An equivalent fault cannot be caught, so a proof settles the row without tests
     proved = prove_equivalent(row, work)
     if proved:
-        return row, "equivalent", "proved equivalent by eqy"
-    tried = []
+        return row, "equivalent", "proved equivalent by eqy", None, time.monotonic() - start
     unproved = "eqy found no proof, " if proved is False else ""
+    tried = []
+    for test in tests:
+        binary = binary_of(test)
+        if not bases.ready(binary):
+            return row, "nobuild", f"the unchanged {binary} does not build", None, time.monotonic() - start
+        ok, output, _ = build(work, binary, 1)
+        if not ok:
+            (work / f"{test}.build.log").write_text(output)
+            return row, "nobuild", f"does not build for {test}", None, time.monotonic() - start
+        state = run_test(work, test)
+        if state == "killed":
+            note = f"killed by {test}" + (f" after {', '.join(tried)} passed" if tried else "")
+            return row, "killed", note, test, time.monotonic() - start
+        tried.append(test if state == "survived" else f"{test} ({state})")
+    return row, "survived", f"{unproved}{', '.join(tried)} passed", None, time.monotonic() - start
 
-    # Every copy shares the product build's compiler cache
-    env = dict(os.environ, CCACHE_DIR=str(BUILD / "ccache"))
-    for test in row["tests"]:
-        if test.startswith("unit_"):
-            binary = f"build/unit/{test[len('unit_'):]}/Vtb"
-            args = [binary, "+verilator+seed+1", "+verilator+rand+reset+2"]
-        else:
-            binary = "build/top/Vtb"
-            args = [binary, f"+test={test[len('top_'):]}", "+verilator+rand+reset+2", *TOP_ARGS.get(test, [])]
-        build = subprocess.run(["make", "-s", "BUILD=build", "JOBS=2", binary], cwd=work,
-                               capture_output=True, text=True, env=env)
-        if build.returncode != 0:
-            (work / f"{test}.build.log").write_text(build.stdout + build.stderr)
-            return row, "nobuild", f"does not build for {test}"
-        try:
-            run = subprocess.run(args, cwd=work, capture_output=True, text=True, timeout=WALL_LIMIT)
-            output = run.stdout + run.stderr
-            code = run.returncode
-        except subprocess.TimeoutExpired as expired:
-            output = f"{expired.stdout or ''}{expired.stderr or ''}\nwall-clock limit reached\n"
-            code = None
-        (work / f"{test}.log").write_text(output)
 
-        # Only the cycle watchdog or a failing check kills, never a crash or the wall clock
-        if code not in (None, 0) and re.search(r"TEST FAILED|Assertion failed|%Error: .*(assert|Assertion)", output):
-            return row, "killed", f"killed by {test}" + (f" after {', '.join(tried)} passed" if tried else "")
-        tried.append(test if code is not None else f"{test} (wall-clock limit)")
-    return row, "survived", f"{unproved}{', '.join(tried)} passed"
+def cache_summary():
+    stats = subprocess.run(["ccache", "--print-stats"], env=dict(os.environ, CCACHE_DIR=str(CACHE)),
+                           capture_output=True, text=True).stdout
+    counts = dict(line.split("\t", 1) for line in stats.splitlines() if "\t" in line)
+    hits = sum(int(counts.get(key, 0)) for key in ("direct_cache_hit", "preprocessed_cache_hit"))
+    misses = int(counts.get("cache_miss", 0))
+    if hits + misses:
+        log(f"ccache: {hits} hits and {misses} misses, {100 * hits / (hits + misses):.0f} % hit rate")
+
+
+def write_tests(found):
+    # Name the killing test in the table, changing no other field
+    lines = TABLE.read_text().splitlines()
+    for position, line in enumerate(lines):
+        fields = line.split("\t")
+        if fields[0] in found:
+            fields[8] = found[fields[0]]
+            lines[position] = "\t".join(fields)
+    TABLE.write_text("\n".join(lines) + "\n")
 
 
 def main():
     parser = argparse.ArgumentParser(description="Run the mutant table against its tests")
     parser.add_argument("ids", nargs="*", help="rows to run, all when none is given")
+    parser.add_argument("--search", action="store_true",
+                        help="try the tests of each row in order until one kills it, instead of its one test")
+    parser.add_argument("--tests", help="comma-separated tests to try with --search, instead of the row's own")
+    parser.add_argument("--write", action="store_true", help="with --search, name the killing test in the table")
+    parser.add_argument("--prepare", action="store_true",
+                        help="only build the unchanged testbenches that the rows need, ahead of the test results")
     args = parser.parse_args()
+    if (args.tests or args.write) and not args.search:
+        parser.error("--tests and --write need --search")
     rows = [row for row in load_rows() if not args.ids or row["id"] in args.ids]
+    unknown = sorted(set(args.ids) - {row["id"] for row in rows})
+    if unknown:
+        parser.error(f"no row named {', '.join(unknown)}")
+    if args.prepare:
+        bases = Bases()
+        needed = sorted({binary_of(row["tests"][0]) for row in rows
+                         if not (EQUIVALENCE / f"{row['id']}.eqy").exists()})
+        bases.start(needed)
+        built = [bases.ready(binary) for binary in needed]
+        log(f"{sum(built)} of {len(needed)} unchanged testbenches built for the mutants")
+        sys.exit(0 if all(built) else 1)
     passing = passing_tests()
-    waived = waivers()
-    known = known_failures()
-    # Run each mutant against those of its tests that pass on the product
-    runnable = []
+    waived = named_table(WAIVERS)
+    known = named_table(ROOT / "dv" / "tests" / "known_failures.txt")
+    WORK.mkdir(parents=True, exist_ok=True)
+
+    # Check every row before any build, and fail those that cannot run as they stand
     results = []
+    runnable = []
     for row in rows:
-        row["tests"] = [test for test in row["tests"] if test in passing]
-        if row["tests"] or (EQUIVALENCE / f"{row['id']}.eqy").exists():
-            runnable.append(row)
-            continue
-        print(f"FAIL   mutant_{row['id']} {row['unit']}: not run, none of {row['test']} passes on the product",
-              flush=True)
-        results.append({"name": f"mutant_{row['id']}", "state": "FAIL"})
-    print(f"running {len(runnable)} mutants", flush=True)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, JOBS // 2)) as pool:
-        for row, state, note in pool.map(run_one, runnable):
+        tests = args.tests.split(",") if args.tests else row["tests"]
+        problem = None
+        if fault_line(row) is None:
+            problem = f"old text not at {row['file']}:{row['line']}, re-point with draw.py --repoint"
+        elif not args.search and len(tests) != 1:
+            problem = f"names {len(tests)} tests, choose the killing one with run.py --search --write"
+        elif any(test not in passing for test in tests):
+            problem = f"{', '.join(t for t in tests if t not in passing)} does not pass on the product"
+        if problem:
+            log(f"FAIL   mutant_{row['id']} {row['unit']}: not run, {problem}")
+            results.append({"name": f"mutant_{row['id']}", "state": "FAIL"})
+        else:
+            runnable.append((row, tests))
+
+    # Fill the cache with the testbenches that the rows need, bases first
+    bases = Bases()
+    needed = []
+    for row, tests in runnable:
+        if not (EQUIVALENCE / f"{row['id']}.eqy").exists():
+            needed += [binary_of(test) for test in tests[:1] if binary_of(test) not in needed]
+    bases.start(sorted(needed, key=lambda binary: not binary.startswith("build/unit")))
+
+    log(f"running {len(runnable)} mutants")
+    found = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, JOBS)) as pool:
+        futures = [pool.submit(run_row, row, tests, bases) for row, tests in runnable]
+        for future in concurrent.futures.as_completed(futures):
+            row, state, note, killer, elapsed = future.result()
             ident = row["id"]
+            if killer:
+                found[ident] = killer
             if state in ("killed", "equivalent"):
                 verdict = "PASS"
             elif state == "survived" and ident in waived:
                 verdict = "WAIVED"
                 note += f", waived: {waived[ident]}"
-            elif f"mutant_{ident}" in known:
+            elif state == "survived" and f"mutant_{ident}" in known:
                 verdict = "KNOWN"
                 note += f", known issue: {known[f'mutant_{ident}']}"
             else:
                 verdict = "FAIL"
-            print(f"{verdict:6} mutant_{ident} {row['unit']} {row['file']}:{row['line']} {row['operator']}: {note}",
-                  flush=True)
+            log(f"{verdict:6} mutant_{ident} {row['unit']} {row['file']}:{row['line']} {row['operator']}: "
+                f"{note} ({elapsed:.0f} s)")
             results.append({"name": f"mutant_{ident}", "state": verdict})
+    bases.pool.shutdown()
+    cache_summary()
+
+    if args.search:
+        for ident in sorted(found):
+            log(f"{ident} {found[ident]}")
+        if args.write and found:
+            write_tests(found)
+            log(f"named the killing test of {len(found)} rows in {TABLE.relative_to(ROOT)}")
+        return
+
+    results.sort(key=lambda record: record["name"])
     (BUILD / "results").mkdir(parents=True, exist_ok=True)
     (BUILD / "results" / "mutants.json").write_text(json.dumps(results, indent=1))
     killed = sum(r["state"] == "PASS" for r in results)
     failed = sum(r["state"] == "FAIL" for r in results)
-    print(f"mutants: {killed} passed, {failed} failed")
+    log(f"mutants: {killed} passed, {failed} failed")
     sys.exit(1 if failed else 0)
 
 
