@@ -48,6 +48,6 @@ export PLACE_DENSITY      ?= 0.60
 
 # Accept the beat ring of the slot engine (32 x 151 bits) as flops, because all four
 # lanes write and read it in one cycle and no register-file macro has that many ports
-ifneq ($(filter lmc_slot_engine lmc_top,$(DESIGN_NAME)),)
+ifneq ($(filter lmc_slot_engine lmc_slot_write lmc_top,$(DESIGN_NAME)),)
 export SYNTH_MEMORY_MAX_BITS = 8192
 endif

@@ -75,6 +75,36 @@ set interfaces {
      splitter gets the larger share of the period after the AXI input delay."}
   {{host_seq_idle map_seq_idle queue_seq_empty scrub_seq_idle} 0.1
     "The safe-point flags are registers in their units."}
+  {{limits* layer_enable ccd_enable} 0.1
+    "Inside the bank engine, the derived limits are registers per timing set behind a
+     select by the active set, and the layer enables come from the boot configuration."}
+  {chan_ok_next 0.2
+    "Inside the bank engine, the channel flag is decoded from the issue register and the
+     power-state and exit timers in a few gates."}
+  {{row_cmd* col_cmd*} 0.15
+    "Inside the bank engine, each layer engine takes its command from the issue register
+     through a layer compare and a two-way select, which the engine's glue spends after
+     the issue register's own share."}
+  {{act_ok* pre_ok* rd_ok* wr_ok* refpb_ok* refab_ok* idle_next closed_next prea_next} 0.45
+    "The layer engine's readiness leaves the bank engine as bank_sched_*_ok without
+     further logic, or meets only an AND across layers before a register, so it has the
+     budget of bank_sched_*_ok."}
+  {{init_sched_cmd* init_sched_quiesce pwr_sched_cmd* pwr_sched_quiesce pwr_sched_powerdown
+    ref_sched_req*} 0.1
+    "Stage 2 of the scheduler and its issue enable read the maintenance commands,
+     the quiesce holds, the power-down flag and the refresh requests with no logic in
+     front, so they are registers in the PHY interface and the refresh and power unit."}
+  {{host_pwr_wake host_sched_wake} 0.45
+    "Timing exception for power-down exit. The AXI address valids reach the port-0
+     command register of the scheduler through one OR gate in the host port, the only
+     path from the AXI inputs to the issue register. It lets PDX follow ARVALID or
+     AWVALID by one cycle, so tXP overlaps the request pipeline and the idle read
+     latency from power-down stays within its budget. The driving side holds the
+     AXI input delay and the gate, and the scheduler ANDs the wake with registered
+     flags only, because nothing else can issue in power-down."}
+  {{phy_seq_rate_ack phy_pwr_temp_rate*} 0.1
+    "The PHY status inputs are registered at the boundary of the PHY interface and
+     reach the sequencer and the refresh and power unit from those flops."}
 }
 
 # Time ports against the clock at one register of the block, so that after clock tree
@@ -99,6 +129,11 @@ set in_ports  [delete_from_list [all_inputs] [get_ports -quiet {clk pclk rst_n p
 set out_ports [all_outputs]
 set core_in   [delete_from_list $in_ports $apb_ports]
 set core_out  [delete_from_list $out_ports $apb_ports]
+
+# PHY inputs. Every status input ends at a flop in lmc_phy_if. The read lanes do not,
+# because the idle read latency has no cycle for a pin register. They are decoded at
+# the pins, and the last beat of a burst is loaded into the R register in its own
+# cycle (slot_host_early_cpl above). Both keep the default budget at the top.
 
 # Give every port the default budget first
 port_budget clk $core_period $outside_share $core_in {}
