@@ -7,8 +7,9 @@ VERILATOR  ?= verilator
 SLANG      ?= slang
 YOSYS      ?= yosys
 RTL_F      := rtl/lmc.f
+VEXTRA     ?=
 VFLAGS     := --timing --assert -Wall -Wno-fatal -Irtl --x-assign unique --x-initial unique \
-              -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+              -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" $(VEXTRA)
 UNIT_TESTS := $(notdir $(wildcard dv/unit/*))
 
 # Share compiled testbench objects between builds when ccache is present
@@ -18,7 +19,7 @@ CCACHE_BASEDIR ?= $(CURDIR)
 export OBJCACHE CCACHE_DIR CCACHE_BASEDIR
 export CCACHE_NOHASHDIR := 1
 
-.PHONY: all ci lint elab test unit top model coverage mutants formal synth pnr gls clean
+.PHONY: all ci lint elab test unit top model coverage mutants mutant-search formal synth pnr gls clean
 
 all: lint test elab
 
@@ -82,9 +83,13 @@ coverage:
 model:
 	bash model/run $(BUILD)/model
 
-# Deliberate one-line faults against the tests that must catch them
+# Deliberate one-line faults, each against the one test that must catch it
 mutants:
 	@python3 dv/run_suite.py mutants
+
+# Find the killing test of new mutant rows among the tests they list, outside CI
+mutant-search:
+	python3 dv/mutants/run.py --search --write $(ROWS)
 
 # Bounded and unbounded proofs at two layers of two banks
 formal:

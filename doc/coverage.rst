@@ -120,9 +120,9 @@ and is left out.
    * - Measure
      - Result
    * - Lines
-     - 99.1 % of 3,750, target 90 %
+     - 99.1 % of 3,915, target 90 %
    * - Branches
-     - 98.2 % of 9,823, target 90 %
+     - 98.2 % of 10,257, target 90 %
    * - Slot owners, independent, layers 0 to 3
      - 41 to 42 tests
    * - Slot owners, independent, layers 4 to 7
@@ -136,7 +136,7 @@ and is left out.
    * - Turnarounds, write to read (any gap, last slot)
      - 45 and 42 tests
    * - ``c_turn_write_read_tight``
-     - Not hit
+     - ``slot_turnaround_write_read_tight``
    * - ``c_queues_both_full``
      - ``queue_outstanding_64_64``
    * - ``c_forward_partial_write``, ``c_merge_open_entry``,
@@ -151,8 +151,7 @@ and is left out.
    * - ``c_commit_rate_switch``
      - ``switch_full_traffic``, ``reset_core_mid_switch``
    * - ``c_commit_timing_switch``
-     - Not hit, because every switch test moves between set 0 at full rate
-       and set 1 at the half-rate point
+     - ``switch_same_rate``
    * - ``c_commit_spare_swap``
      - ``sparing_scrub_log``, ``sparing_restart_limit``,
        ``counters_errors_interrupts``
@@ -171,19 +170,33 @@ Mutants
 =======
 
 The mutant table ``dv/mutants/table.tsv`` holds deliberate one-line faults.
-Each row gives the file, line, old text, new text and the tests that must catch
-the fault, top-level tests first. ``make mutants`` applies each row to a copy of
-the design under ``build/mutants`` and runs the tests in order until one fails.
-The copy builds its own testbench, and every top-level test of a row runs on
-that one binary before a unit testbench is built. The product RTL is never
-changed.
+Each row gives the file, line, old text, new text and the one test that catches
+the fault. ``make mutants`` applies each row to a copy of the design under
+``build/mutants``, builds the testbench of that test in the copy and runs it.
+The product RTL is never changed.
+
+The copies are built with ``-fno-inline -fno-dfg --output-groups 0``, so every
+module keeps its own C++ files and no temporaries are numbered across modules.
+An unchanged copy of each testbench is built first and fills a ccache shared by
+all copies, and a faulted copy then recompiles only the files of its faulted
+module. The runner prints the hit rate at the end.
 
 A mutant counts as killed only when a test reports ``TEST FAILED`` (including
 the testbench's cycle watchdog) or an assertion fails. A build error, a crash
 or the wall-clock limit is never a kill. A row whose tests do not pass on the
 product is not run and fails, and so does a row whose line can no longer be
-found or that no longer builds. Such a row is then removed from the table,
-which is the only way a row leaves it.
+found at its line or that no longer builds. A row whose line has moved is
+re-pointed, and one that does not build or whose line is gone is removed from
+the table, which is the only way a row leaves it.
+
+After the RTL changes, re-point the table with the command below. It moves every
+row whose old text now stands on exactly one line of its file, and lists each
+row whose text is gone or stands on several lines, with the line that the diff
+since the table's last commit leads to. It changes no other field.
+
+.. code-block:: console
+
+   python3 dv/mutants/draw.py --repoint
 
 A surviving row that ``dv/tests/known_failures.txt`` lists is reported as
 ``KNOWN`` with its reason and is not counted as a failure.
@@ -206,7 +219,13 @@ one that names a valid, ready, state, enable, idle or similar signal, alone or
 as part of a name). The fault of each line is the first operator of its fixed
 list that matches the code of the line, and its tests are the two top-level
 tests and the unit test that the script names for its unit. The table is committed
-before its new rows are run.
+before its new rows are run. The search for the killing test runs outside CI,
+after ``make test``: it tries the tests of each named row in order, and
+``--write`` replaces the list with the first test that kills the row.
+
+.. code-block:: console
+
+   make mutant-search ROWS="M47 M48"
 
 Rows M01 to M30 come from an earlier draw whose pool still held reset tests and
 reset values. Thirteen of them (M02, M05, M07 to M10, M16, M24 to M29) fault a
@@ -268,7 +287,7 @@ classes are those of the draw.
    * - M38
      - ``cmd_queue``
      - control
-     - Survives. The scrub watch stays armed after the write-back is enqueued, and the next scrub read re-arms it before it is read
+     - Killed by ``unit_cmd_queue``, which sends a second write-back after the one of its scrub read
    * - M39
      - ``axi_host``
      - control
@@ -300,7 +319,7 @@ classes are those of the draw.
    * - M46
      - ``scheduler``
      - data
-     - Survives, because the fault is equivalent: at ``serve_limit`` equal to 2 both forms load 0, and the comparison differs at no other value. Waived by reading
+     - Proved equivalent with eqy
 
 Equivalent mutants
 ------------------
@@ -312,7 +331,8 @@ runs any test. A proof counts as a pass. A failed or undecided proof falls
 through to the tests.
 
 Each configuration reads ``lmc_top`` and turns every unit that the argument
-does not need into a black box. The outputs of a black box are free and equal
+does not need into a black box, or reads the faulted module alone when the
+fault cannot reach beyond it. The outputs of a black box are free and equal
 on both sides, so the kept units see a wider environment than the real one and
 a proof holds in the real design too. The flops on which the argument rests,
 and the wires between them, are left out of matching, so that one partition
@@ -341,6 +361,13 @@ same on both sides, and ``sby`` proves the others.
        (``clk2fflogic``), so the proof holds for any ratio and phase of
        ``clk`` and ``pclk``. Induction cannot find the invariant, so the
        ``sby`` strategy runs PDR
+   * - M46
+     - Scheduler refresh issue alone, every input free
+     - At ``serve_limit`` equal to 2 both forms of the comparison load
+       2 - 2 = 0 into the polite refresh spacing counter, and they differ at no
+       other value. The module is merged into one partition, which ``sat``
+       proves in one to two minutes. Split at every matched net it gives about 950
+       one-bit partitions, whose solver runs take close to half an hour
 
 Waivers
 -------

@@ -6,8 +6,9 @@ The architecture was reviewed before design work by working concrete cases
 through it. Every finding below was shown with a failing case and was fixed in
 the architecture before the RTL was written. The R rows and the two notes come
 from the review of the plan, the S rows from a second review of the revised
-plan, and rows R13 onward from a review of the revision that followed the
-first synthesis. The last column names the test or run that covers each case. Top-level
+plan, rows R13 to R17 from a review of the revision that followed the
+first synthesis, and rows R18 to R22 from a review of the revision that
+followed the full-size synthesis. The last column names the test or run that covers each case. Top-level
 tests are named as in the test list, unit tests by their unit.
 
 .. list-table::
@@ -178,6 +179,53 @@ tests are named as in the test list, unit tests by their unit.
      - ``perf_read_latency`` (from power-down, every full-rate
        configuration), scheduler unit test (idle phases in four
        organizations)
+   * - R18
+     - A hold applied after the pick. In the merged rank a forced refresh of
+       one bank blocks its activates while a high-QoS read to that bank,
+       queued after the refresh snapshot, wins the row pick every cycle and is
+       dropped at the final enable, so the snapshot requests never get their
+       ACT and the refresh debt passes 8.
+     - Hang, refresh debt
+     - Holds narrower than a port are ANDed into the registered stage-1
+       candidacy, and the final enable keeps only holds that stop a whole
+       port or the channel.
+     - ``sched_forced_refresh_late_qos``, stack-model debt check in every
+       test
+   * - R19
+     - A bank's idle close and an idle fast-path read to that bank are granted
+       in one cycle, so a PRE and a RD reach one bank together. A refresh
+       precharge can meet the fast path the same way.
+     - Illegal command
+     - No idle close and no refresh precharge go to the bank of a valid
+       fast-path read, by one compare of registered bank indices.
+     - ``sched_idle_close_fast_path``, scheduler unit test
+   * - R20
+     - The precharge veto and the column hold are read through the grant. The
+       oldest row candidate is vetoed by a hit stream to its bank, port 0
+       grants it every cycle and drops it, and activates for other banks
+       never issue.
+     - Throughput loss, starvation
+     - The veto and the hold are ANDed into stage-1 candidacy. Only the
+       auto-precharge choice is read through the grant.
+     - ``sched_hot_row_merged``, scheduler unit test
+   * - R21
+     - PDX taken from a flop adds a cycle, which puts an idle read with eight
+       independent layers 12 to 13 cycles beyond RL.
+     - Target missed
+     - PDX loads the port-0 command register from the AXI address valids and
+       the power-down flag, with its reason in the constraint file.
+     - ``perf_read_latency`` (from power-down, every full-rate
+       configuration)
+   * - R22
+     - Misses to one bank wait behind a hit stream until the oldest is past
+       the cap, then are served one per tRC, so the last waits about the age
+       cap plus 78 cycles for every value of the cap.
+     - Target missed
+     - ``HIT_LIMIT`` bounds the hits and high-QoS column commands a bank
+       serves while an older request needs another row. The defaults of
+       ``AGE_CAP`` and ``HIT_LIMIT`` are derived in the specification.
+     - ``sched_hot_row_bank_misses``, ``sparing_live``,
+       ``refresh_all_bank_mode``
    * - N1
      - Host writes that keep hitting a column whose copy is in flight restart
        its copy without end.

@@ -525,6 +525,12 @@ lanes 0 and 1 are used and lanes 2 and 3 have valid low. A beat holds two
 64-bit words with eight check bits each: data bits 63:0 and check bits 7:0 form
 the lower word, data bits 127:64 and check bits 15:8 the upper word.
 
+The read lanes are the only PHY inputs that are not registered at the
+boundary. The controller decodes them at the pins, and the last beat of a burst
+reaches the R register in its own cycle, because the idle read latency in
+`Performance targets`_ has no cycle to spare for a pin register. Every other
+PHY input is registered first (see `Initialization, training and rate change`_).
+
 .. list-table::
    :header-rows: 1
    :widths: 22 6 8 64
@@ -584,6 +590,12 @@ Initialization, training and rate change
 
 Every signal below is a level unless the table says pulse. A pulse is high for
 exactly one cycle.
+
+The controller registers every input below in the cycle it arrives and acts
+on the registered copy, so each response to a PHY input comes one cycle later
+than the input's own rising or falling edge would allow. The cycle counts in
+`Initialization and training`_ and `Timing-set and rate switch`_ include that
+register.
 
 .. list-table::
    :header-rows: 1
@@ -1141,6 +1153,10 @@ host that keeps the queue full cannot hold it off. Because forcing starts
 three intervals before the limit, that service still leaves the debt at 8 or
 below.
 
+While a timing-set switch holds the channel quiesced, a refresh is forced
+from a debt of 1 (see `Drain, refresh and SRE`_). Under any quiesce a forced
+refresh serves no request first, because the quiesce holds them.
+
 While the channel is in self-refresh the stack refreshes itself, so every
 timer stops from the SRE cycle to the SRX cycle and every debt is held
 unchanged. A layer whose refresh was forced at SRE gets that refresh before
@@ -1173,10 +1189,103 @@ held for ``SR_IDLE.SR_IDLE`` cycles, or by the sequencer during a switch. The
 controller leaves power-down and precharges every bank first. A software or
 idle entry also waits until no refresh is forced, so the refresh that a forced
 layer is owed is issued before SRE rather than after SRX. It leaves
-self-refresh when ``CTRL.SR_REQ`` is cleared (software entry), at most one
-cycle after ``axi_arvalid`` or ``axi_awvalid`` is seen high or tCKESR after
+self-refresh when ``CTRL.SR_REQ`` is cleared (software entry), at most two
+cycles after ``axi_arvalid`` or ``axi_awvalid`` is seen high or tCKESR after
 SRE if that is later (idle entry), or when the sequencer is done. While in self-refresh the AXI port keeps accepting
 requests until the queues fill.
+
+When the stack is in power-down and ``axi_arvalid`` or ``axi_awvalid`` is
+high, the scheduler loads PDX into row port 0 in that cycle, so PDX is issued
+in the next cycle, provided tCKE after PDE has passed and PDX is not already
+in the issue register. Nothing else is issued in that cycle.
+
+Scheduling
+==========
+
+The scheduler works in two registered stages. In cycle ``k-2`` it decides for
+every queued request whether it is a row or column candidate, together with
+its priority class and the bank policy below. In cycle ``k-1`` it picks from
+those candidates and loads the command that is issued in cycle ``k``. A
+candidate is dropped in cycle ``k-1`` when the command issued in cycle ``k-1``
+rules it out, so stale candidacy never issues an illegal command.
+
+A host request whose AXI handshake completes in cycle ``h`` is in the
+address-map output register in cycle ``h+2`` and in its queue from cycle
+``h+3``, where stage 1 first sees it. Its first row command therefore issues in
+cycle ``h+5`` at the earliest, whatever the DRAM timing allows. A read to an
+open row that arrives while both queues are empty and stage 1 holds no
+candidate is offered to stage 2 straight from the address-map output register
+(the idle fast path), so its RD can issue in cycle ``h+3``, or in the first
+later cycle that the DRAM timing and its layer's slot allow.
+
+Priority
+--------
+
+Requests are ranked in four classes, highest first: past the age cap with high
+QoS, past the age cap, high QoS, and the rest. A request that is in the
+snapshot of a forced refresh and would pass the age cap before the refresh
+ends counts as past the cap. Within a class the oldest request of each queue
+wins, and a write-queue request (a write, or a fill read) wins over a read
+only when its class is higher. Row port 0 and row port 1 each pick the same
+way among their own row candidates. With ``SCHED.IN_ORDER`` set, only the
+oldest request of each queue in the current direction may issue, and the
+write queue's oldest is taken only when the write queue holds a request of a
+higher class than the read queue.
+
+Bank policy
+-----------
+
+The scheduler decides, for each bank, whether its open row keeps serving hits
+or is closed for a waiting request to another row. It compares the highest
+class among the requests of the current direction that hit the open row with
+the highest class among those that need another row. While a hit ranks at
+least as high, the bank serves its hits and no request precharges it. Once a
+request for another row ranks higher, hits to the bank lose candidacy and the
+precharge goes ahead.
+
+``HIT_LIMIT`` bounds how long hits can keep a bank. The scheduler counts the
+column commands issued to a bank while a request of the current direction
+waits for that bank with another row. The count clears when the bank is
+precharged or when no such request waits. Once it reaches ``HIT_LIMIT``, hits
+to the bank lose candidacy and no longer hold off the precharge, until the
+bank is precharged. ``HIT_LIMIT`` of zero means no limit. The limit is exact
+except where two column commands to one bank may issue in consecutive cycles
+(the merged organization with tCCD_L of one cycle), where one more column
+command can issue. In-order scheduling ignores the bank policy and the limit.
+
+A column command carries auto-precharge when no other queued request hits its
+row and some queued request needs its bank for another row, in either
+direction, or on every command when ``PAGE_IDLE`` is zero. An open row that no
+queued request hits is closed once ``PAGE_IDLE`` cycles have passed since its
+last ACT or column command.
+
+The bank policy, the auto-precharge choice and the idle close are decided in
+cycle ``k-2`` from the queue as it stands then, so they can be one cycle out
+of date. A request issued or enqueued in cycle ``k-1`` still counts, or does
+not yet count, for the command picked in cycle ``k-1``. That can leave a row
+open for one more command or close it one command early, and it never makes a
+command illegal.
+
+An idle read offered straight from the address-map output register has not
+been seen by stage 1. While it is offered, the scheduler issues no idle close
+and no refresh precharge to its bank.
+
+Read and write direction
+------------------------
+
+The scheduler enters write mode when the write-queue occupancy reaches
+``WR_HIGH_MARK`` or when no read is ready and a write is, and leaves it at
+``WR_LOW_MARK`` or when no write is ready. It also changes direction once
+``SWITCH_AFTER`` column commands have issued in the current direction after a
+request of the other direction passed the age cap. Cycles without a column
+command do not count. It then keeps the new direction until every request
+that was past the cap at the switch has had its column command.
+
+A request that cannot issue because of a refresh neither turns nor holds the
+direction. That is a request to a bank that a forced refresh is closing, or to
+a bank that was refreshed less than tRFCpb (all-bank mode tRFCab) cycles ago.
+It does not count as ready or as past the cap for the rules above, and the
+scheduler does not wait for it before it changes direction again.
 
 Registers
 =========
@@ -1213,8 +1322,8 @@ side effect. Every register belongs to one commit class.
    * - Group
      - Safe point
    * - Scheduler, page, refresh, power, scrub (``SCHED``, ``AGE_CAP``,
-       ``PAGE``, ``REFRESH``, ``POWER``, ``SR_IDLE``, ``SCRUB``,
-       ``SCRUB_INTERVAL``)
+       ``PAGE``, ``HIT_LIMIT``, ``REFRESH``, ``POWER``, ``SR_IDLE``,
+       ``SCRUB``, ``SCRUB_INTERVAL``)
      - The next cycle boundary
    * - Inactive timing set and its mode-register table
      - At once
@@ -1300,8 +1409,8 @@ An access returns ``PSLVERR`` and has no effect in these cases:
      - ``MAP_*``
      - shadow
      - Address map
-   * - 0x080, 0x084, 0x088
-     - ``SCHED``, ``AGE_CAP``, ``PAGE``
+   * - 0x080 to 0x08C
+     - ``SCHED``, ``AGE_CAP``, ``PAGE``, ``HIT_LIMIT``
      - shadow
      - Scheduler and page policy
    * - 0x0A0, 0x0A4, 0x0A8
@@ -1642,7 +1751,8 @@ Scheduler, refresh, power and scrub
      - ``SWITCH_AFTER``
      - 4
      - Column commands still allowed in the current direction once an entry
-       of the other direction is past the age cap or due for a forced refresh
+       of the other direction is past the age cap (see `Read and write
+       direction`_)
    * -
      -
      - 31:28
@@ -1653,9 +1763,9 @@ Scheduler, refresh, power and scrub
      - ``AGE_CAP``
      - 11:0
      - ``AGE_CAP``
-     - 256
-     - Cycles after enqueue at which an entry is past the cap and goes first.
-       Zero disables the cap
+     - 328
+     - Age in cycles at which an entry is past the cap and goes first (see
+       `Request age`_). Zero disables the cap
    * - 0x088
      - ``PAGE``
      - 7:0
@@ -1663,6 +1773,13 @@ Scheduler, refresh, power and scrub
      - 16
      - Cycles an open row with no queued hit stays open. Zero gives a closed
        page (auto-precharge on every column command)
+   * - 0x08C
+     - ``HIT_LIMIT``
+     - 5:0
+     - ``HIT_LIMIT``
+     - 2
+     - Row hits and high-QoS column commands a bank may serve while an older
+       request waits for that bank with another row. Zero disables the limit
    * - 0x0A0
      - ``REFRESH``
      - 0
@@ -1718,16 +1835,142 @@ Scheduler, refresh, power and scrub
      - 0
      - Timing set used after the next commit
 
-The scheduler enters write mode when the write-queue occupancy reaches
-``WR_HIGH_MARK`` or when no read is ready and a write is, and leaves it at
-``WR_LOW_MARK`` or when no write is ready. It also changes direction
-``SWITCH_AFTER`` column commands after an entry of the other direction passes
-the age cap or becomes due for a forced refresh (it is in the refresh's
-snapshot and would pass the age cap before the refresh ends). It then keeps
-the new direction until every such entry has had its column command. The
-patrol scrub walks the block
+The patrol scrub walks the block
 addresses from 0 to ``2^CAPACITY_LOG2 - 1`` and wraps, issuing one read every
 ``INTERVAL`` cycles.
+
+Request age
+~~~~~~~~~~~
+
+The age of a host request counts from its AXI handshake, not from its entry
+into the queue. A request that is held in the host port or in the request
+pipeline while its queue is full therefore ages as it waits.
+
+* A read access counts from the AR handshake of its burst.
+* A write access counts from the later of its burst's AW handshake and the
+  handshake of the W beat that completes the access. Time in which the host
+  withholds W data is not counted.
+* Scrub and copy requests count from the cycle they enter their queue.
+
+In the cycle a host request enters its queue its age is the number of cycles
+since its handshake cycle, saturating at 4095, and the age then rises by one
+every cycle. A host request whose age on entry is already at or above
+``AGE_CAP`` is past the cap from its first cycle in the queue.
+
+Default age cap and hit limit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reset values of ``AGE_CAP`` and ``HIT_LIMIT`` are derived from the queue
+depth and the set 0 defaults so that no request waits longer than
+``AGE_CAP`` + 64 cycles under random traffic, in every organization.
+
+The age cap alone cannot give that bound. Requests that miss in one bank while
+another request streams hits to its open row are all held until they pass the
+cap, and they are then served one per tRC. ``HIT_LIMIT`` stops that pile-up.
+Once a request waits for a bank with another row, the bank serves at most
+``HIT_LIMIT`` more row hits and high-QoS column commands before that request's
+precharge. The limit is the number of column commands to one bank that fit in
+one tRC, so the hits let through cost a waiting miss no more than one more row
+cycle. With the limit in place, a request is served within the time the
+requests ahead of it take at the channel's service rate, and ``AGE_CAP`` is
+set so that this time is at most ``AGE_CAP`` + 64.
+
+The service rate under random traffic is one access per cycle in the
+independent organization, where the column slot is the bottleneck, and one
+access per tFAW / 4 cycles in the merged organization, where every activate
+goes to one rank and tFAW allows four per window. The requests ahead of a
+request are the 63 older entries of its own queue and one batch of the other
+direction between the write watermarks (``WR_HIGH_MARK`` - ``WR_LOW_MARK`` =
+32), with a turnaround on each side of the batch. One all-bank refresh, a
+precharge of every bank and tRFCab, may fall in the wait. The request then
+lets through its bank's hits, closes the open row (WL + D + tWR after a write,
+the longer case), and activates its own row. The request path from the AXI
+handshake to the queue takes 3 cycles, and the scheduler's two stages and the
+issue register take 3 more.
+
+The requests that the age cap catches (a saturating stream of the other
+direction, a high-QoS stream to other banks) wait after the cap only for the
+forced switch after ``SWITCH_AFTER`` column commands, the turnaround, the
+close of the open row, tFAW and tRCD. A refresh does not add to that, because
+a forced refresh first serves the requests that would pass the cap before it
+ends. That residual must fit in 64 cycles.
+
+In the table, D is the burst span and C is the spacing of column commands to
+one bank (4 L / B cycles for an independent layer, tCCD_L for the merged
+rank). The turnaround is the longer of a write after a read (RL - WL + D + 1)
+and a read after a write (WL + D + tWTR_L).
+
+.. list-table:: Wait budget at the set 0 defaults, in cycles
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Term
+     - 4 independent
+     - 8 independent
+     - 4 merged
+     - 8 merged
+   * - Burst span D, column spacing C
+     - 3, 4
+     - 7, 8
+     - 0, 2
+     - 0, 2
+   * - Hit limit, tRC / C rounded down
+     - 4
+     - 2
+     - 8
+     - 8
+   * - Request path and scheduler pipeline
+     - 6
+     - 6
+     - 6
+     - 6
+   * - 95 requests ahead at the service rate
+     - 95
+     - 95
+     - 238
+     - 238
+   * - Two turnarounds, 2 (WL + D + tWTR_L)
+     - 24
+     - 32
+     - 18
+     - 18
+   * - All-bank refresh, tRP + tRFCab
+     - 92
+     - 92
+     - 92
+     - 92
+   * - Hits let through, hit limit x C
+     - 16
+     - 16
+     - 16
+     - 16
+   * - Own row, WL + D + tWR + tRP + tRCD, and the wait for the layer's slot
+     - 24
+     - 29
+     - 21
+     - 22
+   * - Longest wait
+     - 257
+     - 270
+     - 391
+     - 392
+   * - Smallest age cap, longest wait - 64
+     - 193
+     - 206
+     - 327
+     - 328
+   * - Wait after the cap: 3 + ``SWITCH_AFTER`` + turnaround + WL + D + tWR
+       + tFAW + tRCD + slot
+     - 48
+     - 57
+     - 42
+     - 43
+
+One reset value serves all four organizations, so ``AGE_CAP`` resets to the
+largest of the smallest age caps (328) and ``HIT_LIMIT`` to the smallest hit
+limit (2). For one organization you can raise ``HIT_LIMIT`` and lower
+``AGE_CAP`` to the values in its column and keep the bound. The wait after the
+cap stays within 64 cycles in every organization.
 
 Timing sets and mode-register tables
 ------------------------------------
@@ -2263,7 +2506,9 @@ write-back takes its place. This follows from five properties of the design:
    includes host writes, both halves of a mirror write, and copy writes. At
    most one request enters the queue per cycle, so no write is missed. The
    write-back is dropped when the address is marked, or when its own DRAM
-   address differs from the one the read used.
+   address differs from the one the read used. The queue forgets the address
+   once the write-back has entered, so a write-back with no scrub read in
+   flight is dropped as well.
 #. An address-map commit waits until the scrubber has no line in flight. A
    swap of a sparing entry between the read and the write-back sends the
    write-back to the spare row, so its address differs and it is dropped. A
@@ -2327,6 +2572,27 @@ is a directed test.
 
 What the models cover, their sizes and their counterexamples are listed in
 the guide "Ordering models" that comes with them.
+
+Queue entries
+-------------
+
+The age of a request counts from its AXI handshake. Every request reaches the
+queues with ``waited``, the number of cycles it has spent since its AXI
+handshake, saturating at 4095. Scrub and copy requests arrive with zero. The
+age counter of the entry starts at ``AGE_CAP - min(waited, AGE_CAP)`` and
+falls by one every cycle, and the entry is past the cap once the counter is
+zero. An entry enqueued in cycle ``k`` is therefore past the cap from cycle
+``k + 1 + AGE_CAP - min(waited, AGE_CAP)``, and a request that has already
+waited ``AGE_CAP`` cycles is past the cap as soon as it is queued.
+
+A read served by forwarding pins its write entry from the cycle after the read
+is enqueued until the cycle after the forward has read the line. A pinned
+entry that has issued its WR keeps its place in the write queue (and in
+``WR_OCC``) until the pin ends. An issue never changes a pin.
+
+A write that waits for an older read of its line stops waiting in the second
+cycle after the read's RD command. If the RD is issued in cycle ``i``, the WR
+of the write is issued in cycle ``i + 5`` at the earliest.
 
 Errors
 ======
@@ -2464,20 +2730,23 @@ progress.
 #. The scheduler stops issuing activates. Column commands already issued
    complete, and queued requests stay queued.
 #. The controller leaves power-down if it is in it, and every bank is
-   precharged.
-#. SRE is presented.
+   precharged. Refreshes owed by any layer are forced and issued meanwhile.
+#. SRE is presented and then issued, in the order given in `Drain, refresh
+   and SRE`_.
 #. If the two sets differ in ``HALF_RATE``, the controller sets
    ``phy_rate_half`` to the new rate and raises ``phy_rate_req`` in the cycle
    after SRE. The PHY raises ``phy_rate_ack`` once it runs at the new rate.
-   The controller lowers ``phy_rate_req`` in the cycle after it first sees the
-   acknowledge, and the PHY then lowers ``phy_rate_ack``. ``phy_rate_half``
-   changes only in the cycle ``phy_rate_req`` rises.
+   The acknowledge is registered at the controller boundary, so
+   ``phy_rate_req`` falls in the second cycle after ``phy_rate_ack`` rises,
+   and the PHY then lowers ``phy_rate_ack``. ``phy_rate_half`` changes only in
+   the cycle ``phy_rate_req`` rises, and ``phy_rate_req`` rises only while
+   ``phy_rate_ack`` has been low for at least one cycle.
 #. The new set becomes active in a single cycle, at most 2 cycles after
    ``phy_rate_ack`` is first high, or after SRE when the rate does not change.
    Every other field of the same commit changes in the same cycle, which is
    frame cycle 0 of a new frame (``phy_frame_start`` high).
-#. SRX is presented once tCKESR has passed since SRE and ``phy_rate_ack`` is
-   low.
+#. SRX is presented once tCKESR has passed since SRE and ``phy_rate_ack`` has
+   been low for 2 cycles.
 #. After tXS, and once every layer whose refresh was forced at SRE has had
    that refresh, the controller writes every enabled entry of the new set's
    mode-register table, in index order and tMRD apart.
@@ -2485,12 +2754,56 @@ progress.
    ``INT_STATUS.COMMIT_DONE`` is set.
 
 Because every timing rule uses the set active when its later command is
-presented, tCKESR, tXS and tMRD above are those of the new set. The
+presented, tCKESR, tXS and tMRD above are those of the new set. Every SRE
+starts a residency of the longer tCKESR of the two sets, because the active set
+can change before SRX. The
 refresh debt is held through the self-refresh, and a refresh that was forced at
-SRE comes first after tXS. Refresh debt and writes above the watermark do not
-delay the switch. The overhead beyond tCKESR and tXS has the budget given in
+SRE comes first after tXS. Writes above the watermark do not delay the switch.
+The overhead beyond tCKESR and tXS has the budget given in
 `Performance targets`_, and time the PHY spends in the rate change beyond
 tCKESR counts against it.
+
+Drain, refresh and SRE
+~~~~~~~~~~~~~~~~~~~~~~
+
+The quiesce, the drain of the banks, the forced refreshes and SRE wait for
+each other only as the table says. Anything not listed does not hold a step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Step
+     - Waits for
+     - Does not wait for
+   * - Quiesce raised
+     - The commit, ``CTRL.SR_REQ`` clear, no training
+     - Refresh debt, queue occupancy
+   * - Precharge of every bank
+     - Column commands already issued, tRAS, tWR and tRTP
+     - Queued requests
+   * - Forced refresh started
+     - Its bank precharged, and no SRE presented
+     - Idle banks elsewhere, requests queued for its bank
+   * - SRE presented
+     - 3 cycles of quiesce, power-down left, and a cycle in which no layer
+       has a refresh forced
+     - Idle banks, the end of a tRFC
+   * - SRE issued
+     - Every bank precharged, every burst ended, every tRFC passed
+     - Queued requests, refresh debt
+
+SRE is therefore presented in the fourth cycle after the quiesce rises when no
+refresh is forced and the stack is not in power-down. From the cycle SRE is
+presented until SRX no refresh starts, so the refreshes already running are
+the last ones before self-refresh.
+
+SRE must not wait for every bank to be idle. Forced refreshes keep starting
+until SRE is presented, and at the quarter refresh interval of the default set
+a layer is forced every 20 cycles while each refresh holds its bank for
+tRFCpb (44 cycles), so some bank is always refreshing. Owed refreshes are
+paid before SRE because the refresh timers run again from SRX, and tXS (90
+cycles) spans four and a half quarter intervals.
 
 Live row sparing
 ----------------
@@ -2550,8 +2863,10 @@ tables, and then ``INIT.START``. The controller then runs this sequence with
 #. ``phy_train_req`` rises tMRD after the last MRW. The PHY raises
    ``phy_train_ack`` while it trains and pulses ``phy_train_done`` when it has
    finished, lowering ``phy_train_ack`` no later than that cycle. The
-   controller lowers ``phy_train_req`` in the next cycle and presents no
-   command while it is high.
+   controller lowers ``phy_train_req`` in the second cycle after
+   ``phy_train_done`` and presents no command while it is high. The PHY must
+   not take the request, still high in the cycle after ``phy_train_done``, as
+   a new one.
 #. REFAB goes to every layer at once (``phy_row_all_layers`` high) after
    ``phy_train_done``. The refresh timers start from it.
 #. In the cycle after the REFAB, ``STATUS.INIT_DONE`` and
@@ -2565,17 +2880,17 @@ controller stops issuing activates, lets issued column commands complete,
 leaves power-down or self-refresh, precharges every bank and refreshes until
 every layer's debt is 0 or below. It then raises ``phy_retrain_ack`` and sets
 ``STATUS.TRAINING``, and presents no command while the acknowledge is high. In
-the cycle after ``phy_retrain_done`` it lowers ``phy_retrain_ack``, resumes
-and sets ``INT_STATUS.RETRAIN_DONE``. The refresh timers keep running, so the
+the second cycle after ``phy_retrain_done`` it lowers ``phy_retrain_ack``,
+resumes and sets ``INT_STATUS.RETRAIN_DONE``. The refresh timers keep running, so the
 PHY must finish within 8 refresh intervals to keep the debt within its limit.
 A request that arrives during a switch is served after it.
 
 Performance targets
 ===================
 
-The tests measure these figures. The wait of a request is counted from its AR
-handshake (read) or the handshake of its last W beat (write) to its column
-command at the PHY, or to the first R beat for a forwarded read.
+The tests measure these figures. The wait of a request is counted from the
+cycle in which its age starts (see `Request age`_) to its column command at the
+PHY, or to the first R beat for a forwarded read.
 
 .. list-table::
    :header-rows: 1

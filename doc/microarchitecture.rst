@@ -63,13 +63,59 @@ behind a column command and never reach the PHY.
 
 The scheduler has two registered stages. Stage 1 decides in cycle ``k-2``
 which entries are row and column candidates and registers that decision with
-each entry's priority class. Stage 2 picks in cycle ``k-1`` from the stage-1
-register and loads the issue register, so the command is issued in cycle
-``k``. Stage 2 drops every candidate that the command in the issue register
-rules out, over every scope in which that command starts a rule: its bank, its
-layer for ACT and REFPB and for an independent column command, its bank group
-and any read after a write in the merged rank, and the whole channel for PDE,
-SRE and MRW.
+each entry's priority class and the fields that the command needs. Stage 2
+picks in cycle ``k-1`` from the stage-1 register and loads the issue register,
+so the command is issued in cycle ``k``. Stage 2 drops every candidate that
+the command in the issue register rules out, over every scope in which that
+command starts a rule: its bank, its layer for ACT and REFPB and for an
+independent column command, its bank group and any read after a write in the
+merged rank, and the whole channel for PDE, SRE and MRW.
+
+Stage 2 contains only these steps, in this order:
+
+#. The mask of each registered candidate against the issue register and the
+   entry just issued, as compares of registered fields (``lmc_sched_mask``).
+#. The oldest-first pick. Each of the four classes gets its own age-matrix
+   pick over its own candidates, side by side, and the highest class that has
+   a candidate is taken afterwards (``lmc_sched_pick``).
+#. The choice between the read and the write queue, and between the row ports
+   and the column slot, with refresh, idle and maintenance commands
+   (``lmc_sched_rows``).
+#. An AND-OR of the one-hot grant with the registered fields of the entry
+   (bank index, row, column, fill, ACT or PRE, auto-precharge).
+#. A final enable from holds that stop a whole port or the channel: quiesce, a
+   maintenance command waiting, and a channel-wide command on port 0.
+
+Nothing in stage 2 compares the picked entry with other entries. Every policy
+that removes an entry from candidacy is decided in stage 1
+(``lmc_sched_policy``) from per-bank sums over both queues: the highest class
+of the hits and of the conflicting requests of the current direction, whether
+two requests hit the open row, whether any request conflicts with it, and the
+hit-streak count. The column hold, the precharge veto, the hit-streak limit
+and the forced-refresh close are ANDed into the per-bank readiness before each
+entry looks up its bank, and the snapshot rule into the entry's candidate bit,
+so a held entry is never picked and the next candidate gets the port in the
+same cycle. The auto-precharge choice
+is registered per entry and read through the grant.
+
+Because the column hold and the precharge veto come from one comparison per
+bank, a bank never has a column candidate and a precharge candidate of the
+same view. A forced refresh closes only banks that stage 1 has already
+removed from column candidacy, a polite refresh only banks with nothing
+queued, and an idle close only banks that had no hit in the previous view. The
+row ports therefore never need to be checked against the column command, and
+the checker asserts that they never meet (``a_row_col_apart0``,
+``a_row_col_apart1``). The forced-refresh closing phase is registered with the
+refresh request it belongs to, so stage 1 and stage 2 act on the same
+decision. The idle fast path bypasses stage 1, so stage 2 drops an idle or
+refresh precharge to the bank of a valid fast-path read by one compare of bank
+indices.
+
+Every signal that stage 2 or the final enable reads from another unit is a
+flop output in that unit, except the power-down exit. PDX is loaded into row
+port 0 from ``host_sched_wake`` (the AXI address valids) and
+``pwr_sched_powerdown`` (the power-down state), because a registered wake
+would add a cycle to the idle read latency.
 
 The readiness vectors of the bank engine (``bank_sched_*_ok``) and the slot
 engine (``slot_sched_rd_ok``, ``slot_sched_wr_ok``) look one cycle ahead. The

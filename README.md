@@ -40,9 +40,11 @@ targets ASAP7 at 333 MHz.
 - One request pipeline with a per-bit address map and a 32-entry row-sparing
   table, shared by host, scrub and copy requests.
 - First-ready first-come-first-served scheduling in two registered stages
-  from look-ahead bank and slot readiness, with an age cap, QoS classes, read
-  and write drain watermarks and an idle fast path for a read into an empty
-  channel.
+  from look-ahead bank and slot readiness. Stage 1 decides the bank policy
+  and every hold per entry, and stage 2 only masks, picks and multiplexes.
+  An age cap counted from the AXI handshake, a hit-streak limit per bank, QoS
+  classes, read and write drain watermarks and an idle fast path for a read
+  into an empty channel.
 - Independent (one rank per layer) and merged (one rank across all layers)
   organizations for 2, 4 or 8 layers, at full rate (four beats a cycle) and
   at the half-rate point (two beats a cycle), chosen at boot. The layers share
@@ -74,10 +76,7 @@ the Debian packages it needs, runs every check and prints a closing
 bash .ci/run
 ```
 
-It calls these targets, which you can also run alone. Lint and elaboration run
-beside the testbench builds, each unit testbench is built in the slot that then
-runs it, and the top-level tests start once their shared binary exists.
-Compiled objects are shared through ccache.
+It calls these targets, which you can also run alone:
 
 | Target | What it runs |
 |---|---|
@@ -85,8 +84,56 @@ Compiled objects are shared through ccache.
 | `make test` | unit testbenches of the scheduler, queue, slot engine, sequencer and the other units that have one, and the top-level tests of `dv/tests/list.txt` |
 | `make elab` | Yosys elaboration of the whole design, rejecting latches, loops and bad drivers |
 | `make coverage` | separate coverage builds of every testbench, line and branch figures of `rtl/` and the test plan's cover points |
-| `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv` against their tests |
+| `make mutants` | each deliberate test bug of `dv/mutants/table.tsv` against the one test that must catch it |
 | `make formal` | the SymbiYosys proofs, bounded checks and cover runs of `formal/` |
+
+Each unit testbench is built in the slot that then runs it, and the top-level
+tests start once their shared binary exists. Compiled objects are shared
+through ccache. `JOBS` sets the number of checks that run at once, and
+`BUILD` the build folder (`build` by default).
+
+### Continuous integration
+
+`.ci/run` overlaps the stages and gives each its own share of the cores that
+`nproc` reports. Lint and elaboration (one job each), the tests (half of the
+cores), the coverage builds and runs (the rest) and the build of the unchanged
+testbenches for the mutants start together. The mutants need the test results,
+so they start when the tests end, and the proofs run beside them with a quarter
+of the cores. Every line of a stage carries its name in brackets, and each
+stage prints its start, its own time and its end as offsets from the start of
+the checks.
+
+The mutant copies are built with `-fno-inline -fno-dfg --output-groups 0`, so
+each module keeps its own C++ files and no temporaries are numbered across
+modules, and all copies share one ccache. After the
+unchanged testbench has filled the cache, a copy recompiles only the files of
+its faulted module. Each row runs only the test that it names. The search for
+that test runs outside CI when a row is added (`make mutant-search
+ROWS="M47"`), and `python3 dv/mutants/draw.py --repoint` moves rows whose
+line has moved after an RTL change. Both are described in
+[doc/coverage.rst](doc/coverage.rst).
+
+The table gives the job count of each stage on eight cores and its time in
+one run of `.ci/run` on a clean clone of the present design with an empty
+`HOME`. Beside that run the machine was synthesizing the full-size top and
+laying out two units (load average 15 to 20), so the times are upper bounds.
+The whole run took 2,082 s (about 35 minutes), against 3,943 s before the
+stages overlapped. A row that its test did not kill, or a test that failed,
+is counted in the closing line. That run ended with six failures: rows
+M03, M15, M23 and M24, which named a top-level test that does not kill them
+and now name their unit tests, and `switch_refresh_owed_drain`, counted in the
+test and the coverage stage, which is now a known failure. The four rows were
+run again alone against their new tests.
+
+| Stage | Jobs on 8 cores | Start | Time |
+|---|---|---|---|
+| lint | 1 | +0 s | 102 s |
+| elab | 1 | +0 s | 93 s |
+| test | 4 | +0 s | 965 s |
+| coverage | 3 | +0 s | 900 s |
+| unchanged mutant testbenches | 2 | +0 s | 1,418 s |
+| formal | 2 | +1,418 s | 420 s |
+| mutants | 6 | +1,418 s | 664 s |
 
 Tests whose names begin with `dual_` run on a second testbench, built as
 `build/dual/Vtb`, in which two controllers share one APB bus with a select
@@ -99,7 +146,7 @@ To run some checks only, name them after the group, for example
 today are listed in `dv/tests/known_failures.txt` with their reason. They run
 in every suite and are reported as `KNOWN`, not counted as passed or failed.
 
-Outside CI, `make model` runs the Murphi ordering models (Debian package
+Outside CI, `make model` runs the Murphi ordering and switch models (Debian package
 `rumur`), and `make synth`, `make pnr` and `make gls` are described under
 "Synthesis and layout".
 
@@ -110,53 +157,66 @@ Figures come from `make test`, printed by the top-level tests named below as
 
 | Target | Test | Measured | Requirement |
 |---|---|---|---|
-| Slot use, four independent layers, random 64-byte reads, 64 outstanding, refresh on | `perf_slot_use` | 90.3 % | at least 85 %, met |
-| Slot use, four merged layers, random 64-byte reads across the capacity | `perf_slot_use_merged4` | 38.7 % | reported, tFAW bounds it at 40 % |
+| Slot use, four independent layers, random 64-byte reads, 64 outstanding, refresh on | `perf_slot_use` | 89.6 % | at least 85 %, met |
+| Slot use, four merged layers, random 64-byte reads across the capacity | `perf_slot_use_merged4` | 37.6 % | reported, tFAW bounds it at 40 % |
 | Same, random reads within one open row of each bank | `perf_slot_use_merged4` | 100.0 % | reported |
 | Idle row-hit read latency beyond RL from power-down, full rate: independent 4 and 8, merged 4 and 8 layers | `perf_read_latency` | 8, 12, 5, 6 cycles | at most 12, met |
 | Same at half rate (reported only) | `perf_read_latency` | 12, 20, 7, 9 cycles | reported |
-| Worst read wait under a saturating write stream, age cap 128 | `sched_write_stream_age_cap` | 160 cycles | age cap + 64 = 192, met |
-| Worst wait of a request to the bank at the refresh pointer, age cap 64 | `sched_refresh_age_cap` | 78 cycles | age cap + 64 = 128, met |
-| Worst waits around all-bank refreshes, four independent and four merged layers | `refresh_all_bank_mode` | reads 202 and 284, writes 218 and 304 cycles | age cap + 64 = 192, missed |
+| Worst read wait under a saturating write stream, age cap 128 | `sched_write_stream_age_cap` | 157 cycles | age cap + 64 = 192, met |
+| Worst wait of a request to the bank at the refresh pointer, reset values | `sched_refresh_age_cap` | 81 cycles | `AGE_CAP` + 64 = 392, met |
+| Worst waits around all-bank refreshes, four independent and four merged layers, reset values | `refresh_all_bank_mode` | reads 231 and 414, writes 373 and 562 cycles | 392, missed with merged layers |
+| Worst wait with a hot row on one bank, merged random traffic, reset values | `sched_hot_row_merged` | 495 cycles, slot use 18.1 % | 392, missed |
+| Worst wait of a miss to a bank under a hot-row stream, four independent and four merged layers, reset values | `sched_hot_row_bank_misses` | 855 and 913 cycles | 392, missed |
+| Worst wait of a snapshot read of a forced refresh with later high-QoS reads, age cap 32 | `sched_forced_refresh_late_qos` | 162 cycles, row port 0 idle at most 8 cycles | age cap + 64 = 96, missed; 30, met |
 | Reads and writes outstanding together | `queue_outstanding_64_64` | 64 and 64 | 64 and 64, met |
-| Commands later than the timing rules allow, directed pairs in both organizations | `timing_exact_pairs` | 6 of 134 | none, missed |
-| Timing-set and rate switch under random traffic with 64 outstanding, set 0 to 1 and back, overhead beyond tCKESR + tXS | `switch_full_traffic` | 83 and 37 cycles | at most 300, met |
-| Same after core resets that cut a switch short | `reset_core_mid_switch` | 55 and 124 cycles | at most 300, met |
-| Timing-set switches committed with refresh owed and writes above the drain watermark, quarter refresh interval | `switch_refresh_owed` | the first switch never completes | at most 300, missed |
-| Longest wait of any request while a row is copied live, write queue full during the copy, age cap 256 | `sparing_live` | 427 cycles | age cap + 64 = 320, missed |
+| Commands later than the timing rules and the request pipeline allow, directed pairs in both organizations | `timing_exact_pairs` | 0 of 135 (3 idle closes early) | none, met (the early closes fail the test) |
+| Timing-set and rate switch under random traffic with 64 outstanding, set 0 to 1 and back, overhead beyond tCKESR + tXS | `switch_full_traffic` | 119 and 119 cycles | at most 300, met |
+| Same after core resets that cut a switch short | `reset_core_mid_switch` | 82 and 80 cycles | at most 300, met |
+| Timing-set switch to set 1 at full rate with longer core timings, and back | `switch_same_rate` | 121 and 121 cycles | at most 300, met |
+| Timing-set switches committed with refresh owed and writes above the drain watermark, quarter refresh interval | `switch_refresh_owed` | 125 to 136 cycles, then a refresh debt of 9 in the fifth switch | at most 300 and a debt of at most 8, missed |
+| Longest wait of any request while a row is copied live, write queue full during the copy, reset values | `sparing_live` | 860 cycles | `AGE_CAP` + 64 = 392, missed |
 | Copy reads of one column that a host writes every cycle during its copy | `sparing_restart_limit` | 0 reach the PHY, the copy completes | at most 5, met |
-| Sibling completions in 14 bins of 1,000 cycles while the other controller switches timing sets twice, commits a map and spares a row | `dual_sibling_throughput` | 4,418, equal to the quiet run in every bin | equal, met |
-| Switch overhead of the reconfigured controller in that run | `dual_sibling_throughput` | 31 and 55 cycles | at most 300, met |
+| Sibling completions in 14 bins of 1,000 cycles while the other controller switches timing sets twice, commits a map and spares a row | `dual_sibling_throughput` | 4,459, equal to the quiet run in every bin | equal, met |
+| Switch overhead of the reconfigured controller in that run | `dual_sibling_throughput` | 29 and 132 cycles | at most 300, met |
+
+The reset values are `AGE_CAP` 328 and `HIT_LIMIT` 2, derived in the
+specification. Every figure with a requirement fails its test when it is
+missed.
 
 The switch overhead is counted from the cycle after the `COMMIT.GO` write
 completes to the first ACT, RD or WR after SRX. The wait of a request is
 counted to the first column command of its direction to its line after its
-handshake, or to its first R beat when it is forwarded. With four merged
+handshake, or to its first R beat when it is forwarded. In `sparing_live` copy
+commands look the same at the PHY, so a read there ends at the last RD to its
+line that can still have supplied its first R beat, and a write is matched to
+the spare row only after the swap. With four merged
 layers every random read needs an ACT to the one rank, so tFAW (four
 activates in 10 cycles) bounds slot use at 40 %. The row-hit figure is limited
 only by the column command rate, so a lost cycle per column command would show
-there. Both merged figures were the same before and after the two-stage
-scheduler.
+there.
 
 ## Coverage and mutants
 
-`make coverage` measures 99.1 % of the design's lines (of 3,750) and 98.2 % of
-its branches (of 9,823) over the unit tests and the top-level suite, against a
-target of 90 % for each. Checkers and cover modules are excluded, each with
-its reason in `dv/coverage/exclusions.vlt`. Of the 59 cover points of the test
-plan, 57 are hit. `c_turn_write_read_tight` (a read beat exactly G_wr slots
-after a write beat) and `c_commit_timing_switch` (a timing-set switch that
-keeps the rate) are not. The points and the tests that hit them are listed in
+`make coverage` measures 99.1 % of the design's lines (of 3,915) and 98.2 %
+of its branches (of 10,257) over the unit tests and the top-level suite,
+against a target of 90 % for each. Checkers and cover modules are excluded,
+each with its reason in `dv/coverage/exclusions.vlt`. All 59 cover points of
+the test plan are hit. The points and the tests that hit them are listed in
 [doc/coverage.rst](doc/coverage.rst).
 
 The rows of `dv/mutants/table.tsv` are deliberate test bugs, each applied by
-`make mutants` to a copy of the design and run against its tests, top-level
-tests first. The last `make mutants` ran the 43 rows of the present table: M05 and M27
-are proved equivalent with eqy, 30 rows are killed by a top-level test and 6
-more by a unit test after their top-level tests passed. M37 and M38 survive
-and are listed below. M02 could not be applied in that run, because its line
-number was out of date. With the line corrected it was run alone and killed
-by `random_indep4`. M46 survives because it is equivalent by reading: at `serve_limit` equal to 2 both forms of its comparison load 0, and they differ at no other value. It is the one row waived without a proof.
+`make mutants` to a copy of the design and run against the one test that the
+row names. The table has 39 rows. M01, M32, M34 and M40 left it because their
+lines are gone with the rebuilt scheduler, and the other rows were re-pointed
+at their lines in the present design by `draw.py --repoint` (M02 and M28, whose
+text stands on several lines, by hand at the register they faulted before).
+In the last `.ci/run`, M05, M27 and M46 were proved equivalent with eqy, 31
+rows were killed by their test, and M37 survived. M37 is waived with its
+reason in `dv/mutants/waivers.txt`: it leaves RLAST high after the last R beat
+while RVALID is low, which no AXI master samples. M03, M15, M23 and M24 were
+not killed by `random_indep4`, which their rows then named, and now name
+their unit tests, each of which killed its row when the four were run again
+alone.
 
 ## Formal verification
 
@@ -165,25 +225,25 @@ banks and prints one result line per run. A proof is an unbounded result of
 abc pdr or of k-induction with smtbmc. A bounded check starts from reset and
 holds only up to its depth. Each harness also has a cover run that must reach
 every cover point. A run that fails, ends undecided or passes the time limit
-(`FORMAL_TIMEOUT`, 600 s) counts as failed. The times below come from one `make formal` of the present tree with four
-jobs, on a machine that was running the mutant suite beside it. All 20 runs
-passed.
+(`FORMAL_TIMEOUT`, 600 s) counts as failed. The times below come from the formal stage of the last `.ci/run`, with two
+jobs beside the mutant stage. All 20 runs passed, in 420 s for the stage.
 
 | Property | Runs | Engine | Result | Time |
 |---|---|---|---|---|
-| Slot exclusivity: bursts admitted by the slot engine never share a lane, every beat lies in a slot of its own layer, and the direction gaps hold | `slot_exclusive`, `_half`, `_merged`, `_merged_half` | abc pdr | proved | 12 to 31 s each |
-| Column rule of the scheduler at 2+2 entries: a column command goes only to a layer that the slot engine admitted two cycles before, and back-to-back column commands keep their direction and change layer (merged, never back to back at half rate) | `sched_column_rule` | abc pdr | proved | 59 s |
-| The slot engine drives write lanes and expects read beats exactly where the reference placement puts them | `slot_placement`, `_half`, `_merged`, `_merged_half` | abc bmc3 | bounded, 72 cycles | 134 to 234 s each |
-| Queue conservation at 2+2 entries: every accepted read is in exactly one place until it issues or is forwarded, a write is never lost or issued twice, occupancy counts match | `queue_conservation` | smtbmc yices, k-induction over 8 cycles | proved | 36 s |
-| Commit point of the sequencer: an apply lasts one cycle, only while a commit is pending and only at the safe point of its groups | `commit` | abc pdr | proved | 4 s |
-| Shadow commit of the register block: the map, policy and select groups change only at the edge after an apply or `INIT.START`, each changed group takes its shadow there and the others keep their value, and a timing set changes only at `COMMIT.GO` while inactive | `commit_config` | smtbmc yices, k-induction | proved | 5 s |
+| Slot exclusivity: bursts admitted by the slot engine never share a lane, every beat lies in a slot of its own layer, and the direction gaps hold | `slot_exclusive`, `_half`, `_merged`, `_merged_half` | abc pdr | proved | 8 to 19 s each |
+| Column rule of the scheduler at 2+2 entries: a column command goes only to a layer that the slot engine admitted two cycles before, and back-to-back column commands keep their direction and change layer (merged, never back to back at half rate) | `sched_column_rule` | abc pdr | proved | 61 s |
+| The slot engine drives write lanes and expects read beats exactly where the reference placement puts them | `slot_placement`, `_half`, `_merged`, `_merged_half` | abc bmc3 | bounded, 72 cycles | 107 to 204 s each |
+| Queue conservation at 2+2 entries: every accepted read is in exactly one place until it issues or is forwarded, a write is never lost or issued twice, occupancy counts match | `queue_conservation` | smtbmc yices, k-induction over 8 cycles | proved | 27 s |
+| Commit point of the sequencer: an apply lasts one cycle, only while a commit is pending and only at the safe point of its groups | `commit` | abc pdr | proved | 3 s |
+| Shadow commit of the register block: the map, policy and select groups change only at the edge after an apply or `INIT.START`, each changed group takes its shadow there and the others keep their value, and a timing set changes only at `COMMIT.GO` while inactive | `commit_config` | smtbmc yices, k-induction | proved | 4 s |
 
 The slot harnesses take the scheduler's column rule as an assumption, and
 `sched_column_rule` proves that rule on `lmc_scheduler` with free queue,
 bank and slot inputs. Those inputs are constrained only by the queue's
 contract that an entry keeps its address and fill flag while it stays valid
 and that the age matrix orders every pair of valid entries. The queue proof
-asserts the fill flag part. The slot proofs cover the
+asserts the first part, and `lmc_cmd_queue_checker` asserts it in every
+simulation that contains the queue. The slot proofs cover the
 engine's admission, that is, the lanes that the reference placement gives
 every admitted burst. Whether the engine then drives and expects its beats in
 exactly those lanes is the bounded `slot_placement` check.
@@ -195,7 +255,8 @@ asserted in `lmc_queue_formal` and proved with the rest:
 - A selected read or write entry is the one in the issue register. A
   selected or issued write needs no fill, waits for no older entry and holds
   no fill line.
-- Pin and read-wait counts equal the read entries that cause them, and no
+- Pin and read-wait counts equal the read entries that cause them, where a
+  wait that a read ended by issuing still counts in the next cycle, and no
   read waits on a free, selected or issued write entry.
 - A live write entry that is not the newest of its line has a live
   successor waiting for it, and an entry waits only behind a live entry of
@@ -233,7 +294,7 @@ runs in CI, because together they take hours.
 |---|---|
 | `make synth` | every unit and `lmc_top` at full size (64+64 entries, eight layers), timed at the slow corner (WC) |
 | `make pnr` | layout of each unit, or of the submodules of a large unit, through detailed route, timed at WC and BC |
-| `make gls` | the synthesized `lmc_top` from an unknown state through reset in Icarus, and one top-level test on the netlist in Verilator |
+| `make gls` | the synthesized `lmc_top` at 16 read and 16 write entries from an unknown state through reset in Icarus, and one top-level test on that netlist in Verilator |
 
 `LMC_UNITS` selects blocks by module name or build name, and `NUM_CORES`
 sets the threads of each flow step (2 by default). A layout passes when every
@@ -288,9 +349,12 @@ is timed whole with the same constraint file, so a path between units is timed
 from its launching to its capturing register and the port budgets apply only
 at the pins of `lmc_top`.
 
-`make synth` gives these figures at WC, with slack in ps, on commit 6dded72,
-whose design files are those of the present tree. Minutes are the elapsed
-time of the synthesis steps, which depends on the load of the machine.
+`make synth` gave these figures at WC, with slack in ps, on commit 6dded72.
+That commit predates the rebuilt scheduler, the queue's shorter issue paths,
+the registered PHY status inputs and the host-port changes, so this table and
+the two tables of paths below do not describe the present design. A
+full-size synthesis of the present design has not finished yet. Minutes are the elapsed time of the synthesis
+steps, which depends on the load of the machine.
 
 <!-- synth table begin -->
 | Unit | Entries | Commit | Cells | Worst slack | Failing endpoints | Register to register | Minutes | Worst path |
@@ -398,95 +462,124 @@ present tree.
 <!-- pnr table end -->
 
 Every other layout unit has not been run to the end on the present design.
-`lmc_phy_if` reached global route on an earlier design with positive setup and
-hold slack at both corners, and its detailed route grew past 5 GB at 30 % of
-the first iteration and was stopped. `lmc_host_read_tags` missed setup by
-109 ps after placement on an earlier design.
+The runs started in this round of work, on commit 5e6f552 unless noted, gave
+these partial results, none of them a finished layout:
+
+| Unit | Stage reached | Setup WC | Setup BC | Hold WC, BC | Note |
+|---|---|---|---|---|---|
+| `lmc_bank_layer` (tCCD logic) | global route | -7 ps, 1 endpoint (`row_cmd` to `closed_next`) | +457 ps | +25, +20 ps | The layer engine's ports now have the budgets of the issue register and the bank readiness in the constraint file; with the default budget it missed by 246 ps after placement. Detailed route had not finished |
+| `lmc_host_read_tags` | placement | +18 ps | +303 ps | | On the reworked read tags (per-ID tail flags instead of a 256-entry table), before they were committed; it missed by 109 ps before |
+| `lmc_host_read_data` | global route | -584 ps after placement | | | The early completion from `slot_host_early_cpl` to the bypass outputs toward the read tags, whose budget is not split among the host-port submodules. The run was stopped |
+| `lmc_slot_write` | synthesis | | | | The flow refused the 32 x 151-bit beat ring, because the raised memory limit of `syn/config.mk` named only the slot engine and the top. The limit now names `lmc_slot_write` too; the unit has not been run again |
+| `lmc_slot_read` | placement started | | | | Not finished |
+
+`lmc_phy_if` reached global route on an earlier design with positive setup
+and hold slack at both corners, and its detailed route grew past 5 GB at 30 %
+of the first iteration and was stopped. It has not been run again.
+
+### Gate level
+
+`make gls` checks the netlist of `lmc_top` at 16 read and 16 write entries,
+because the full-size netlist of about 800,000 cells is too large to simulate
+in reasonable time. If `build/synth` holds no such netlist, the target first
+synthesizes it (`LMC_UNITS=lmc_top_RD_ENTRIES_16_WR_ENTRIES_16 bash syn/run
+synth build/synth`). It then runs two checks:
+
+- Icarus Verilog simulates the netlist with the PDK's RVT cell models from an
+  unknown state. After reset is released, every control output (valids,
+  readies, `irq`, the PHY handshakes) and every field qualified by a valid must
+  be known at each falling clock edge, through initialization and 3,000 further
+  cycles.
+- Verilator builds the top-level testbench around the netlist, with cell
+  models written from the PDK's Liberty functions, and runs
+  `ordering_read_after_b` (seed 21) against the scoreboard and the stack model.
+
+Neither check has a result yet. The synthesis of the reduced top on commit
+1089177 ran past the limit that `syn/run` sets for large builds
+(`LMC_FULL_TIMEOUT`, 5,400 s) while still in ABC, on a machine shared with
+several other builds, and a second run with a limit of 18,000 s was stopped
+before it finished.
 
 ## Known issues
 
 Each failing check below is listed in `dv/tests/known_failures.txt`.
 
-- `lmc_top` misses 3.0 ns at full size (`make synth`): worst slack
-  -1,605 ps, register to register -832 ps. This is the best figure after two
-  attempts at the scheduler's pick, a registered candidate snapshot that was
-  backed out for its lost throughput and the present two-stage scheduler
-  with look-ahead readiness. Every failing endpoint lies in the scheduler
-  or the queue. The worst paths run from the bank engine's readiness and the
-  queue view into the scheduler's registers (73 and 66 levels), from the issue
-  register into the queue's write-entry pin counts (67 levels), and from the
-  PHY's `phy_rate_ack` input. The scheduler still evaluates every entry
-  against the readiness of its bank in one cycle, so the readiness needs its
-  own register stage or a narrower per-bank summary before the 64-entry
-  fan-out. The scheduler alone at 64+64 entries did not finish synthesis.
-- `refresh_all_bank_mode` misses the wait bound around all-bank refreshes:
-  reads wait 202 and writes 218 cycles with four independent layers, and 284
-  and 304 with four merged layers, against `AGE_CAP` + 64 = 192. Two changes
-  of the refresh rules (counting the request in the address-map output
-  register as queued, and a forced refresh that first serves only its
-  snapshot) brought the per-bank case within its bound but not this one.
-- `switch_refresh_owed` hangs at the quarter refresh interval. A commit made
-  while a refresh is forced never reaches SRE, and the channel stops with
-  requests queued. At the default refresh rate the same sequence of six
-  switches passes. The cause has not been found.
-- `commit_sched_fields` sees no power-down after `PD_ENABLE` is committed,
-  because the queue never drains in the 400-cycle idle gaps. Under all-bank
-  refresh with constant traffic several layers are forced at once, and an
-  entry past the age cap on a layer that is in a REFAB holds the direction
-  while it cannot issue, so nothing issues for 60 to 90 cycles at a time.
-  Power-down and self-refresh themselves pass `power_down_self_refresh`.
-- `sparing_live` misses the wait bound while a row is copied live with the
-  write queue full (427 cycles against `AGE_CAP` + 64 = 320). No read returns
-  stale data. With no copy the same traffic gives 323 cycles on a busy bank.
-- `timing_exact_pairs` finds six commands late: an ACT or PRE after
-  power-down exit issues one cycle after tXP allows, and one PRE in the
-  merged rank nine cycles after. Every other pair of the timing table issues
-  at its exact minimum.
+- `lmc_top` has not been timed at full size on the rebuilt scheduler. The
+  last full-size figure (`make synth`, commit 6dded72, before the rebuild) is
+  a worst slack of -1,605 ps and -832 ps from register to register. The
+  rebuild moves every policy compare into stage 1 and leaves stage 2 with the
+  masks, the class picks and the field multiplexer, but the synthesis of the
+  merged design did not finish within this round of work, and the
+  scheduler's own 16+16 synthesis ran out of its time limit on a loaded
+  machine. The per-bank "at least two hits" reduction of the bank policy is
+  written as a chain over the entries and may need a tree.
+- The wait bound of `AGE_CAP` + 64 (392 at the reset values) is missed in
+  five tests on the rebuilt scheduler, several of them by far more than on
+  the previous scheduler:
+  - `sparing_live` 860 cycles (441 before). The spare row shares the bank of
+    the source row, so mirrored writes pile on one bank. With `HIT_LIMIT` 2
+    that bank changes rows every two column commands, and after each forced
+    direction switch write mode is held until every write that was past the
+    cap has issued, so capped reads wait behind the pile. The derivation of
+    the defaults in the specification has no term for a pile of capped
+    requests on two rows of one bank.
+  - `refresh_all_bank_mode` with four merged layers, reads 414 and writes
+    562 cycles (349 and 365 before). A forced REFAB's serve window starts in
+    read mode while reads outside its snapshot, which may not activate,
+    still hold the direction. Four independent layers meet the bound (231
+    and 373).
+  - `sched_hot_row_merged` 495 cycles and `sched_hot_row_bank_misses` 855
+    (four independent layers) and 913 (four merged layers) cycles, against
+    418, 430 and 401 on the previous scheduler.
+  - `sched_forced_refresh_late_qos`: a read in the snapshot of a forced
+    refresh waits 162 cycles against 96 (the test sets `AGE_CAP` 32). It is
+    served after the REFPB and after high-QoS reads that arrived later. This
+    test passed on the previous scheduler.
+- `switch_refresh_owed` no longer hangs. The hang came from SRE waiting for
+  every bank to be idle while forced refreshes kept some bank inside its
+  tRFC. SRE is now presented once no layer is forced, and owed refreshes are
+  forced under the switch quiesce so that the debt is paid before tXS. With
+  the test's seed four switches take 125 to 136 cycles, and during the fifth,
+  before SRE, the stack model sees the debt of every layer at 9. Another seed
+  and the default refresh rate pass all six switches. The cause of the
+  remaining case has not been isolated. `switch_refresh_owed_drain`, which
+  commits each switch at the quarter interval while refresh is owed and the
+  write queue is above `WR_HIGH_MARK`, stops on the controller's own debt
+  checker (`a_debt_bound`) in the same way.
+- `timing_exact_pairs` finds three idle-page closes after power-down exit 15
+  to 21 cycles early, because the rebuilt scheduler's page idle timer counts
+  through power-down while the specification stops it. A fix that held the
+  timer was taken back because the scheduler unit test's reference model then
+  disagreed in its first idle phase. No ACT, PRE or column command issues
+  later than the timing rules and the request pipeline allow.
+- `perf_slot_use` measures 89.6 % against 90.3 % on the previous scheduler.
+  It meets the requirement of 85 %, but the rebuild was to keep the figure.
 - Read latency with eight independent layers at half rate is 20 cycles beyond
   RL, because the spread of the burst alone is 12 to 15 cycles. The target
   applies at full rate, where all four configurations meet it.
-- The `SWITCH_AFTER` field of the scheduler counts idle cycles as well as
-  column commands, while the specification counts column commands only.
 - In `sparing_restart_limit` the copy reads are forwarded from the writes, so
   the copy-read count cannot show that the fifth write is held. The test
   checks that the copy completes and the channel does not hang.
 - A request that passes a held request of the other direction is offered a
   cycle later than a request at the head. In the queue unit test with random
   per-cycle readies, 14 % fewer reads went through than before the pass rule.
-- Stage 2 of the scheduler takes the command source of an entry from its
-  current fill flag. This is safe because the queue keeps the flag stable
-  while the entry is valid, which the queue proof asserts, but no checker in
-  the simulations asserts it yet.
 - The scrubber's error log holds the DRAM row that was read (the spare row
   when spared), not the system address, because the log has no room for it.
 - The ECC decoders of the read lanes see the PHY pins every cycle, which
   costs power on idle lanes.
-- `rtl/lmc_scheduler.sv` has about 1,160 lines, beyond the house limit of
-  about 600 lines of logic per file.
 - The two-instance test does not run in `make coverage`, because it has no
   coverage build. Its logic is the same `lmc_top`.
 - The slot engine's lane placement (`slot_placement`) is a bounded check of
-  72 cycles, not a proof. Two attempts at an inductive version, with the
-  write calendar and the beat ring tied to the command history, were not
-  inductive or gave no answer within about 11 minutes. The four placement
-  runs took 134 to 234 s in the last `make formal` but up to 1,065 s on a
-  heavily loaded machine, against the 600 s limit, so such a machine can
-  fail them.
-- In their own synthesis `lmc_axi_host` misses by 389 ps and
-  `lmc_slot_engine` by 158 ps, only on paths between their ports:
-  `host_seq_idle` is decoded combinationally from the read splitter and the
-  write path (11 levels) while the constraints time the safe-point flags as
-  registers, and the early completion runs from the PHY read pins through
-  SECDED decode and line assembly (20 levels). Both paths pass within
-  `lmc_top`.
-- `make gls` has not been run, so the gate-level reset check and the
-  top-level test on the netlist have no result yet.
-- Only `lmc_refresh_power`, `lmc_apb_cdc`, `lmc_scrub` and
-  `lmc_host_read_split` have been laid out on the present design. The other
-  layout units of `make pnr` have not finished.
-- Mutant rows M37 and M38 survive their tests. M37 leaves RLAST high after
-  the last R beat while RVALID is low, which AXI allows and nothing checks.
-  M38 keeps the scrub watch armed after the scrub write-back is enqueued,
-  and the next scrub read re-arms it before it is read again. Neither is
-  proved equivalent.
-
+  72 cycles, not a proof. Two attempts at an inductive version were not
+  inductive or gave no answer within about 11 minutes. On a heavily loaded
+  machine the four placement runs can pass the 600 s limit.
+- In its own synthesis `lmc_slot_engine` misses by 158 ps only on the early
+  completion from the PHY read pins through SECDED decode and line assembly
+  (20 levels), a path between its ports that passes within `lmc_top`.
+- `make gls` has no result yet (see "Gate level").
+- Layout (see "Layout"): only the units in the layout table have been laid
+  out on the present design. `lmc_bank_layer` misses setup at WC by 7 ps
+  after global route on one path from the issue register, and
+  `lmc_host_read_data` misses by 584 ps after placement on the early
+  completion from `slot_host_early_cpl` to its bypass outputs toward the read
+  tags, whose budget across the three host-port submodules is not split.
