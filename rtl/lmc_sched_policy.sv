@@ -31,43 +31,70 @@ module lmc_sched_policy
 
   localparam int unsigned BANKS = LMC_BANKS_MAX;
 
+  localparam int unsigned ENTRIES = RD_ENTRIES + WR_ENTRIES;
+  localparam int unsigned TREE = 1 << $clog2(ENTRIES);
+
+  // Gather both queues as one list of entries
+  logic [ENTRIES-1:0][LMC_BANK_IDX_W-1:0] entry_bank;
+  logic [ENTRIES-1:0]                     entry_hit;
+  logic [ENTRIES-1:0]                     entry_conflict;
+  logic [ENTRIES-1:0]                     entry_dir_valid;
+  logic [ENTRIES-1:0][1:0]                entry_class;
+
+  assign entry_bank      = {wr_bank_s0, rd_bank_s0};
+  assign entry_hit       = {wr_hit_s0, rd_hit_s0};
+  assign entry_conflict  = {wr_conflict_s0, rd_conflict_s0};
+  assign entry_dir_valid = {wr_dir_valid_s0, rd_dir_valid_s0};
+  assign entry_class     = {wr_class_s0, rd_class_s0};
+
+  // Find whether at least two bits are set, as a balanced tree
+  function automatic logic two_or_more(input logic [ENTRIES-1:0] bits);
+    logic [TREE-1:0] any_set;
+    logic [TREE-1:0] two_set;
+    any_set = TREE'(bits);
+    two_set = '0;
+    for (int width = TREE / 2; width >= 1; width /= 2) begin
+      for (int k = 0; k < width; k++) begin
+        two_set[k] = two_set[2*k] || two_set[2*k+1] || (any_set[2*k] && any_set[2*k+1]);
+        any_set[k] = any_set[2*k] || any_set[2*k+1];
+      end
+    end
+    return two_set[0];
+  endfunction
+
+  // Mark the in-direction entries of each class or above
+  logic [3:0][ENTRIES-1:0] ranked;
+
+  for (genvar r = 0; r < 4; r++) begin : g_rank
+    for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
+      assign ranked[r][i] = entry_dir_valid[i] && (entry_class[i] >= 2'(r));
+    end
+  end
+
   // Per-bank sums: in-direction hits and conflicts by class at or above r, and every hit and conflict
   logic [3:0][BANKS-1:0] hit_class_ge;
   logic [3:0][BANKS-1:0] conflict_class_ge;
   logic [BANKS-1:0]      hit_two;
   logic [BANKS-1:0]      conflict_any;
 
-  always_comb begin
-    hit_class_ge      = '0;
-    conflict_class_ge = '0;
-    hit_any_s0        = '0;
-    hit_two           = '0;
-    conflict_any      = '0;
-    for (int i = 0; i < RD_ENTRIES; i++) begin
-      for (int r = 0; r < 4; r++) begin
-        if (rd_dir_valid_s0[i] && (rd_class_s0[i] >= 2'(r))) begin
-          hit_class_ge[r][rd_bank_s0[i]] |= rd_hit_s0[i];
-          conflict_class_ge[r][rd_bank_s0[i]] |= rd_conflict_s0[i];
-        end
-      end
-      if (rd_hit_s0[i]) begin
-        hit_two[rd_bank_s0[i]] |= hit_any_s0[rd_bank_s0[i]];
-        hit_any_s0[rd_bank_s0[i]] = 1'b1;
-      end
-      conflict_any[rd_bank_s0[i]] |= rd_conflict_s0[i];
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    logic [ENTRIES-1:0] in_bank;
+    logic [ENTRIES-1:0] bank_hit;
+    logic [ENTRIES-1:0] bank_conflict;
+
+    for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
+      assign in_bank[i] = entry_bank[i] == LMC_BANK_IDX_W'(b);
     end
-    for (int i = 0; i < WR_ENTRIES; i++) begin
-      for (int r = 0; r < 4; r++) begin
-        if (wr_dir_valid_s0[i] && (wr_class_s0[i] >= 2'(r))) begin
-          hit_class_ge[r][wr_bank_s0[i]] |= wr_hit_s0[i];
-          conflict_class_ge[r][wr_bank_s0[i]] |= wr_conflict_s0[i];
-        end
-      end
-      if (wr_hit_s0[i]) begin
-        hit_two[wr_bank_s0[i]] |= hit_any_s0[wr_bank_s0[i]];
-        hit_any_s0[wr_bank_s0[i]] = 1'b1;
-      end
-      conflict_any[wr_bank_s0[i]] |= wr_conflict_s0[i];
+
+    assign bank_hit        = in_bank & entry_hit;
+    assign bank_conflict   = in_bank & entry_conflict;
+    assign hit_any_s0[b]   = |bank_hit;
+    assign hit_two[b]      = two_or_more(bank_hit);
+    assign conflict_any[b] = |bank_conflict;
+
+    for (genvar r = 0; r < 4; r++) begin : g_rank
+      assign hit_class_ge[r][b]      = |(bank_hit & ranked[r]);
+      assign conflict_class_ge[r][b] = |(bank_conflict & ranked[r]);
     end
   end
 
