@@ -65,7 +65,9 @@ module lmc_sched_policy
   // Mark the in-direction entries of each class or above
   logic [3:0][ENTRIES-1:0] ranked;
 
-  for (genvar r = 0; r < 4; r++) begin : g_rank
+  assign ranked[0] = entry_dir_valid;
+
+  for (genvar r = 1; r < 4; r++) begin : g_rank
     for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
       assign ranked[r][i] = entry_dir_valid[i] && (entry_class[i] >= 2'(r));
     end
