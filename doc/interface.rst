@@ -1257,7 +1257,10 @@ A column command carries auto-precharge when no other queued request hits its
 row and some queued request needs its bank for another row, in either
 direction, or on every command when ``PAGE_IDLE`` is zero. An open row that no
 queued request hits is closed once ``PAGE_IDLE`` cycles have passed since its
-last ACT or column command.
+last ACT or column command, so its PRE can issue ``PAGE_IDLE`` + 1 cycles after
+that command at the earliest. With PDE in cycle ``e`` and PDX in cycle ``x``,
+the idle timer does not count in cycles ``e+1`` to ``x``, so a power-down that
+begins before the timer expires delays the close by ``x-e`` cycles.
 
 The bank policy, the auto-precharge choice and the idle close are decided in
 cycle ``k-2`` from the queue as it stands then, so they can be one cycle out
