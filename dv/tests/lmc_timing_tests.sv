@@ -501,17 +501,17 @@ package lmc_timing_tests_pkg;
       return command.cycle;
     endfunction
 
-    // Judge a precharge that no request waited for against the page idle timer, which stops in power-down.
-    // Whether the access cycle and the PDE and PDX cycles count is not stated, so a close inside that
-    // margin is noted rather than judged as a pair.
+    // Judge a precharge that no request waited for against the page idle timer. The timer counts the cycles
+    // after the last access except those from the cycle after PDE to the PDX cycle, and the PRE may issue in
+    // the cycle after it has counted PAGE_IDLE of them.
     function void judge_idle_close(input string scenario, input lmc_row_record_t command);
       longint access;
-      longint power_down_min;
-      longint power_down_max;
-      longint low;
-      longint high;
-      string  low_rule;
-      string  high_rule;
+      longint at;
+      longint counted;
+      longint held;
+      longint avail;
+      longint expected;
+      string  rule;
       string  what;
       what   = $sformatf("idle PRE layer %0d bank %0d", command.layer, command.bank);
       access = last_row(LMC_ROW_ACT, command.layer, command.bank, command.cycle);
@@ -528,32 +528,25 @@ package lmc_timing_tests_pkg;
         return;
       end
 
-      // Count the power-down cycles since the last access, without and with the PDE and PDX cycles
-      power_down_min = 0;
-      power_down_max = 0;
-      foreach (env.monitor.row_log[index]) begin
-        lmc_row_record_t record;
-        longint          exit_cycle;
-        record = env.monitor.row_log[index];
-        if (record.cycle >= command.cycle) break;
-        if (record.cycle <= access || record.op != LMC_ROW_PDE) continue;
-        exit_cycle = next_row(LMC_ROW_PDX, record.cycle);
-        if (exit_cycle < 0 || exit_cycle > command.cycle) exit_cycle = command.cycle;
-        power_down_min += exit_cycle - record.cycle - 1;
-        power_down_max += exit_cycle - record.cycle + 1;
+      // Count the cycles after the access, skipping those in power-down
+      at      = access;
+      counted = 0;
+      held    = 0;
+      while (counted < env.cfg.page_idle && at <= command.cycle) begin
+        at++;
+        if (last_row(LMC_ROW_PDE, 0, -1, at) > last_row(LMC_ROW_PDX, 0, -1, at)) begin
+          held++;
+        end else begin
+          counted++;
+        end
       end
-
-      low  = earliest_row(command, access + env.cfg.page_idle + power_down_min, "PAGE_IDLE after the last access", low_rule);
-      high = earliest_row(command, access + env.cfg.page_idle + 1 + power_down_max, "PAGE_IDLE after the last access",
-                          high_rule);
-      if (command.cycle < low) begin
-        judge(scenario, what, command.cycle, access + env.cfg.page_idle + power_down_min, low, low_rule);
-      end else if (command.cycle > high) begin
-        judge(scenario, what, command.cycle, access + env.cfg.page_idle + 1 + power_down_max, high, high_rule);
-      end else begin
-        note($sformatf("timing: %s: %s in cycle %0d, last access %0d, %0d to %0d power-down cycles, within %0d to %0d, not judged as a pair",
-                       scenario, what, command.cycle, access, power_down_min, power_down_max, low, high));
+      avail = at + 1;
+      if (held != 0) begin
+        note($sformatf("timing: %s: %s, last access %0d, idle timer held for %0d power-down cycles", scenario, what,
+                       access, held));
       end
+      expected = earliest_row(command, avail, "PAGE_IDLE after the last access", rule);
+      judge(scenario, what, command.cycle, avail, expected, rule);
     endfunction
 
     // Judge every ACT, PRE and column command issued after first and up to last. A command served by a
