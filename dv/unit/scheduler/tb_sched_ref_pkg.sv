@@ -964,7 +964,7 @@ package tb_sched_ref_pkg;
         mode_write = !mode_write;
       end
 
-      // Idle timers count from the last access
+      // Idle timers count from the last access and stop from the cycle after PDE to the PDX cycle
       for (int b = 0; b < BANKS; b++) begin
         bit access;
         access = 0;
@@ -977,7 +977,7 @@ package tb_sched_ref_pkg;
           access = 1;
         if (access) begin
           idle_count[b] = 1;
-        end else if (idle_count[b] < 255) begin
+        end else if (!in.powerdown && idle_count[b] < 255) begin
           idle_count[b]++;
         end
         idle_seen[b] |= access;
