@@ -2,7 +2,11 @@
 `timescale 1ns / 1ps
 
 module tb_reset_x;
-  localparam int CheckCycles = 3000;
+  localparam int       CheckCycles   = 3000;
+  localparam bit [3:0] RowActivate   = 4'd1;
+  localparam bit [3:0] RowModeWrite  = 4'd10;
+  localparam bit [11:0] StatusAddress = 12'h008;
+  localparam bit [11:0] InitAddress   = 12'h010;
 
   reg clk      = 1'b0;
   reg pclk     = 1'b0;
@@ -36,12 +40,17 @@ module tb_reset_x;
   wire [1:0]  phy_row_all_layers;
   wire [5:0]  phy_row_layer;
   wire [7:0]  phy_row_bank;
+  wire [31:0] phy_row_addr;
+  wire [15:0] phy_row_mr_addr;
+  wire [15:0] phy_row_mr_data;
   wire        phy_col_valid;
   wire        phy_col_write;
   wire        phy_col_auto_pre;
   wire [2:0]  phy_col_layer;
   wire        phy_col_layer_group;
   wire [3:0]  phy_col_bank;
+  wire [5:0]  phy_col_addr;
+  wire [7:0]  phy_wr_mask;
   wire [3:0]  phy_wr_valid;
   wire        phy_frame_start;
   wire        phy_train_req;
@@ -112,19 +121,19 @@ module tb_reset_x;
     .phy_row_all_layers  (phy_row_all_layers),
     .phy_row_layer       (phy_row_layer),
     .phy_row_bank        (phy_row_bank),
-    .phy_row_addr        (),
-    .phy_row_mr_addr     (),
-    .phy_row_mr_data     (),
+    .phy_row_addr        (phy_row_addr),
+    .phy_row_mr_addr     (phy_row_mr_addr),
+    .phy_row_mr_data     (phy_row_mr_data),
     .phy_col_valid       (phy_col_valid),
     .phy_col_write       (phy_col_write),
     .phy_col_auto_pre    (phy_col_auto_pre),
     .phy_col_layer       (phy_col_layer),
     .phy_col_layer_group (phy_col_layer_group),
     .phy_col_bank        (phy_col_bank),
-    .phy_col_addr        (),
+    .phy_col_addr        (phy_col_addr),
     .phy_wr_data         (),
     .phy_wr_check        (),
-    .phy_wr_mask         (),
+    .phy_wr_mask         (phy_wr_mask),
     .phy_wr_valid        (phy_wr_valid),
     .phy_rd_data         ('0),
     .phy_rd_check        ('0),
@@ -161,11 +170,21 @@ module tb_reset_x;
           ^{phy_row_op[4*port+:4], phy_row_all_layers[port], phy_row_layer[3*port+:3],
             phy_row_bank[4*port+:4]} === 1'bx)
         qualified_unknown = 1'b1;
+      if (phy_row_valid[port] === 1'b1 && phy_row_op[4*port+:4] === RowActivate &&
+          ^phy_row_addr[16*port+:16] === 1'bx)
+        qualified_unknown = 1'b1;
+      if (phy_row_valid[port] === 1'b1 && phy_row_op[4*port+:4] === RowModeWrite &&
+          ^{phy_row_mr_addr[8*port+:8], phy_row_mr_data[8*port+:8]} === 1'bx)
+        qualified_unknown = 1'b1;
     end
     if (phy_col_valid === 1'b1 &&
         ^{phy_col_write, phy_col_auto_pre, phy_col_layer, phy_col_layer_group,
-          phy_col_bank} === 1'bx)
+          phy_col_bank, phy_col_addr} === 1'bx)
       qualified_unknown = 1'b1;
+    for (int lane = 0; lane < 4; lane++) begin
+      if (phy_wr_valid[lane] === 1'b1 && ^phy_wr_mask[2*lane+:2] === 1'bx)
+        qualified_unknown = 1'b1;
+    end
   endfunction
 
   int errors    = 0;
@@ -180,24 +199,33 @@ module tb_reset_x;
     phy_train_done <= phy_train_ack;
   end
 
-  // Write one APB register in the pclk domain
-  task automatic apb_write(input [11:0] address, input [31:0] data);
+  // Run one APB transfer in the pclk domain and count a missing PREADY or an error response
+  task automatic apb_transfer(input bit write, input [11:0] address, input [31:0] wdata,
+                              output [31:0] rdata);
     @(posedge pclk);
     apb_psel   <= 1'b1;
-    apb_pwrite <= 1'b1;
+    apb_pwrite <= write;
     apb_paddr  <= address;
-    apb_pwdata <= data;
+    apb_pwdata <= wdata;
     @(posedge pclk);
     apb_penable <= 1'b1;
-    @(posedge pclk);
-    for (int wait_cycles = 0; apb_pready !== 1'b1; wait_cycles++) begin
+
+    // Sample PREADY half a period before each rising edge to avoid racing the netlist's flops
+    for (int wait_cycles = 0; ; wait_cycles++) begin
+      @(negedge pclk);
+      if (apb_pready === 1'b1) break;
       if (wait_cycles == 100) begin
-        $display("gls: APB write to 0x%03h got no PREADY", address);
+        $display("gls: APB transfer to 0x%03h got no PREADY", address);
         errors++;
         break;
       end
-      @(posedge pclk);
     end
+    rdata = apb_prdata;
+    if (apb_pready === 1'b1 && apb_pslverr !== 1'b0) begin
+      $display("gls: APB transfer to 0x%03h ended with PSLVERR %b", address, apb_pslverr);
+      errors++;
+    end
+    @(posedge pclk);
     apb_psel    <= 1'b0;
     apb_penable <= 1'b0;
     apb_pwrite  <= 1'b0;
@@ -210,7 +238,8 @@ module tb_reset_x;
       if (^control === 1'bx || qualified_unknown()) begin
         errors++;
         if (errors <= 10)
-          $display("gls: unknown control output at %t: %b", $realtime, control);
+          $display("gls: unknown control output at %t: control %b, row %b %b, col %b, wr mask %b",
+                   $realtime, control, phy_row_op, phy_row_addr, phy_col_addr, phy_wr_mask);
       end
       if (phy_row_valid[0] === 1'b1) row_cmds++;
       if (phy_row_valid[1] === 1'b1) row_cmds++;
@@ -219,29 +248,38 @@ module tb_reset_x;
   end
 
   initial begin
+    logic [31:0] status;
+    logic [31:0] unused;
     $timeformat(-9, 1, " ns", 0);
     $display("gls: reset asserted with every register unknown");
     repeat (10) @(posedge clk);
     #0.2;
     rst_n    = 1'b1;
     preset_n = 1'b1;
-    @(negedge clk);
     checking = 1'b1;
     $display("gls: reset released at %t, checking control outputs", $realtime);
 
     // Start initialization and let the PHY report ready
     repeat (20) @(posedge clk);
-    apb_write(12'h010, 32'h1);
+    apb_transfer(1'b1, InitAddress, 32'h1, unused);
     $display("gls: initialization started at %t", $realtime);
     repeat (50) @(posedge clk);
     phy_init_done = 1'b1;
 
     repeat (CheckCycles) @(posedge clk);
-    @(negedge clk);
+
+    // Confirm that initialization finished, so that every step of it was checked
+    apb_transfer(1'b0, StatusAddress, 32'h0, status);
     checking = 1'b0;
-    $display("gls: %0d cycles checked, %0d row and %0d column commands seen, %0d with unknowns",
+    $display("gls: status 0x%08h after %0d cycles", status, checked);
+    if (status[1] !== 1'b1) begin
+      $display("gls: initialization did not finish");
+      errors++;
+    end
+
+    $display("gls: %0d cycles checked, %0d row and %0d column commands seen, %0d errors",
              checked, row_cmds, col_cmds, errors);
-    if (errors == 0 && checked > CheckCycles) $display("gls: PASS");
+    if (errors == 0 && checked > CheckCycles && row_cmds > 0) $display("gls: PASS");
     else $display("gls: FAIL");
     $finish;
   end
