@@ -50,6 +50,14 @@ module lmc_refresh_power
   localparam logic signed [SUM_W-1:0] TRAIN_AHEAD = -2;
   localparam logic signed [SUM_W-1:0] DEBT_TOP   = 15;
 
+  // Debt a timing-set switch pulls each layer down to, before SRE and again
+  // before its mode-register writes. Per-bank refresh at the quarter interval
+  // gains up to eight intervals across the SRE wait and tXS, so it leaves with
+  // four pulled in. An all-bank interval is longer than tXS, so paying the owed
+  // refreshes is enough there.
+  localparam logic signed [SUM_W-1:0] SWITCH_AHEAD_PB = -4;
+  localparam logic signed [SUM_W-1:0] SWITCH_AHEAD_AB = 0;
+
   // Refresh interval.
   // Every layer counts the same interval and pauses together, so one timer
   // serves them all. The rate is sampled in the first cycle of each interval.
@@ -145,6 +153,7 @@ module lmc_refresh_power
     logic [LMC_BANK_W-1:0]   pointer_next;
     logic                    pull_in;
     logic                    train_fill;
+    logic                    switch_fill;
     logic                    train_ahead_d;
     logic                    train_ahead_q;
 
@@ -211,17 +220,20 @@ module lmc_refresh_power
       end
     end
 
+    // Pull each layer in while a switch holds the quiesce
+    assign switch_fill = refresh_on && layer_used[l] && seq_sched_quiesce
+                         && (debt_now > (cfg.power.all_bank ? SWITCH_AHEAD_AB : SWITCH_AHEAD_PB));
+
     // Force refreshes under the training and switch quiesces, because the scheduler issues
-    // only forced ones then. A switch pays the owed debt before SRE, since the timers run
-    // again through tXS. Hold every request while the PHY trains, because no command may
+    // only forced ones then. Hold every request while the PHY trains, because no command may
     // reach the stack then.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         ref_sched_req[l] <= '0;
       end else begin
-        ref_sched_req[l].valid  <= (owed_next[l] || pull_in || train_fill) && !init_pwr_training;
-        ref_sched_req[l].forced <= (forced_next[l] || ((init_sched_quiesce || seq_sched_quiesce) && owed_next[l])
-                                    || (init_sched_quiesce && train_fill))
+        ref_sched_req[l].valid  <= (owed_next[l] || pull_in || train_fill || switch_fill) && !init_pwr_training;
+        ref_sched_req[l].forced <= (forced_next[l] || (init_sched_quiesce && owed_next[l])
+                                    || (init_sched_quiesce && train_fill) || switch_fill)
                                    && !init_pwr_training;
         ref_sched_req[l].bank   <= pointer_next;
       end

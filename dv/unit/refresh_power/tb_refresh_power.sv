@@ -12,6 +12,10 @@ module tb_refresh_power;
   localparam int DEBT_FORCE = 5;
   localparam int DEBT_FLOOR = -8;
 
+  // Debt a switch quiesce pulls each layer down to, per-bank and all-bank
+  localparam int SWITCH_AHEAD_PB = -4;
+  localparam int SWITCH_AHEAD_AB = 0;
+
   // Reference power states
   typedef enum int {
     M_ACTIVE,
@@ -180,6 +184,10 @@ module tb_refresh_power;
     return int'(signed'(pwr_regs_debt[layer]));
   endfunction
 
+  function automatic int switch_ahead();
+    return cfg.power.all_bank ? SWITCH_AHEAD_AB : SWITCH_AHEAD_PB;
+  endfunction
+
   // Interval of one debt unit
   function automatic int interval_now(int rate);
     int shift;
@@ -308,6 +316,7 @@ module tb_refresh_power;
     for (int l = 0; l < layer_count(); l++) begin
       int paid;
       bit train_fill;
+      bit switch_fill;
       paid = 0;
       for (int p = 0; p < 2; p++) begin
         lmc_row_cmd_t cmd;
@@ -329,13 +338,14 @@ module tb_refresh_power;
       if (model_debt[l] > 15) model_debt[l] = 15;
       train_fill      = refresh_on && init_sched_quiesce && !model_ahead[l] && (model_debt[l] > -2);
       model_ahead[l]  = init_sched_quiesce && (model_ahead[l] || (model_debt[l] <= -2));
+      switch_fill     = refresh_on && seq_sched_quiesce && (model_debt[l] > switch_ahead());
       model_valid[l]  = refresh_on && !init_pwr_training
-                        && ((model_debt[l] >= 1) || train_fill
+                        && ((model_debt[l] >= 1) || train_fill || switch_fill
                             || (idle_now && !init_sched_quiesce && (model_debt[l] > DEBT_FLOOR)));
       model_forced[l] = refresh_on && !init_pwr_training
                         && ((model_debt[l] >= DEBT_FORCE)
-                            || ((init_sched_quiesce || seq_sched_quiesce) && (model_debt[l] >= 1))
-                            || (init_sched_quiesce && train_fill));
+                            || (init_sched_quiesce && (model_debt[l] >= 1))
+                            || (init_sched_quiesce && train_fill) || switch_fill);
       model_bank[l]   = model_pointer[l];
       if (refresh_on && (model_debt[l] >= DEBT_FORCE)) forced_any = 1'b1;
     end
@@ -638,6 +648,35 @@ module tb_refresh_power;
     if (min_debt != DEBT_FLOOR) fail("debt never reached the pull-in floor");
   endtask
 
+  // A switch quiesce pulls every layer in to the switch target and no further
+  task automatic phase_switch_pull(logic all_bank);
+    int lowest;
+    start_phase(all_bank ? "switch pull-in all-bank" : "switch pull-in per-bank", 2'd2, 1'b0, all_bank);
+    finish_init();
+    stim_rate = 2'd2;
+    serve     = SERVE_NONE;
+    cycles(interval_now(0) + 4 * interval_now(2) + 10);
+    serve            = SERVE_FORCED;
+    stim_seq_quiesce = 1'b1;
+    min_debt         = 0;
+    cycles(all_bank ? 2000 : 600);
+    lowest = 0;
+    for (int l = 0; l < layer_count(); l++) begin
+      if (signed_debt(l) > switch_ahead() + 1) begin
+        fail($sformatf("layer %0d debt %0d under the switch quiesce, expected at most %0d", l,
+                       signed_debt(l), switch_ahead() + 1));
+      end
+    end
+    if (min_debt != switch_ahead()) begin
+      fail($sformatf("lowest debt %0d under the switch quiesce, expected %0d", min_debt, switch_ahead()));
+    end
+    $display("  debt before the quiesce up to %0d, lowest under it %0d, layer 0 now %0d", max_debt, min_debt,
+             signed_debt(0));
+    stim_seq_quiesce = 1'b0;
+    serve            = SERVE_ALL;
+    cycles(200);
+  endtask
+
   // Only forced refreshes are served, some of them late
   task automatic phase_starve(int rate, logic merged);
     int interval;
@@ -885,6 +924,8 @@ module tb_refresh_power;
     phase_temperature();
     phase_pull_in(1'b0);
     phase_pull_in(1'b1);
+    phase_switch_pull(1'b0);
+    phase_switch_pull(1'b1);
     phase_starve(0, 1'b0);
     phase_starve(2, 1'b0);
     phase_starve(2, 1'b1);
