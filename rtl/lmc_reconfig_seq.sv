@@ -75,6 +75,9 @@ module lmc_reconfig_seq
   logic [LMC_LAYERS_MAX-1:0]  exit_refresh_d;
   logic [LMC_LAYERS_MAX-1:0]  refresh_forced;
   logic [LMC_LAYERS_MAX-1:0]  refresh_issued;
+  logic                       exit_paid_q;
+  logic                       exit_paid_d;
+  logic                       exit_accept;
   logic                       hold_q;
   logic                       quiesce_q;
   logic                       powerdown_q;
@@ -338,9 +341,11 @@ module lmc_reconfig_seq
     end
   end
 
+  assign exit_accept = (state_q == SEQ_SRX) && cmd_accept;
+
   always_comb begin
     exit_refresh_d = exit_refresh_q & ~refresh_issued;
-    if (state_q == SEQ_SRX && cmd_accept) begin
+    if (exit_accept) begin
       exit_refresh_d = refresh_forced;
     end else if (state_q == SEQ_END) begin
       exit_refresh_d = '0;
@@ -350,13 +355,35 @@ module lmc_reconfig_seq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       exit_refresh_q <= '0;
-    end else if ((state_q == SEQ_SRX && cmd_accept) || state_q == SEQ_END
+    end else if (exit_accept || state_q == SEQ_END
                  || (exit_refresh_q & refresh_issued) != '0) begin
       exit_refresh_q <= exit_refresh_d;
     end
   end
 
-  assign mrw_go      = exit_refresh_q == '0;
+  // Debt paid down after self-refresh exit
+  // The timers run again from SRX, and an MRW that is presented stops new
+  // refreshes until it issues. The table walk therefore starts only after a
+  // cycle in which no layer has a refresh forced, and keeps going once started
+  // so that a presented MRW is never taken back.
+  always_comb begin
+    exit_paid_d = exit_paid_q;
+    if (exit_accept || state_q == SEQ_END) begin
+      exit_paid_d = 1'b0;
+    end else if (state_q == SEQ_MRW && refresh_forced == '0) begin
+      exit_paid_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exit_paid_q <= 1'b0;
+    end else if (exit_paid_d != exit_paid_q) begin
+      exit_paid_q <= exit_paid_d;
+    end
+  end
+
+  assign mrw_go      = (exit_refresh_q == '0) && exit_paid_q;
   assign mrw_index_d = mrw_index_en ? mrw_index_q + 1'b1 : mrw_index_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -430,7 +457,7 @@ module lmc_reconfig_seq
         cmd_d.op    = LMC_ROW_SRX;
       end
       SEQ_MRW: begin
-        cmd_d.valid   = mrw_entry_d.enable && (exit_refresh_d == '0) && !abort_d;
+        cmd_d.valid   = mrw_entry_d.enable && (exit_refresh_d == '0) && exit_paid_d && !abort_d;
         cmd_d.op      = LMC_ROW_MRW;
         cmd_d.mr_addr = mrw_entry_d.addr;
         cmd_d.mr_data = mrw_entry_d.data;

@@ -129,6 +129,7 @@ module tb_reconfig_seq;
   int  knob_restart_delay;   // 0 or 1 cycles from a host write to its restart
   bit  knob_copy_row;        // host writes aim at the row being copied
   bit  knob_storm;           // forced refreshes overlap under quiesce
+  bit  knob_exit_reforce;    // refreshes are forced again after SRX, as the debt climbs through tXS
   bit  scrub_force;          // one scrub request now, whatever the rate
 
   int  checks = 0;
@@ -253,6 +254,14 @@ module tb_reconfig_seq;
     end
   end
 
+  function automatic logic [LMC_LAYERS_MAX-1:0] forced_layers();
+    logic [LMC_LAYERS_MAX-1:0] layers;
+    for (int layer = 0; layer < LMC_LAYERS_MAX; layer++) begin
+      layers[layer] = ref_sched_req[layer].valid && ref_sched_req[layer].forced;
+    end
+    return layers;
+  endfunction
+
   function automatic bit command_legal(input lmc_row_cmd_t command, input longint now);
     lmc_timing_t timing;
     timing = cfg_q.timing[cfg_q.timing_sel];
@@ -376,6 +385,15 @@ module tb_reconfig_seq;
   int     worst_overhead = 0;
   bit     mon_map;
   lmc_mrw_t mon_expected_mrw[$];
+
+  // Exit monitor: the MRW waits for a cycle after SRX with no refresh forced
+  bit           mon_srx_taken;
+  bit           mon_paid_seen;
+  bit           mon_mrw_presented;
+  lmc_row_cmd_t mon_prev_cmd;
+  bit           mon_prev_take;
+  int           exit_forced_cycles = 0;
+  int           exit_reforced_after_mrw = 0;
 
   // One environment step per clock edge
   task automatic env_reset();
@@ -579,6 +597,12 @@ module tb_reconfig_seq;
         default: begin
         end
       endcase
+    end
+
+    // Force a layer again now and then after SRX, until well past tXS
+    if (knob_exit_reforce && seq_sched_quiesce && !stack_sr && last_srx > last_sre
+        && (cycle - last_srx) < longint'(timing.t_xs) + 80 && chance(8)) begin
+      forced_q[$urandom_range(LMC_LAYERS_MAX - 1)] <= 1'b1;
     end
 
     // Drain: precharge and burst time, none in power-down, always drained in self-refresh
@@ -914,6 +938,9 @@ module tb_reconfig_seq;
       mon_mrw_count       = 0;
       mon_drain           = 0;
       mon_rate            = 0;
+      mon_srx_taken       = 1'b0;
+      mon_paid_seen       = 1'b0;
+      mon_mrw_presented   = 1'b0;
       rate_time           = 0;
       mon_expected_mrw.delete();
       for (int entry = 0; entry < LMC_MR_ENTRIES; entry++) begin
@@ -928,6 +955,34 @@ module tb_reconfig_seq;
     if (seq_sched_quiesce && mon_quiesce_time < 0) begin
       mon_quiesce_time = cycle;
     end
+
+    // Check the MRW against the forced refreshes seen since SRX was taken
+    timing = cfg_q.timing[cfg_q.timing_sel];
+    if (seq_sched_cmd.valid && seq_sched_cmd.op == LMC_ROW_MRW && !mon_mrw_presented) begin
+      check(mon_srx_taken && mon_paid_seen, "MRW presented before a cycle after SRX with no refresh forced");
+      mon_mrw_presented = 1'b1;
+    end
+    if (mon_srx_taken && forced_layers() == '0) begin
+      mon_paid_seen = 1'b1;
+    end
+    if (mon_srx_taken && forced_layers() != '0 && (cycle - last_srx) >= longint'(timing.t_xs)) begin
+      if (mon_mrw_presented) begin
+        exit_reforced_after_mrw++;
+      end else begin
+        exit_forced_cycles++;
+      end
+    end
+    if (seq_take && seq_sched_cmd.op == LMC_ROW_SRX) begin
+      mon_srx_taken = 1'b1;
+      mon_paid_seen = 1'b0;
+    end
+
+    // Check that a presented MRW stays until the scheduler takes it
+    if (mon_prev_cmd.valid && mon_prev_cmd.op == LMC_ROW_MRW && !mon_prev_take) begin
+      check(seq_sched_cmd == mon_prev_cmd, "presented MRW withdrawn");
+    end
+    mon_prev_cmd  = seq_sched_cmd;
+    mon_prev_take = seq_take;
     if (sched_drained && storm_left == 0 && mon_quiesced_time < 0) begin
       mon_quiesced_time = cycle;
     end
@@ -1188,6 +1243,36 @@ module tb_reconfig_seq;
              cycle, count, over_refresh, storm_starts - starts_before, storm_overlap);
   endtask
 
+  // Switches whose layers are forced again after SRX, as the debt climbs
+  // through tXS. The MRW must wait for a cycle with no refresh forced, and
+  // once presented it must stay presented while refreshes are forced again.
+  task automatic test_exit_pulldown(input int count);
+    int applied_before;
+    int waits_before;
+    int after_before;
+    set_traffic(20, 0, 0);
+    knob_drain_max    = 5;
+    knob_ready_stall  = 10;
+    wait_idle(10000);
+    knob_exit_reforce = 1'b1;
+    applied_before    = commits_applied;
+    waits_before      = exit_forced_cycles;
+    after_before      = exit_reforced_after_mrw;
+    for (int i = 0; i < count; i++) begin
+      randomize_tables();
+      commit(1'b0, 1'b1);
+      wait_cycles(2);
+      wait_idle(5000);
+      wait_cycles($urandom_range(20));
+    end
+    knob_exit_reforce = 1'b0;
+    check(commits_applied - applied_before == count, "switch lost while refreshes were forced after SRX");
+    check(exit_forced_cycles > waits_before, "no MRW waited for a refresh forced after tXS");
+    check(exit_reforced_after_mrw > after_before, "no refresh was forced again after the first MRW");
+    $display("[%0d] %0d switches with refreshes forced after SRX: %0d cycles of MRW wait past tXS, %0d forced cycles after the first MRW",
+             cycle, count, exit_forced_cycles - waits_before, exit_reforced_after_mrw - after_before);
+  endtask
+
   // Measure the switch overhead
   task automatic measure_switch(input string name, input bit rate_change, input int drain, input int rate_delay,
                                 input bit tables);
@@ -1226,6 +1311,7 @@ module tb_reconfig_seq;
     knob_restart_delay   = 0;
     knob_copy_row        = 1'b0;
     knob_storm           = 1'b0;
+    knob_exit_reforce    = 1'b0;
     init_all_done        = 1'b0;
     set_traffic(0, 0, 0);
     rst_n = 1'b0;
@@ -1268,6 +1354,9 @@ module tb_reconfig_seq;
 
     // Forced refreshes that never leave every bank idle
     test_refresh_storm(8);
+
+    // Refreshes forced again after SRX hold the mode-register writes back
+    test_exit_pulldown(12);
 
     // A request that slips into the pipeline during a map and set change
     test_slip(1'b0);
