@@ -14,9 +14,18 @@ const
   DEBT_FORCE: 5;
   DEBT_LIMIT: 8;
 
+  -- Debt a switch pulls the layer down to before SRE and before its MRW
+  SWITCH_AHEAD: -4;
+
+  -- Cycles a forced refresh outside a quiesce may serve requests first
+  SERVE_LIMIT: 11;
+
   -- Cycles the sequencer may wait to present SRE after the quiesce has
-  -- settled, and the scheduler to issue it once presented
-  STALL_LIMIT: 60;
+  -- settled, the scheduler to issue it once presented, and the sequencer to
+  -- present the MRW after SRX. The scaled interval ticks four times as often
+  -- per refresh slot as the real one, so the pull-in to SWITCH_AHEAD takes
+  -- longer than 90 cycles here.
+  STALL_LIMIT: 120;
 
   -- The counterexample of the SRE rule is a stall, which the debt check
   -- would cut short, so that run switches the debt check off.
@@ -27,14 +36,15 @@ const
   FAULT: 0;
   F_SRE_WAITS_FOR_QUIESCED: 1;
   F_OWED_NOT_FORCED: 2;
+  F_PAY_OWED_ONLY: 3;
 
 type
   bank_t: 0..BANKS-1;
   busy_t: 0..T_RFC;
-  debt_t: 0..DEBT_LIMIT+2;
-  op_t: enum { OP_NONE, OP_ACT, OP_PRE, OP_PREA, OP_REFPB, OP_SRE, OP_SRX };
+  debt_t: SWITCH_AHEAD..DEBT_LIMIT+2;
+  op_t: enum { OP_NONE, OP_ACT, OP_PRE, OP_PREA, OP_REFPB, OP_SRE, OP_SRX, OP_MRW };
   seq_t: enum { S_IDLE, S_QUIESCE, S_SRE, S_SR_WAIT, S_RATE, S_APPLY, S_SRX,
-                S_EXIT, S_END };
+                S_EXIT, S_MRW, S_END };
 
   -- what the queue offers the scheduler in a cycle: nothing, an activate
   -- or a column command to one bank
@@ -83,6 +93,7 @@ var
   ref_valid: boolean;
   ref_forced: boolean;
   ref_bank: bank_t;
+  serve_count: 0..SERVE_LIMIT;
 
 -- Helpers
 
@@ -121,7 +132,8 @@ end;
 -- command in the issue register masks every bank for one more cycle
 function awake(): boolean;
 begin
-  return !selfrefresh & xs = 0 & row_op != OP_SRE & row_op != OP_SRX & row_op != OP_PREA;
+  return !selfrefresh & xs = 0 & row_op != OP_SRE & row_op != OP_SRX & row_op != OP_PREA
+         & row_op != OP_MRW;
 end;
 
 -- Scheduler legality of the sequencer's command
@@ -130,6 +142,7 @@ begin
   switch op
   case OP_SRE: return !selfrefresh & all_idle() & burst = 0;
   case OP_SRX: return selfrefresh & ckesr = 0;
+  case OP_MRW: return !selfrefresh & xs = 0 & all_idle() & burst = 0;
   else return false;
   end;
 end;
@@ -173,6 +186,7 @@ begin
   ref_valid := false;
   ref_forced := false;
   ref_bank := 0;
+  undefine serve_count;
 end;
 
 -- One controller cycle. The queue's offer t, a commit request c and the PHY's
@@ -185,7 +199,8 @@ ruleset t: traffic_t; c: boolean; k: boolean do
   ==>
   var next_op: op_t; next_bank: bank_t; next_col: boolean; col_bank: bank_t;
       accept: boolean; maint_pending: boolean; due: boolean;
-      close: boolean; tick: boolean; paid: boolean; debt_next: 0..DEBT_LIMIT+3;
+      close: boolean; serve: boolean; tick: boolean; paid: boolean;
+      debt_next: SWITCH_AHEAD-1..DEBT_LIMIT+3; ahead: SWITCH_AHEAD..0;
       seq_next: seq_t; b: bank_t; pointer_next: bank_t;
   begin
     -- Stack and PHY checks of the command in the issue register
@@ -195,11 +210,15 @@ ruleset t: traffic_t; c: boolean; k: boolean do
     if row_op = OP_SRE & (!all_idle() | burst != 0) then
       error "SRE with a bank busy or a burst in flight";
     end;
+    if row_op = OP_MRW & (!all_idle() | burst != 0 | selfrefresh | xs != 0) then
+      error "MRW with a bank busy, a burst in flight or before tXS";
+    end;
 
     -- Scheduler: one row command and one column command
     maint_pending := seq_cmd != OP_NONE;
     due := t != 0;
-    close := ref_forced;
+    serve := ref_forced & due & !quiesce & !isundefined(serve_count) & serve_count < SERVE_LIMIT;
+    close := ref_forced & !serve;
     next_op := OP_NONE;
     undefine next_bank;
     next_col := false;
@@ -245,7 +264,7 @@ ruleset t: traffic_t; c: boolean; k: boolean do
     tick := !selfrefresh & timer = INTERVAL - 1;
     paid := row_op = OP_REFPB;
     debt_next := debt + (tick ? 1 : 0);
-    if paid & debt_next > 0 then debt_next := debt_next - 1; end;
+    if paid & debt_next > SWITCH_AHEAD then debt_next := debt_next - 1; end;
     if CHECK_DEBT & debt_next > DEBT_LIMIT then
       error "refresh debt past its limit";
     end;
@@ -306,9 +325,19 @@ ruleset t: traffic_t; c: boolean; k: boolean do
       if accept then
         seq_next := S_EXIT;
         exit_owed := ref_forced;
+        stall := 0;
       end;
     case S_EXIT:
-      if !exit_owed then seq_next := S_END; end;
+      if !exit_owed & (FAULT = F_PAY_OWED_ONLY | !ref_forced) then
+        seq_next := S_MRW;
+        undefine stall;
+      elsif stall = STALL_LIMIT then
+        error "MRW not presented within its bound";
+      else
+        stall := stall + 1;
+      end;
+    case S_MRW:
+      if accept then seq_next := S_END; end;
     case S_END:
       commit := false;
       seq_next := S_IDLE;
@@ -320,6 +349,7 @@ ruleset t: traffic_t; c: boolean; k: boolean do
     switch seq_next
     case S_SRE: seq_cmd := OP_SRE;
     case S_SRX: seq_cmd := seq_ack() ? OP_NONE : OP_SRX;
+    case S_MRW: seq_cmd := OP_MRW;
     else seq_cmd := OP_NONE;
     end;
     seq := seq_next;
@@ -384,9 +414,17 @@ ruleset t: traffic_t; c: boolean; k: boolean do
     end;
     debt := (debt_next > DEBT_LIMIT + 2) ? DEBT_LIMIT + 2 : debt_next;
     pointer := pointer_next;
-    ref_valid := debt_next >= DEBT_OWED;
+    ahead := (FAULT = F_PAY_OWED_ONLY) ? 0 : SWITCH_AHEAD;
     ref_forced := debt_next >= DEBT_FORCE
-                  | (quiesce & FAULT != F_OWED_NOT_FORCED & debt_next >= DEBT_OWED);
+                  | (quiesce & FAULT != F_OWED_NOT_FORCED & debt_next > ahead);
+    ref_valid := debt_next >= DEBT_OWED | ref_forced;
     ref_bank := pointer_next;
+    if !ref_forced then
+      undefine serve_count;
+    elsif isundefined(serve_count) then
+      serve_count := 0;
+    elsif serve_count < SERVE_LIMIT then
+      serve_count := serve_count + 1;
+    end;
   end;
 end;
