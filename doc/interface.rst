@@ -1154,8 +1154,10 @@ three intervals before the limit, that service still leaves the debt at 8 or
 below.
 
 While a timing-set switch holds the channel quiesced, a refresh is forced
-from a debt of 1 (see `Drain, refresh and SRE`_). Under any quiesce a forced
-refresh serves no request first, because the quiesce holds them.
+from a debt of -3 in per-bank mode and from a debt of 1 in all-bank mode, so
+each layer is pulled in to -4 or paid down to 0 (see `Drain, refresh and
+SRE`_). Under any quiesce a forced refresh serves no request first, because
+the quiesce holds them.
 
 While the channel is in self-refresh the stack refreshes itself, so every
 timer stops from the SRE cycle to the SRX cycle and every debt is held
@@ -2730,7 +2732,8 @@ progress.
 #. The scheduler stops issuing activates. Column commands already issued
    complete, and queued requests stay queued.
 #. The controller leaves power-down if it is in it, and every bank is
-   precharged. Refreshes owed by any layer are forced and issued meanwhile.
+   precharged. Meanwhile every layer is refreshed until its debt is at most
+   -4 (0 in all-bank mode).
 #. SRE is presented and then issued, in the order given in `Drain, refresh
    and SRE`_.
 #. If the two sets differ in ``HALF_RATE``, the controller sets
@@ -2747,9 +2750,12 @@ progress.
    frame cycle 0 of a new frame (``phy_frame_start`` high).
 #. SRX is presented once tCKESR has passed since SRE and ``phy_rate_ack`` has
    been low for 2 cycles.
-#. After tXS, and once every layer whose refresh was forced at SRE has had
-   that refresh, the controller writes every enabled entry of the new set's
-   mode-register table, in index order and tMRD apart.
+#. Every layer is again refreshed until its debt is at most -4 (0 in
+   all-bank mode), which can start only after tXS. Once every layer whose
+   refresh was forced at SRE has had that refresh and a cycle has passed in
+   which no layer has a refresh forced, the controller writes every enabled
+   entry of the new set's mode-register table, in index order and tMRD
+   apart.
 #. Normal scheduling resumes. ``STATUS.SWITCH_BUSY`` clears and
    ``INT_STATUS.COMMIT_DONE`` is set.
 
@@ -2783,7 +2789,7 @@ each other only as the table says. Anything not listed does not hold a step.
      - Column commands already issued, tRAS, tWR and tRTP
      - Queued requests
    * - Forced refresh started
-     - Its bank precharged, and no SRE presented
+     - Its bank precharged, tXS after SRX, and no SRE or MRW presented
      - Idle banks elsewhere, requests queued for its bank
    * - SRE presented
      - 3 cycles of quiesce, power-down left, and a cycle in which no layer
@@ -2792,18 +2798,42 @@ each other only as the table says. Anything not listed does not hold a step.
    * - SRE issued
      - Every bank precharged, every burst ended, every tRFC passed
      - Queued requests, refresh debt
+   * - First MRW presented
+     - SRX, a refresh of every layer that was forced at SRE, and a later
+       cycle in which no layer has a refresh forced
+     - tXS, idle banks, the end of a tRFC
+   * - MRW issued
+     - tXS after SRX, tMRD after the previous MRW, every bank idle, every
+       tRFC passed
+     - Queued requests, refresh debt
+   * - Quiesce released
+     - The last enabled MRW issued, or the MRW step passed when no entry is
+       enabled
+     - Queued requests, refresh debt
 
 SRE is therefore presented in the fourth cycle after the quiesce rises when no
 refresh is forced and the stack is not in power-down. From the cycle SRE is
 presented until SRX no refresh starts, so the refreshes already running are
-the last ones before self-refresh.
+the last ones before self-refresh. Likewise no refresh starts while an MRW is
+presented. Once the first MRW has been presented, the table walk goes on to
+its end even if a refresh is forced again meanwhile, so a presented MRW is
+never withdrawn.
 
 SRE must not wait for every bank to be idle. Forced refreshes keep starting
 until SRE is presented, and at the quarter refresh interval of the default set
 a layer is forced every 20 cycles while each refresh holds its bank for
-tRFCpb (44 cycles), so some bank is always refreshing. Owed refreshes are
-paid before SRE because the refresh timers run again from SRX, and tXS (90
-cycles) spans four and a half quarter intervals.
+tRFCpb (44 cycles), so some bank is always refreshing.
+
+The pull-in to -4 covers the refreshes that no command can pay. At the
+quarter interval of the default set the debt can rise by 3 while SRE waits
+for the last tRFCpb, and by 5 during tXS (90 cycles), because the timers run
+again from SRX. A layer that is at -4 when SRE is presented therefore leaves
+tXS at a debt of 4 at most, below the forced threshold. The second pull-in
+covers the wait of the first MRW for the last tRFCpb, so the switch ends with
+each debt well below the forced threshold and a later forced refresh has its
+full three intervals to serve requests first. In all-bank mode the interval (325
+cycles at the quarter rate) is longer than tRFCab and tXS together, so
+paying the owed debt is enough.
 
 Live row sparing
 ----------------
