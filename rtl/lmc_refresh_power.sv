@@ -51,10 +51,11 @@ module lmc_refresh_power
   localparam logic signed [SUM_W-1:0] DEBT_TOP   = 15;
 
   // Debt a timing-set switch pulls each layer down to, before SRE and again
-  // before its mode-register writes. Per-bank refresh at the quarter interval
-  // gains up to eight intervals across the SRE wait and tXS, so it leaves with
-  // four pulled in. An all-bank interval is longer than tXS, so paying the owed
-  // refreshes is enough there.
+  // before its mode-register writes. At the quarter interval the per-bank debt
+  // can rise by 3 while SRE waits for the last refresh and by 5 during tXS, so
+  // a layer at -4 leaves tXS below the forced threshold. An all-bank interval
+  // is longer than tRFCab and tXS together, so paying the owed refreshes is
+  // enough there.
   localparam logic signed [SUM_W-1:0] SWITCH_AHEAD_PB = -4;
   localparam logic signed [SUM_W-1:0] SWITCH_AHEAD_AB = 0;
 

@@ -1269,8 +1269,9 @@ module tb_reconfig_seq;
     check(commits_applied - applied_before == count, "switch lost while refreshes were forced after SRX");
     check(exit_forced_cycles > waits_before, "no MRW waited for a refresh forced after tXS");
     check(exit_reforced_after_mrw > after_before, "no refresh was forced again after the first MRW");
-    $display("[%0d] %0d switches with refreshes forced after SRX: %0d cycles of MRW wait past tXS, %0d forced cycles after the first MRW",
-             cycle, count, exit_forced_cycles - waits_before, exit_reforced_after_mrw - after_before);
+    $display("[%0d] %0d switches with refreshes forced after SRX: %0d cycles of MRW wait past tXS, %0d %s",
+             cycle, count, exit_forced_cycles - waits_before, exit_reforced_after_mrw - after_before,
+             "forced cycles after the first MRW");
   endtask
 
   // Measure the switch overhead
