@@ -51,3 +51,13 @@ export PLACE_DENSITY      ?= 0.60
 ifneq ($(filter lmc_slot_engine lmc_slot_write lmc_top,$(DESIGN_NAME)),)
 export SYNTH_MEMORY_MAX_BITS = 8192
 endif
+
+# Place the feedthrough pins of the PHY interface in pairs. About 1,260 of its 3,607
+# port bits pass from an input straight to an output (the write and read lanes and
+# the command fields), and the floorplan removes their buffers, so the pin placer
+# had nothing that tied the two pins together. They lay 50 to 110 um apart on a
+# 96 um die, about 1,260 wires crossed it with no cell between them, and detailed
+# route grew past 5 GB. The die stays sized from the pin count.
+ifeq ($(DESIGN_NAME),lmc_phy_if)
+export IO_CONSTRAINTS      = $(LMC_ROOT)/syn/io_feedthrough.tcl
+endif
