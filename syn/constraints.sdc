@@ -96,10 +96,14 @@ set interfaces {
     "Inside the bank engine, each layer engine takes its command from the issue register
      through a layer compare and a two-way select, which the engine's glue spends after
      the issue register's own share."}
-  {{act_ok* pre_ok* rd_ok* wr_ok* refpb_ok* refab_ok* idle_next closed_next prea_next} 0.45
+  {closed_next 0.55
+    "Inside the bank engine, the closed flags of the layer engines meet only an AND
+     across layers before the register of the closed flag for the quiesce handshake,
+     so the layer engine gets the larger share."}
+  {{act_ok* pre_ok* rd_ok* wr_ok* refpb_ok* refab_ok* idle_next prea_next} 0.45
     "The layer engine's readiness leaves the bank engine as bank_sched_*_ok without
-     further logic, or meets only an AND across layers before a register, so it has the
-     budget of bank_sched_*_ok."}
+     further logic, or through only an AND across layers, so it has the budget of
+     bank_sched_*_ok."}
   {{init_sched_cmd* init_sched_quiesce pwr_sched_cmd* pwr_sched_quiesce pwr_sched_powerdown
     ref_sched_req*} 0.1
     "Stage 2 of the scheduler and its issue enable read the maintenance commands,
