@@ -69,6 +69,17 @@ set interfaces {
      and loaded into the R register, the queue and the scrubber. The host port needs
      about 1,050 ps from the tag to the head of its read tags, so the period is split
      evenly."}
+  {data_tags_bypass_tag* 0.73
+    "The early completion crosses the read data and the read tags of the host port
+     twice before the R register, and the two are laid out apart, so the host port's
+     30 % is split along that chain. The read data selects the bypass tag with one
+     multiplexer."}
+  {tags_data_bypass_* 0.85
+    "The read tags look the bypass tag up in a multiplexer over their 64 tags."}
+  {data_tags_bypass_fire 0.88
+    "The read data ANDs the looked-up head flag with registered R-stage flags. The rest
+     of the period goes to the read tags, which retire and promote behind the fire, and
+     to the enable of the R register in the read data."}
   {split_tags_* 0.65
     "Inside the host port, the read splitter works out each access from the AR channel
      combinationally and the read tags only write it into the allocated tag, so the
@@ -85,10 +96,14 @@ set interfaces {
     "Inside the bank engine, each layer engine takes its command from the issue register
      through a layer compare and a two-way select, which the engine's glue spends after
      the issue register's own share."}
-  {{act_ok* pre_ok* rd_ok* wr_ok* refpb_ok* refab_ok* idle_next closed_next prea_next} 0.45
+  {closed_next 0.55
+    "Inside the bank engine, the closed flags of the layer engines meet only an AND
+     across layers before the register of the closed flag for the quiesce handshake,
+     so the layer engine gets the larger share."}
+  {{act_ok* pre_ok* rd_ok* wr_ok* refpb_ok* refab_ok* idle_next prea_next} 0.45
     "The layer engine's readiness leaves the bank engine as bank_sched_*_ok without
-     further logic, or meets only an AND across layers before a register, so it has the
-     budget of bank_sched_*_ok."}
+     further logic, or through only an AND across layers, so it has the budget of
+     bank_sched_*_ok."}
   {{init_sched_cmd* init_sched_quiesce pwr_sched_cmd* pwr_sched_quiesce pwr_sched_powerdown
     ref_sched_req*} 0.1
     "Stage 2 of the scheduler and its issue enable read the maintenance commands,
