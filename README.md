@@ -328,10 +328,12 @@ whole in the synthesis of `lmc_top`.
 | `map_queue_req`, `map_queue_valid` | 10 % | Address-map output register, which feeds stage 2 directly on the idle fast path |
 | `queue_map_*_ready`, `queue_sched_*` | 10 % | Registers in the queue (per-direction ready and every field of the queue view) |
 | `sched_queue_wr_closed` | 10 % | Register in the scheduler |
+| `closed_next` of a layer engine | 55 % | Meets only an AND across layers before the register of the closed flag in the bank engine |
 | `bank_sched_*_ok` | 45 % | Decoded combinationally in the bank engine from its timers, the timing set and the issue register, and registered per entry by stage 1 of the scheduler. The bank engine needs about 1,250 ps |
 | `phy_slot_rd_beat` | 45 % | Passed from the PHY pins through one gate in the PHY interface, and decoded and registered in the slot engine |
 | `slot_host_early_cpl` | 70 % | The last beat of a burst, decoded at the PHY pins and assembled into the line that the host port loads into its R register in the same cycle. The slot engine needs about 850 ps after the 40 % of the pins |
 | `slot_all_cpl`, `slot_scrub_addr` | 50 % | Assembled from the decoded capture register of the slot engine and loaded into the R register, the queue and the scrubber. The host port needs about 1,050 ps from the tag to the head of its read tags |
+| `data_tags_bypass_tag*`, `tags_data_bypass_*`, `data_tags_bypass_fire` | 73 %, 85 %, 88 % | The early completion crosses the read data and the read tags of the host port twice before the R register, so the host port's 30 % is split along that chain |
 | `split_tags_*` | 65 % | Inside the host port, the read splitter decodes each access from the AR channel combinationally, and the read tags only write it into the allocated tag |
 | `host_seq_idle`, `map_seq_idle`, `queue_seq_empty`, `scrub_seq_idle` | 10 % | Safe-point flags, registered in their units |
 | `rst_n`, `preset_n` of a unit | 10 % | Driven by a reset synchronizer in `lmc_top`, so the layout checks recovery and removal |
@@ -449,33 +451,38 @@ utilization, or larger where the ports need more edge than that gives (about
 
 `make pnr` gives these figures, with slack in ps. The rows of
 `lmc_refresh_power` and `lmc_apb_cdc` come from a merge of commits 32a62a1,
-ff2f82f, d7db6fc and f3ae0a6, whose files of these two units are those of the
-present tree.
+ff2f82f, d7db6fc and f3ae0a6. Of the rows below, those of `lmc_apb_cdc`,
+`lmc_phy_if` and `lmc_scrub` match the files of the present tree.
 
 <!-- pnr table begin -->
 | Unit | Parameters | Commit | Cells | Cell area (um^2) | Setup WC | Setup BC | Hold WC | Hold BC | Unrouted nets | DRC | Check |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `lmc_refresh_power` |  | 32a62a1+ff2f82f+d7db6fc+f3ae0a6 | 2,481 | 282 | +322 | +475 | +30 | +22 | 0 | 0 | passed |
 | `lmc_apb_cdc` |  | 32a62a1+ff2f82f+d7db6fc+f3ae0a6 | 531 | 69 | +1,625 | +1,722 | +21 | +17 | 0 | 0 | passed |
+| `lmc_phy_if` |  | 6683d56 | 1,148 | 112 | +50 | +104 | +20 | +16 | 0 | 0 | passed |
 | `lmc_scrub` |  | 6dded72 | 4,595 | 577 | +114 | +215 | +41 | +24 | 0 | 0 | passed |
 | `lmc_host_read_split` |  | 6dded72 | 1,285 | 158 | +32 | +394 | +22 | +19 | 0 | 0 | passed |
 <!-- pnr table end -->
 
+`lmc_phy_if` places each feedthrough input pin beside the output that it
+drives (`syn/io_feedthrough.tcl`), because the floorplan removes the buffers of
+about 1,260 feedthrough bits and nothing else tied the two pins together. Its
+detailed route had grown past 5 GB with the pins apart, and peaks at 2.1 GB
+with them paired.
+
 Every other layout unit has not been run to the end on the present design.
-The runs started in this round of work, on commit 5e6f552 unless noted, gave
-these partial results, none of them a finished layout:
+These runs gave partial results, none of them a finished layout:
 
-| Unit | Stage reached | Setup WC | Setup BC | Hold WC, BC | Note |
-|---|---|---|---|---|---|
-| `lmc_bank_layer` (tCCD logic) | global route | -7 ps, 1 endpoint (`row_cmd` to `closed_next`) | +457 ps | +25, +20 ps | The layer engine's ports now have the budgets of the issue register and the bank readiness in the constraint file; with the default budget it missed by 246 ps after placement. Detailed route had not finished |
-| `lmc_host_read_tags` | placement | +18 ps | +303 ps | | On the reworked read tags (per-ID tail flags instead of a 256-entry table), before they were committed; it missed by 109 ps before |
-| `lmc_host_read_data` | global route | -584 ps after placement | | | The early completion from `slot_host_early_cpl` to the bypass outputs toward the read tags, whose budget is not split among the host-port submodules. The run was stopped |
-| `lmc_slot_write` | synthesis | | | | The flow refused the 32 x 151-bit beat ring, because the raised memory limit of `syn/config.mk` named only the slot engine and the top. The limit now names `lmc_slot_write` too; the unit has not been run again |
-| `lmc_slot_read` | placement started | | | | Not finished |
+| Unit | Commit | Stage reached | Setup WC | Setup BC | Hold WC, BC | Note |
+|---|---|---|---|---|---|---|
+| `lmc_bank_layer` (tCCD logic) | 592605e | global route | +0.4 ps | +457 ps | +28, +21 ps | With `closed_next` at its own budget. After placement it missed by 9 ps from `row_cmd` to `refab_ok`. Detailed route had not finished |
+| `lmc_regs` | 5364b5d | global route | +93 ps | +202 ps | +23, +17 ps | Detailed route had not finished |
+| `lmc_host_read_tags` | c98ab03 with the present read tags | placement | +18 ps | +303 ps | | |
+| `lmc_host_read_data` | 592605e | placement | -98 ps, 466 endpoints | -2 ps | | The bypass fire enables the 459-bit capture register and the R registers through three buffer levels, and the read tags look the bypass tag up over 64 tags. No split of the host port's share meets, so it needs the RTL change in "Known issues" |
+| `lmc_slot_write`, `lmc_slot_read`, `lmc_reconfig_seq`, `lmc_addr_map`, `lmc_host_write` | | not run | | | | |
 
-`lmc_phy_if` reached global route on an earlier design with positive setup
-and hold slack at both corners, and its detailed route grew past 5 GB at 30 %
-of the first iteration and was stopped. It has not been run again.
+`lmc_refresh_power` and `lmc_host_read_split` have changed since their rows
+and have not been laid out again.
 
 ### Gate level
 
@@ -494,25 +501,33 @@ synth build/synth`). It then runs two checks:
   models written from the PDK's Liberty functions, and runs
   `ordering_read_after_b` (seed 21) against the scoreboard and the stack model.
 
-Neither check has a result yet. The synthesis of the reduced top on commit
-1089177 ran past the limit that `syn/run` sets for large builds
-(`LMC_FULL_TIMEOUT`, 5,400 s) while still in ABC, on a machine shared with
-several other builds, and a second run with a limit of 18,000 s was stopped
-before it finished.
+The script refuses a netlist that was not synthesized from the RTL of the
+checkout, and a missing netlist, a check that does not compile or a check that
+passes its time limit is a failure.
+
+Neither check has a result yet. The reduced top was synthesized on commit
+5364b5d (589,507 cells, 33 register-file macros, 88 minutes of synthesis on a
+loaded machine), but both simulations were stopped before they finished,
+because together with the other builds they ran the machine out of memory.
+That netlist also predates the page-timer and refresh changes, so the script
+would refuse it now.
 
 ## Known issues
 
 Each failing check below is listed in `dv/tests/known_failures.txt`.
 
-- `lmc_top` has not been timed at full size on the rebuilt scheduler. The
-  last full-size figure (`make synth`, commit 6dded72, before the rebuild) is
-  a worst slack of -1,605 ps and -832 ps from register to register. The
-  rebuild moves every policy compare into stage 1 and leaves stage 2 with the
-  masks, the class picks and the field multiplexer, but the synthesis of the
-  merged design did not finish within this round of work, and the
-  scheduler's own 16+16 synthesis ran out of its time limit on a loaded
-  machine. The per-bank "at least two hits" reduction of the bank policy is
-  written as a chain over the entries and may need a tree.
+- `lmc_top` has not been timed at full size on the rebuilt scheduler, so the
+  requirement of 3.0 ns at full size is not shown. The last full-size figure
+  (`make synth`, commit 6dded72, before the rebuild) is a worst slack of
+  -1,605 ps and -832 ps from register to register. The synthesis of
+  `lmc_scheduler` alone at 64+64 entries (commit 5364b5d) ran past its limit
+  of 5,400 s in abc, whose input held 719,012 gates. Of the scheduler's
+  727,214 generic cells before mapping, 413,627 are the bank policy of stage
+  1 (`lmc_sched_policy`), which sums hits, conflicts and four class
+  thresholds over every entry for each of the 128 banks. Its sequential
+  "two or more hits" chain is now a balanced tree, which fixes the depth but
+  not the size. Keeping the per-bank sums in the queue as entries arrive and
+  leave would remove most of it, and is not built.
 - The wait bound of `AGE_CAP` + 64 (392 at the reset values) is missed in
   five tests on the rebuilt scheduler, several of them by far more than on
   the previous scheduler:
@@ -531,27 +546,18 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   - `sched_hot_row_merged` 495 cycles and `sched_hot_row_bank_misses` 855
     (four independent layers) and 913 (four merged layers) cycles, against
     418, 430 and 401 on the previous scheduler.
+  - Two changes were tried and are not in the design. Holding the direction
+    after an age switch only until each owed request's bank has opened
+    another row made `sparing_live` worse (1,699 cycles, a write). Counting a
+    request that a forced refresh's serve window keeps from activating as
+    blocked by the refresh, together with that bound, brought the merged
+    reads of `refresh_all_bank_mode` to 382 and its writes to 528 cycles, but
+    `commit_sched_fields` then found no power-down in its idle gaps. The
+    second change has not been measured alone.
   - `sched_forced_refresh_late_qos`: a read in the snapshot of a forced
     refresh waits 162 cycles against 96 (the test sets `AGE_CAP` 32). It is
     served after the REFPB and after high-QoS reads that arrived later. This
     test passed on the previous scheduler.
-- `switch_refresh_owed` no longer hangs. The hang came from SRE waiting for
-  every bank to be idle while forced refreshes kept some bank inside its
-  tRFC. SRE is now presented once no layer is forced, and owed refreshes are
-  forced under the switch quiesce so that the debt is paid before tXS. With
-  the test's seed four switches take 125 to 136 cycles, and during the fifth,
-  before SRE, the stack model sees the debt of every layer at 9. Another seed
-  and the default refresh rate pass all six switches. The cause of the
-  remaining case has not been isolated. `switch_refresh_owed_drain`, which
-  commits each switch at the quarter interval while refresh is owed and the
-  write queue is above `WR_HIGH_MARK`, stops on the controller's own debt
-  checker (`a_debt_bound`) in the same way.
-- `timing_exact_pairs` finds three idle-page closes after power-down exit 15
-  to 21 cycles early, because the rebuilt scheduler's page idle timer counts
-  through power-down while the specification stops it. A fix that held the
-  timer was taken back because the scheduler unit test's reference model then
-  disagreed in its first idle phase. No ACT, PRE or column command issues
-  later than the timing rules and the request pipeline allow.
 - `perf_slot_use` measures 89.6 % against 90.3 % on the previous scheduler.
   It meets the requirement of 85 %, but the rebuild was to keep the figure.
 - Read latency with eight independent layers at half rate is 20 cycles beyond
@@ -578,8 +584,16 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   (20 levels), a path between its ports that passes within `lmc_top`.
 - `make gls` has no result yet (see "Gate level").
 - Layout (see "Layout"): only the units in the layout table have been laid
-  out on the present design. `lmc_bank_layer` misses setup at WC by 7 ps
-  after global route on one path from the issue register, and
-  `lmc_host_read_data` misses by 584 ps after placement on the early
-  completion from `slot_host_early_cpl` to its bypass outputs toward the read
-  tags, whose budget across the three host-port submodules is not split.
+  out on the present design. `lmc_host_read_data` cannot meet its share of
+  the early completion path with any split of the budget. The bypass fire
+  should stop enabling the wide data registers (load the capture and R data
+  whenever a line could enter and let the fire decide only the valid flags),
+  and the slot engine should send the tag of an early completion a cycle
+  ahead, so that the read tags register its head and last-beat flags instead
+  of looking them up over 64 tags. Both are needed, and neither is built.
+- A timing-set switch at the quarter refresh interval pulls each layer's
+  per-bank refresh debt down to -4 before SRE, and the stack model then sees
+  a highest debt of 8 in `switch_refresh_owed` and `switch_refresh_owed_drain`,
+  exactly the limit. The samples before each commit show 7 to 8 in normal
+  traffic already, which points at the forced-refresh serve window rather
+  than the switch. This has not been confirmed.
