@@ -475,8 +475,8 @@ These runs gave partial results, none of them a finished layout:
 
 | Unit | Commit | Stage reached | Setup WC | Setup BC | Hold WC, BC | Note |
 |---|---|---|---|---|---|---|
-| `lmc_bank_layer` (tCCD logic) | 592605e | global route | +0.4 ps | +457 ps | +28, +21 ps | With `closed_next` at its own budget. After placement it missed by 9 ps from `row_cmd` to `refab_ok`. Detailed route had not finished |
-| `lmc_regs` | 5364b5d | global route | +93 ps | +202 ps | +23, +17 ps | Detailed route had not finished |
+| `lmc_bank_layer` (tCCD logic) | 592605e | global route | +0.4 ps | +457 ps | +28, +21 ps | With `closed_next` at its own budget. After placement it missed by 9 ps from `row_cmd` to `refab_ok`. Detailed route was stopped unfinished to free the machine |
+| `lmc_regs` | 5364b5d | global route | +93 ps | +202 ps | +23, +17 ps | Detailed route was killed when the machine ran out of memory, at 5.4 GB, after showing 980 violations 40 % into its first pass |
 | `lmc_host_read_tags` | c98ab03 with the present read tags | placement | +18 ps | +303 ps | | |
 | `lmc_host_read_data` | 592605e | placement | -98 ps, 466 endpoints | -2 ps | | The bypass fire enables the 459-bit capture register and the R registers through three buffer levels, and the read tags look the bypass tag up over 64 tags. No split of the host port's share meets, so it needs the RTL change in "Known issues" |
 | `lmc_slot_write`, `lmc_slot_read`, `lmc_reconfig_seq`, `lmc_addr_map`, `lmc_host_write` | | not run | | | | |
