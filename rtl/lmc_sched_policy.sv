@@ -47,29 +47,12 @@ module lmc_sched_policy
   assign entry_dir_valid = {wr_dir_valid_s0, rd_dir_valid_s0};
   assign entry_class     = {wr_class_s0, rd_class_s0};
 
-  // Find whether at least two bits are set, as a balanced tree
-  function automatic logic two_or_more(input logic [ENTRIES-1:0] bits);
-    logic [TREE-1:0] any_set;
-    logic [TREE-1:0] two_set;
-    any_set = TREE'(bits);
-    two_set = '0;
-    for (int width = TREE / 2; width >= 1; width /= 2) begin
-      for (int k = 0; k < width; k++) begin
-        two_set[k] = two_set[2*k] || two_set[2*k+1] || (any_set[2*k] && any_set[2*k+1]);
-        any_set[k] = any_set[2*k] || any_set[2*k+1];
-      end
-    end
-    return two_set[0];
-  endfunction
+  // Decode each entry's bank
+  logic [ENTRIES-1:0][BANKS-1:0] entry_onehot;
 
-  // Mark the in-direction entries of each class or above
-  logic [3:0][ENTRIES-1:0] ranked;
-
-  assign ranked[0] = entry_dir_valid;
-
-  for (genvar r = 1; r < 4; r++) begin : g_rank
-    for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
-      assign ranked[r][i] = entry_dir_valid[i] && (entry_class[i] >= 2'(r));
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      entry_onehot[i] = BANKS'(1) << entry_bank[i];
     end
   end
 
@@ -79,25 +62,41 @@ module lmc_sched_policy
   logic [BANKS-1:0]      hit_two;
   logic [BANKS-1:0]      conflict_any;
 
-  for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    logic [ENTRIES-1:0] in_bank;
-    logic [ENTRIES-1:0] bank_hit;
-    logic [ENTRIES-1:0] bank_conflict;
-
-    for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
-      assign in_bank[i] = entry_bank[i] == LMC_BANK_IDX_W'(b);
+  always_comb begin
+    hit_class_ge      = '0;
+    conflict_class_ge = '0;
+    conflict_any      = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      for (int r = 0; r < 4; r++) begin
+        if (entry_dir_valid[i] && (entry_class[i] >= 2'(r))) begin
+          hit_class_ge[r]      |= entry_hit[i] ? entry_onehot[i] : '0;
+          conflict_class_ge[r] |= entry_conflict[i] ? entry_onehot[i] : '0;
+        end
+      end
+      conflict_any |= entry_conflict[i] ? entry_onehot[i] : '0;
     end
+  end
 
-    assign bank_hit        = in_bank & entry_hit;
-    assign bank_conflict   = in_bank & entry_conflict;
-    assign hit_any_s0[b]   = |bank_hit;
-    assign hit_two[b]      = two_or_more(bank_hit);
-    assign conflict_any[b] = |bank_conflict;
+  // Find the banks with one and with two or more hits, pairing entries as a balanced tree
+  logic [TREE-1:0][BANKS-1:0] hit_one_tree;
+  logic [TREE-1:0][BANKS-1:0] hit_two_tree;
 
-    for (genvar r = 0; r < 4; r++) begin : g_rank
-      assign hit_class_ge[r][b]      = |(bank_hit & ranked[r]);
-      assign conflict_class_ge[r][b] = |(bank_conflict & ranked[r]);
+  always_comb begin
+    for (int k = 0; k < TREE; k++) begin
+      hit_one_tree[k] = '0;
+      hit_two_tree[k] = '0;
     end
+    for (int i = 0; i < ENTRIES; i++) begin
+      hit_one_tree[i] = entry_hit[i] ? entry_onehot[i] : '0;
+    end
+    for (int width = TREE / 2; width >= 1; width /= 2) begin
+      for (int k = 0; k < width; k++) begin
+        hit_two_tree[k] = hit_two_tree[2*k] | hit_two_tree[2*k+1] | (hit_one_tree[2*k] & hit_one_tree[2*k+1]);
+        hit_one_tree[k] = hit_one_tree[2*k] | hit_one_tree[2*k+1];
+      end
+    end
+    hit_any_s0 = hit_one_tree[0];
+    hit_two    = hit_two_tree[0];
   end
 
   // Count column commands to each bank while a request for another row waits in the current direction
