@@ -169,11 +169,12 @@ Figures come from `make test`, printed by the top-level tests named below as
 | Worst wait of a miss to a bank under a hot-row stream, four independent and four merged layers, reset values | `sched_hot_row_bank_misses` | 855 and 913 cycles | 392, missed |
 | Worst wait of a snapshot read of a forced refresh with later high-QoS reads, age cap 32 | `sched_forced_refresh_late_qos` | 162 cycles, row port 0 idle at most 8 cycles | age cap + 64 = 96, missed; 30, met |
 | Reads and writes outstanding together | `queue_outstanding_64_64` | 64 and 64 | 64 and 64, met |
-| Commands later than the timing rules and the request pipeline allow, directed pairs in both organizations | `timing_exact_pairs` | 0 of 135 (3 idle closes early) | none, met (the early closes fail the test) |
-| Timing-set and rate switch under random traffic with 64 outstanding, set 0 to 1 and back, overhead beyond tCKESR + tXS | `switch_full_traffic` | 119 and 119 cycles | at most 300, met |
-| Same after core resets that cut a switch short | `reset_core_mid_switch` | 82 and 80 cycles | at most 300, met |
-| Timing-set switch to set 1 at full rate with longer core timings, and back | `switch_same_rate` | 121 and 121 cycles | at most 300, met |
-| Timing-set switches committed with refresh owed and writes above the drain watermark, quarter refresh interval | `switch_refresh_owed` | 125 to 136 cycles, then a refresh debt of 9 in the fifth switch | at most 300 and a debt of at most 8, missed |
+| Commands later than the timing rules and the request pipeline allow, directed pairs in both organizations | `timing_exact_pairs` | 0 of 133, none early | none, met |
+| Timing-set and rate switch under random traffic with 64 outstanding, set 0 to 1 and back, overhead beyond tCKESR + tXS | `switch_full_traffic` | 89 and 147 cycles | at most 300, met |
+| Same after core resets that cut a switch short | `reset_core_mid_switch` | 136 and 94 cycles | at most 300, met |
+| Timing-set switch to set 1 at full rate with longer core timings, and back | `switch_same_rate` | 137 and 89 cycles | at most 300, met |
+| Timing-set switches committed with refresh owed, quarter refresh interval | `switch_refresh_owed` | 159 to 177 cycles, highest debt 8 | at most 300 and a debt of at most 8, met |
+| Same with the write queue above `WR_HIGH_MARK` at each commit | `switch_refresh_owed_drain` | 153 to 155 cycles, highest debt 8 | at most 300 and a debt of at most 8, met |
 | Longest wait of any request while a row is copied live, write queue full during the copy, reset values | `sparing_live` | 860 cycles | `AGE_CAP` + 64 = 392, missed |
 | Copy reads of one column that a host writes every cycle during its copy | `sparing_restart_limit` | 0 reach the PHY, the copy completes | at most 5, met |
 | Sibling completions in 14 bins of 1,000 cycles while the other controller switches timing sets twice, commits a map and spares a row | `dual_sibling_throughput` | 4,459, equal to the quiet run in every bin | equal, met |
