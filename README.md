@@ -114,26 +114,22 @@ line has moved after an RTL change. Both are described in
 [doc/coverage.rst](doc/coverage.rst).
 
 The table gives the job count of each stage on eight cores and its time in
-one run of `.ci/run` on a clean clone of the present design with an empty
-`HOME`. Beside that run the machine was synthesizing the full-size top and
-laying out two units (load average 15 to 20), so the times are upper bounds.
-The whole run took 2,082 s (about 35 minutes), against 3,943 s before the
-stages overlapped. A row that its test did not kill, or a test that failed,
-is counted in the closing line. That run ended with six failures: rows
-M03, M15, M23 and M24, which named a top-level test that does not kill them
-and now name their unit tests, and `switch_refresh_owed_drain`, counted in the
-test and the coverage stage, which is now a known failure. The four rows were
-run again alone against their new tests.
+one run of `.ci/run` on a clean clone of commit d5fe041 with an empty `HOME`,
+with nothing else running on the machine. The whole run took 2,181 s (about 36
+minutes) and ended with 269 passed and 0 failed. That is over the 35 minutes
+that CI must stay within. The critical path is the build of the unchanged
+mutant testbenches (1,437 s), whose compiles share the cores and the memory
+with the test and coverage builds, followed by the mutants.
 
 | Stage | Jobs on 8 cores | Start | Time |
 |---|---|---|---|
-| lint | 1 | +0 s | 102 s |
-| elab | 1 | +0 s | 93 s |
-| test | 4 | +0 s | 965 s |
-| coverage | 3 | +0 s | 900 s |
-| unchanged mutant testbenches | 2 | +0 s | 1,418 s |
-| formal | 2 | +1,418 s | 420 s |
-| mutants | 6 | +1,418 s | 664 s |
+| lint | 1 | +0 s | 146 s |
+| elab | 1 | +0 s | 126 s |
+| test | 4 | +0 s | 1,298 s |
+| coverage | 3 | +0 s | 1,190 s |
+| unchanged mutant testbenches | 4 | +0 s | 1,437 s |
+| formal | 2 | +1,437 s | 621 s |
+| mutants | 6 | +1,437 s | 744 s |
 
 Tests whose names begin with `dual_` run on a second testbench, built as
 `build/dual/Vtb`, in which two controllers share one APB bus with a select
@@ -584,6 +580,8 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   completion from the PHY read pins through SECDED decode and line assembly
   (20 levels), a path between its ports that passes within `lmc_top`.
 - `make gls` has no result yet (see "Gate level").
+- `.ci/run` took 2,181 s on eight cores with nothing else running, over its
+  limit of 35 minutes (see "Continuous integration").
 - Layout (see "Layout"): only the units in the layout table have been laid
   out on the present design. `lmc_host_read_data` cannot meet its share of
   the early completion path with any split of the budget. The bypass fire
