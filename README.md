@@ -194,8 +194,8 @@ there.
 
 ## Coverage and mutants
 
-`make coverage` measures 99.1 % of the design's lines (of 3,915) and 98.2 %
-of its branches (of 10,257) over the unit tests and the top-level suite,
+`make coverage` measures 99.1 % of the design's lines (of 3,932) and 98.3 %
+of its branches (of 10,301) over the unit tests and the top-level suite,
 against a target of 90 % for each. Checkers and cover modules are excluded,
 each with its reason in `dv/coverage/exclusions.vlt`. All 59 cover points of
 the test plan are hit. The points and the tests that hit them are listed in
