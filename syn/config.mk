@@ -16,9 +16,10 @@ export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc
 export ABC_CLOCK_PERIOD_IN_PS = 3000
 
-# Keep the units of the top apart so that abc maps them one at a time. A flat
-# full-size top spent over 1.5 hours in abc.
-ifeq ($(DESIGN_NAME),lmc_top)
+# Keep the units of the top, and the stages of the scheduler, apart so that abc
+# maps them one at a time. A flat full-size top spent over 1.5 hours in abc, and
+# a flat full-size scheduler over 1.5 hours.
+ifneq ($(filter lmc_top lmc_scheduler,$(DESIGN_NAME)),)
 export SYNTH_HIERARCHICAL ?= 1
 endif
 
