@@ -12,6 +12,12 @@ VFLAGS     := --timing --assert -Wall -Wno-fatal -Irtl --x-assign unique --x-ini
               -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" $(VEXTRA)
 UNIT_TESTS := $(notdir $(wildcard dv/unit/*))
 
+# Keep every module of the test builds in its own C++ class and files, so that a mutant
+# copy with one faulted module recompiles only that module and takes the rest from the
+# cache. DFG is off because it numbers its temporaries across the whole design, and one
+# changed module would then renumber them in every file.
+TESTFLAGS  := -fno-inline -fno-dfg --output-groups 0
+
 # Share compiled testbench objects between builds when ccache is present
 OBJCACHE       ?= $(shell command -v ccache)
 CCACHE_DIR     ?= $(CURDIR)/$(BUILD)/ccache
@@ -42,21 +48,21 @@ test:
 # Build one unit testbench
 $(BUILD)/unit/%/Vtb: $(RTL_F) rtl/*.sv dv/unit/%/* dv/tb/*
 	@mkdir -p $(dir $@)
-	$(VERILATOR) --binary $(VFLAGS) --top-module tb_$* -Mdir $(dir $@)obj \
+	$(VERILATOR) --binary $(VFLAGS) $(TESTFLAGS) --top-module tb_$* -Mdir $(dir $@)obj \
 	  -f dv/unit/$*/files.f -o ../Vtb --build-jobs 2 > $(dir $@)build.log 2>&1 \
 	  || (tail -40 $(dir $@)build.log; exit 1)
 
 # Build the top-level testbench
 $(BUILD)/top/Vtb: $(RTL_F) rtl/*.sv dv/tb/* dv/tests/*.sv sw/lmc_regs.h
 	@mkdir -p $(dir $@)
-	$(VERILATOR) --binary $(VFLAGS) --top-module tb_top -Mdir $(dir $@)obj \
+	$(VERILATOR) --binary $(VFLAGS) $(TESTFLAGS) --top-module tb_top -Mdir $(dir $@)obj \
 	  -f dv/tb/files.f -o ../Vtb --build-jobs $(JOBS) > $(dir $@)build.log 2>&1 \
 	  || (tail -40 $(dir $@)build.log; exit 1)
 
 # Build the two-instance testbench
 $(BUILD)/dual/Vtb: $(RTL_F) rtl/*.sv dv/tb/* dv/tests/*.sv
 	@mkdir -p $(dir $@)
-	$(VERILATOR) --binary $(VFLAGS) --top-module tb_dual -Mdir $(dir $@)obj \
+	$(VERILATOR) --binary $(VFLAGS) $(TESTFLAGS) --top-module tb_dual -Mdir $(dir $@)obj \
 	  -f dv/tb/dual.f -o ../Vtb --build-jobs $(JOBS) > $(dir $@)build.log 2>&1 \
 	  || (tail -40 $(dir $@)build.log; exit 1)
 
@@ -85,7 +91,7 @@ model:
 
 # Deliberate one-line faults, each against the one test that must catch it
 mutants:
-	@python3 dv/run_suite.py mutants
+	@python3 dv/run_suite.py mutants $(MUTANT_ARGS)
 
 # Find the killing test of new mutant rows among the tests they list, outside CI
 mutant-search:

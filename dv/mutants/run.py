@@ -10,7 +10,6 @@ import re
 import shutil
 import subprocess
 import sys
-import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
@@ -22,13 +21,11 @@ EQUIVALENCE = ROOT / "dv" / "mutants" / "equivalence"
 JOBS = int(os.environ.get("JOBS", os.cpu_count() or 2))
 WALL_LIMIT = 1200
 PROOF_LIMIT = 3600
+POLL = 5
 
-# Keep every module in its own C++ class and file, so that a copy with one faulted
-# module recompiles only that module's files and takes the rest from ccache. The DFG
-# optimizer is off because it numbers its temporaries across the whole design, and one
-# changed module would renumber them in every file.
-MUTANT_VFLAGS = "-fno-inline -fno-dfg --output-groups 0"
-CACHE = WORK / "ccache"
+# Share the cache of the product's own testbench builds, whose flags keep every module
+# in its own C++ files, so that a copy recompiles only the files of its faulted module
+CACHE = pathlib.Path(os.environ.get("CCACHE_DIR", BUILD / "ccache"))
 
 
 def log(message):
@@ -70,11 +67,15 @@ def named_table(path):
     return table
 
 
-def passing_tests():
-    path = BUILD / "results" / "test.json"
-    if not path.exists():
-        return set()
-    return {r["name"] for r in json.loads(path.read_text()) if r["state"] == "PASS"}
+def test_states(follow):
+    # Take the final test results, or while the test stage runs, those it has recorded so far
+    for name, final in [("test.json", True)] + [("test.partial.json", False)] * follow:
+        try:
+            records = json.loads((BUILD / "results" / name).read_text())
+        except (FileNotFoundError, json.JSONDecodeError):
+            continue
+        return {r["name"]: r["state"] for r in records}, final
+    return {}, not follow
 
 
 def binary_of(test):
@@ -92,15 +93,14 @@ def command_of(test):
     return [binary, f"+test={test.removeprefix('top_')}", "+verilator+rand+reset+2", *TOP_ARGS.get(test, [])]
 
 
-def copy_design(work, fresh=True):
-    # Copy with the file times, so that make finds an earlier build of the same tree current
-    if fresh and work.exists():
+def copy_design(work):
+    if work.exists():
         shutil.rmtree(work)
-    work.mkdir(parents=True, exist_ok=True)
+    work.mkdir(parents=True)
     for item in ["rtl", "dv", "sw", "Makefile"]:
         source = ROOT / item
         if source.is_dir():
-            shutil.copytree(source, work / item, dirs_exist_ok=True)
+            shutil.copytree(source, work / item)
         else:
             shutil.copy2(source, work / item)
 
@@ -111,7 +111,7 @@ def build(work, binary, jobs):
     for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL"):
         env.pop(name, None)
     start = time.monotonic()
-    result = subprocess.run(["make", "-s", "BUILD=build", f"JOBS={jobs}", f"VEXTRA={MUTANT_VFLAGS}", binary],
+    result = subprocess.run(["make", "-s", "BUILD=build", f"JOBS={jobs}", binary],
                             cwd=work, capture_output=True, text=True, env=env)
     return result.returncode == 0, result.stdout + result.stderr, time.monotonic() - start
 
@@ -172,39 +172,7 @@ def run_test(work, test):
     return "survived" if code is not None else "wall-clock limit"
 
 
-class Bases:
-    # Build each testbench once from an unchanged copy, to fill the cache before the mutants
-    def __init__(self):
-        self.pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, JOBS // 2))
-        self.futures = {}
-        self.copied = threading.Lock()
-        self.submitted = threading.Lock()
-        self.copy = None
-
-    def ready(self, binary):
-        self.start([binary])
-        return self.futures[binary].result()
-
-    def start(self, binaries):
-        with self.submitted:
-            for binary in binaries:
-                if binary not in self.futures:
-                    self.futures[binary] = self.pool.submit(self.build, binary)
-
-    def build(self, binary):
-        work = WORK / "base"
-        with self.copied:
-            if self.copy is None:
-                copy_design(work, fresh=False)
-                self.copy = work
-        log(f"building the unchanged {binary} for the mutants")
-        ok, output, elapsed = build(work, binary, max(2, JOBS // 2))
-        (work / f"build_{binary.split('/', 1)[1].replace('/', '_')}.log").write_text(output)
-        log(f"unchanged {binary} {'built' if ok else 'FAILED to build'} ({elapsed:.0f} s)")
-        return ok
-
-
-def run_row(row, tests, bases):
+def run_row(row, tests):
     start = time.monotonic()
     work = WORK / row["id"]
     copy_design(work)
@@ -218,8 +186,6 @@ def run_row(row, tests, bases):
     tried = []
     for test in tests:
         binary = binary_of(test)
-        if not bases.ready(binary):
-            return row, "nobuild", f"the unchanged {binary} does not build", None, time.monotonic() - start
         ok, output, _ = build(work, binary, 1)
         if not ok:
             (work / f"{test}.build.log").write_text(output)
@@ -239,7 +205,8 @@ def cache_summary():
     hits = sum(int(counts.get(key, 0)) for key in ("direct_cache_hit", "preprocessed_cache_hit"))
     misses = int(counts.get("cache_miss", 0))
     if hits + misses:
-        log(f"ccache: {hits} hits and {misses} misses, {100 * hits / (hits + misses):.0f} % hit rate")
+        log(f"ccache shared with the test builds: {hits} hits and {misses} misses, "
+            f"{100 * hits / (hits + misses):.0f} % hit rate")
 
 
 def write_tests(found):
@@ -260,8 +227,8 @@ def main():
                         help="try the tests of each row in order until one kills it, instead of its one test")
     parser.add_argument("--tests", help="comma-separated tests to try with --search, instead of the row's own")
     parser.add_argument("--write", action="store_true", help="with --search, name the killing test in the table")
-    parser.add_argument("--prepare", action="store_true",
-                        help="only build the unchanged testbenches that the rows need, ahead of the test results")
+    parser.add_argument("--follow", action="store_true",
+                        help="start each row as soon as the test stage that runs beside it reports its test")
     args = parser.parse_args()
     if (args.tests or args.write) and not args.search:
         parser.error("--tests and --write need --search")
@@ -269,22 +236,13 @@ def main():
     unknown = sorted(set(args.ids) - {row["id"] for row in rows})
     if unknown:
         parser.error(f"no row named {', '.join(unknown)}")
-    if args.prepare:
-        bases = Bases()
-        needed = sorted({binary_of(row["tests"][0]) for row in rows
-                         if not (EQUIVALENCE / f"{row['id']}.eqy").exists()})
-        bases.start(needed)
-        built = [bases.ready(binary) for binary in needed]
-        log(f"{sum(built)} of {len(needed)} unchanged testbenches built for the mutants")
-        sys.exit(0 if all(built) else 1)
-    passing = passing_tests()
     waived = named_table(WAIVERS)
     known = named_table(ROOT / "dv" / "tests" / "known_failures.txt")
     WORK.mkdir(parents=True, exist_ok=True)
 
     # Check every row before any build, and fail those that cannot run as they stand
     results = []
-    runnable = []
+    pending = []
     for row in rows:
         tests = args.tests.split(",") if args.tests else row["tests"]
         problem = None
@@ -292,45 +250,59 @@ def main():
             problem = f"old text not at {row['file']}:{row['line']}, re-point with draw.py --repoint"
         elif not args.search and len(tests) != 1:
             problem = f"names {len(tests)} tests, choose the killing one with run.py --search --write"
-        elif any(test not in passing for test in tests):
-            problem = f"{', '.join(t for t in tests if t not in passing)} does not pass on the product"
         if problem:
             log(f"FAIL   mutant_{row['id']} {row['unit']}: not run, {problem}")
             results.append({"name": f"mutant_{row['id']}", "state": "FAIL"})
         else:
-            runnable.append((row, tests))
+            pending.append((row, tests))
 
-    # Fill the cache with the testbenches that the rows need, bases first
-    bases = Bases()
-    needed = []
-    for row, tests in runnable:
-        if not (EQUIVALENCE / f"{row['id']}.eqy").exists():
-            needed += [binary_of(test) for test in tests[:1] if binary_of(test) not in needed]
-    bases.start(sorted(needed, key=lambda binary: not binary.startswith("build/unit")))
+    def report(row, state, note, killer, elapsed):
+        ident = row["id"]
+        if killer:
+            found[ident] = killer
+        if state in ("killed", "equivalent"):
+            verdict = "PASS"
+        elif state == "survived" and ident in waived:
+            verdict = "WAIVED"
+            note += f", waived: {waived[ident]}"
+        elif state == "survived" and f"mutant_{ident}" in known:
+            verdict = "KNOWN"
+            note += f", known issue: {known[f'mutant_{ident}']}"
+        else:
+            verdict = "FAIL"
+        log(f"{verdict:6} mutant_{ident} {row['unit']} {row['file']}:{row['line']} {row['operator']}: "
+            f"{note} ({elapsed:.0f} s)")
+        results.append({"name": f"mutant_{ident}", "state": verdict})
 
-    log(f"running {len(runnable)} mutants")
+    # Start each row once its tests have passed on the product, whose builds fill the cache
     found = {}
+    running = set()
+    log(f"{'waiting for the tests of' if args.follow else 'running'} {len(pending)} mutants")
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, JOBS)) as pool:
-        futures = [pool.submit(run_row, row, tests, bases) for row, tests in runnable]
-        for future in concurrent.futures.as_completed(futures):
-            row, state, note, killer, elapsed = future.result()
-            ident = row["id"]
-            if killer:
-                found[ident] = killer
-            if state in ("killed", "equivalent"):
-                verdict = "PASS"
-            elif state == "survived" and ident in waived:
-                verdict = "WAIVED"
-                note += f", waived: {waived[ident]}"
-            elif state == "survived" and f"mutant_{ident}" in known:
-                verdict = "KNOWN"
-                note += f", known issue: {known[f'mutant_{ident}']}"
-            else:
-                verdict = "FAIL"
-            log(f"{verdict:6} mutant_{ident} {row['unit']} {row['file']}:{row['line']} {row['operator']}: "
-                f"{note} ({elapsed:.0f} s)")
-            results.append({"name": f"mutant_{ident}", "state": verdict})
-    bases.pool.shutdown()
+        while pending:
+            for future in [future for future in running if future.done()]:
+                running.remove(future)
+                report(*future.result())
+            states, final = test_states(args.follow)
+            waiting = []
+
+            # Start the rows with an equivalence proof first, since the proofs take longest
+            for row, tests in sorted(pending, key=lambda item: not (EQUIVALENCE / f"{item[0]['id']}.eqy").exists()):
+                if not final and any(test not in states for test in tests):
+                    waiting.append((row, tests))
+                    continue
+                failing = [test for test in tests if states.get(test) != "PASS"]
+                if failing:
+                    log(f"FAIL   mutant_{row['id']} {row['unit']}: not run, "
+                        f"{', '.join(failing)} does not pass on the product")
+                    results.append({"name": f"mutant_{row['id']}", "state": "FAIL"})
+                else:
+                    running.add(pool.submit(run_row, row, tests))
+            pending = waiting
+            if pending:
+                time.sleep(POLL)
+        for future in concurrent.futures.as_completed(running):
+            report(*future.result())
     cache_summary()
 
     if args.search:
