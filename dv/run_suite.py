@@ -15,6 +15,7 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILD = ROOT / os.environ.get("BUILD", "build")
 JOBS = int(os.environ.get("JOBS", os.cpu_count() or 2))
+BUILD_JOBS = int(os.environ.get("BUILD_JOBS", JOBS))
 RESULTS = BUILD / "results"
 FORMAL_TIMEOUT = int(os.environ.get("FORMAL_TIMEOUT", 600))
 BUILD_REL = os.path.relpath(BUILD, ROOT)
@@ -107,8 +108,13 @@ def check_elab():
              1200, None, None)]
 
 
+# Units whose testbench takes longest to build and run, started ahead of the others
+LONG_UNITS = ["scheduler", "slot_engine", "cmd_queue"]
+
+
 def unit_tests():
-    return sorted(p.name for p in (ROOT / "dv" / "unit").glob("*") if (p / "files.f").exists())
+    units = sorted(p.name for p in (ROOT / "dv" / "unit").glob("*") if (p / "files.f").exists())
+    return sorted(units, key=lambda unit: LONG_UNITS.index(unit) if unit in LONG_UNITS else len(LONG_UNITS))
 
 
 def top_tests():
@@ -123,10 +129,11 @@ def top_tests():
     return tests
 
 
-def build_top(binary, label="top-level", log_name="build_top.log", group="test"):
+def build_top(binary, label="top-level", log_name="build_top.log", group="test", jobs=JOBS):
     # Build a top-level testbench once, beside the unit checks
-    log(f"building the {label} testbench {binary}")
-    code, elapsed = run(["make", "-s", f"BUILD={BUILD_REL}", binary], BUILD / "logs" / group / log_name, 3600)
+    log(f"building the {label} testbench {binary} with {jobs} jobs")
+    code, elapsed = run(["make", "-s", f"BUILD={BUILD_REL}", f"JOBS={jobs}", binary],
+                        BUILD / "logs" / group / log_name, 3600)
     ok = code == 0 and (ROOT / binary).exists()
     log(f"{label} testbench {binary} {'built' if ok else 'FAILED to build'} ({elapsed:.0f} s)")
     return ok
@@ -148,7 +155,7 @@ def check_test():
     if tops:
         binary = f"{BUILD_REL}/top/Vtb"
         builder = concurrent.futures.ThreadPoolExecutor(max_workers=1)
-        built = builder.submit(build_top, binary)
+        built = builder.submit(build_top, binary, jobs=BUILD_JOBS)
 
         # Tests named dual_ run on the two-instance testbench, built after the first one
         dual_binary = f"{BUILD_REL}/dual/Vtb"
@@ -342,12 +349,12 @@ def check_mutants():
     return []
 
 
-def run_mutants():
+def run_mutants(options):
     # The mutant runner records one result per mutant itself and prints its own count
     record = RESULTS / "mutants.json"
     if record.exists():
         record.unlink()
-    code = subprocess.run(["python3", "dv/mutants/run.py"], cwd=ROOT, env=CLEAN_ENV).returncode
+    code = subprocess.run(["python3", "dv/mutants/run.py", *options], cwd=ROOT, env=CLEAN_ENV).returncode
     if not record.exists():
         RESULTS.mkdir(parents=True, exist_ok=True)
         record.write_text(json.dumps([{"name": "mutants", "state": "FAIL"}]))
@@ -388,15 +395,38 @@ def execute(group, checks, after=None):
             log(f"{state:6} {name} ({note})")
         records.append({"name": name, "state": state})
 
+    def publish(name):
+        # Replace the file whole, so that a reader beside this run never sees half of it
+        RESULTS.mkdir(parents=True, exist_ok=True)
+        scratch = RESULTS / f".{name}"
+        scratch.write_text(json.dumps(records, indent=1))
+        os.replace(scratch, RESULTS / name)
+
+    # Start a check only when a slot is free, those on a finished shared testbench first, and
+    # record each check as it ends, so that the mutants can start on the tests that passed
+    (RESULTS / f"{group}.json").unlink(missing_ok=True)
     log(f"running {len(checks)} {group} checks")
+    pending = list(checks)
+    running = set()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, JOBS)) as pool:
-        for name, ok, note in pool.map(one, checks):
-            record(name, ok, note)
+        while pending or running:
+            ready = [check for check in pending if check[4] is None or check[4].done()]
+            ready.sort(key=lambda check: check[4] is None)
+            for check in ready[:max(1, JOBS) - len(running)]:
+                pending.remove(check)
+                running.add(pool.submit(one, check))
+            done, running = concurrent.futures.wait(running, timeout=1,
+                                                    return_when=concurrent.futures.FIRST_COMPLETED)
+            if not done and not running:
+                time.sleep(1)
+            for future in done:
+                record(*future.result())
+                publish(f"{group}.partial.json")
     if after is not None:
         for name, ok, note in after(records):
             record(name, ok, note)
-    RESULTS.mkdir(parents=True, exist_ok=True)
-    (RESULTS / f"{group}.json").write_text(json.dumps(records, indent=1))
+    publish(f"{group}.json")
+    (RESULTS / f"{group}.partial.json").unlink()
     log(f"{group}: {passed} passed, {failed} failed")
     return failed
 
@@ -438,7 +468,7 @@ def main():
         log(f"{group}: 0 passed, 1 failed")
         sys.exit(1)
     if group == "mutants":
-        sys.exit(1 if run_mutants() else 0)
+        sys.exit(1 if run_mutants(sys.argv[2:]) else 0)
 
     # Run only the named checks, when some are named
     names = sys.argv[2:]
