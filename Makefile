@@ -12,11 +12,16 @@ VFLAGS     := --timing --assert -Wall -Wno-fatal -Irtl --x-assign unique --x-ini
               -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" $(VEXTRA)
 UNIT_TESTS := $(notdir $(wildcard dv/unit/*))
 
-# Keep every module of the test builds in its own C++ class and files, so that a mutant
-# copy with one faulted module recompiles only that module and takes the rest from the
-# cache. DFG is off because it numbers its temporaries across the whole design, and one
-# changed module would then renumber them in every file.
-TESTFLAGS  := -fno-inline -fno-dfg --output-groups 0
+# Keep every module of a testbench that a mutant row runs in its own C++ class and files,
+# so that a mutant copy with one faulted module recompiles only that module and takes the
+# rest from the cache of the test build. DFG is off because it numbers its temporaries
+# across the whole design, and one changed module would then renumber them in every file.
+# Other testbenches keep the grouped files, which compile faster.
+TESTFLAGS    := -fno-inline -fno-dfg --output-groups 0
+MUTANT_TESTS := $(shell cut -f9 dv/mutants/table.tsv 2>/dev/null | tr , ' ')
+UNIT_FLAGS    = $(if $(filter unit_$*,$(MUTANT_TESTS)),$(TESTFLAGS))
+TOP_FLAGS    := $(if $(filter-out top_dual_%,$(filter top_%,$(MUTANT_TESTS))),$(TESTFLAGS))
+DUAL_FLAGS   := $(if $(filter top_dual_%,$(MUTANT_TESTS)),$(TESTFLAGS))
 
 # Share compiled testbench objects between builds when ccache is present
 OBJCACHE       ?= $(shell command -v ccache)
@@ -48,21 +53,21 @@ test:
 # Build one unit testbench
 $(BUILD)/unit/%/Vtb: $(RTL_F) rtl/*.sv dv/unit/%/* dv/tb/*
 	@mkdir -p $(dir $@)
-	$(VERILATOR) --binary $(VFLAGS) $(TESTFLAGS) --top-module tb_$* -Mdir $(dir $@)obj \
+	$(VERILATOR) --binary $(VFLAGS) $(UNIT_FLAGS) --top-module tb_$* -Mdir $(dir $@)obj \
 	  -f dv/unit/$*/files.f -o ../Vtb --build-jobs 2 > $(dir $@)build.log 2>&1 \
 	  || (tail -40 $(dir $@)build.log; exit 1)
 
 # Build the top-level testbench
 $(BUILD)/top/Vtb: $(RTL_F) rtl/*.sv dv/tb/* dv/tests/*.sv sw/lmc_regs.h
 	@mkdir -p $(dir $@)
-	$(VERILATOR) --binary $(VFLAGS) $(TESTFLAGS) --top-module tb_top -Mdir $(dir $@)obj \
+	$(VERILATOR) --binary $(VFLAGS) $(TOP_FLAGS) --top-module tb_top -Mdir $(dir $@)obj \
 	  -f dv/tb/files.f -o ../Vtb --build-jobs $(JOBS) > $(dir $@)build.log 2>&1 \
 	  || (tail -40 $(dir $@)build.log; exit 1)
 
 # Build the two-instance testbench
 $(BUILD)/dual/Vtb: $(RTL_F) rtl/*.sv dv/tb/* dv/tests/*.sv
 	@mkdir -p $(dir $@)
-	$(VERILATOR) --binary $(VFLAGS) $(TESTFLAGS) --top-module tb_dual -Mdir $(dir $@)obj \
+	$(VERILATOR) --binary $(VFLAGS) $(DUAL_FLAGS) --top-module tb_dual -Mdir $(dir $@)obj \
 	  -f dv/tb/dual.f -o ../Vtb --build-jobs $(JOBS) > $(dir $@)build.log 2>&1 \
 	  || (tail -40 $(dir $@)build.log; exit 1)
 
