@@ -117,6 +117,12 @@ def unit_tests():
     return sorted(units, key=lambda unit: LONG_UNITS.index(unit) if unit in LONG_UNITS else len(LONG_UNITS))
 
 
+def selected(name):
+    # Checks named on the command line, all when none is named
+    names = sys.argv[2:]
+    return not names or name in names
+
+
 def top_tests():
     path = ROOT / "dv" / "tests" / "list.txt"
     tests = []
@@ -150,8 +156,8 @@ def check_test():
                        f"make -s BUILD={BUILD_REL} {binary} && {binary} +verilator+seed+1 +verilator+rand+reset+2",
                        1500, "TEST PASSED", None))
 
-    # Start every top-level test once its shared binary exists
-    tops = top_tests()
+    # Start every top-level test once its shared binary exists, built only when a test needs it
+    tops = [(name, args) for name, args in top_tests() if selected(f"top_{name}")]
     if tops:
         binary = f"{BUILD_REL}/top/Vtb"
         builder = concurrent.futures.ThreadPoolExecutor(max_workers=1)
@@ -221,7 +227,7 @@ def check_coverage():
                        f"make -s BUILD={BUILD_REL} {binary} && {binary} +verilator+seed+1 +verilator+rand+reset+2"
                        f" +verilator+coverage+file+{data_rel}/unit_{unit}.dat",
                        1500, "TEST PASSED", None))
-    tops = top_tests()
+    tops = [(name, args) for name, args in top_tests() if selected(f"cov_top_{name}")]
     if tops:
         binary = f"{cov_rel}/top/Vtb"
         builder = concurrent.futures.ThreadPoolExecutor(max_workers=1)
