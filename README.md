@@ -88,40 +88,52 @@ It calls these targets, which you can also run alone:
 | `make formal` | the SymbiYosys proofs, bounded checks and cover runs of `formal/` |
 
 Each unit testbench is built in the slot that then runs it, and the top-level
-tests start once their shared binary exists. Compiled objects are shared
-through ccache. `JOBS` sets the number of checks that run at once, and
-`BUILD` the build folder (`build` by default).
+tests start once their shared binary exists, ahead of the unit checks still
+waiting for a slot. Compiled objects are shared through ccache. `JOBS` sets
+the number of checks that run at once, `BUILD_JOBS` the compile jobs of the
+top-level testbench (`JOBS` by default), and `BUILD` the build folder (`build`
+by default).
 
 ### Continuous integration
 
-`.ci/run` overlaps the stages and gives each its own share of the cores that
-`nproc` reports. Lint and elaboration (one job each), the tests (half of the
-cores), the coverage builds and runs (the rest) and the build of the unchanged
-testbenches for the mutants start together. The mutants need the test results,
-so they start when the tests end, and the proofs run beside them with a quarter
-of the cores. Every line of a stage carries its name in brackets, and each
-stage prints its start, its own time and its end as offsets from the start of
-the checks.
+`.ci/run` runs the stages side by side and gives each its own share of the
+cores that `nproc` reports. The tests (half of the cores, and every core for
+the compile of the top-level testbench), the mutants (three quarters), the
+coverage builds and runs (the rest less one), lint and elaboration (one job
+each) start together. The proofs (a quarter) start once the top-level
+testbench is built, because their limit is wall-clock time and that build is
+the busiest part of the run. Every line of a stage carries its name in
+brackets, and each stage prints its start, its own time and its end as
+offsets from the start of the checks.
 
-The mutant copies are built with `-fno-inline -fno-dfg --output-groups 0`, so
-each module keeps its own C++ files and no temporaries are numbered across
-modules, and all copies share one ccache. After the
-unchanged testbench has filled the cache, a copy recompiles only the files of
-its faulted module. Each row runs only the test that it names. The search for
-that test runs outside CI when a row is added (`make mutant-search
+The testbenches that a mutant row runs (the top-level testbench and the unit
+testbenches named in the table) are built with `-fno-inline -fno-dfg
+--output-groups 0`, so each module keeps its own C++ files and no
+temporaries are numbered across modules. The test stage builds each of them
+once, and the mutant copies use the same flags and the same ccache, so a copy
+recompiles only the files of its faulted module. The other testbenches keep
+Verilator's grouped files, with which the top-level testbench compiles in half
+the CPU time (see the table below). The test stage records each
+result as it ends, and a mutant row starts as soon as its own test has passed
+on the product. A row whose test fails, or has no result when the test stage
+ends, fails without being run. Each row runs only the test that it names. The
+search for that test runs outside CI when a row is added (`make mutant-search
 ROWS="M47"`), and `python3 dv/mutants/draw.py --repoint` moves rows whose
 line has moved after an RTL change. Both are described in
 [doc/coverage.rst](doc/coverage.rst).
 
-The table gives the job count of each stage on eight cores and its time in
-one run of `.ci/run` on a clean clone of commit d5fe041 with an empty `HOME`,
-with nothing else running on the machine. The whole run took 2,181 s (about 36
-minutes) and ended with 269 passed and 0 failed. That is over the 35 minutes
-that CI must stay within. The critical path is the build of the unchanged
-mutant testbenches (1,437 s), whose compiles share the cores and the memory
-with the test and coverage builds, followed by the mutants.
+The last full run of `.ci/run` on a clean clone with an empty `HOME` and
+nothing else running was made on commit d5fe041, before this layout. It took
+2,181 s (about 36 minutes) and ended with 269 passed and 0 failed. Its
+critical path was a second build of the top-level testbench with the mutant
+flags, made beside the tests in a copy of the tree. That build ran in the
+session of the CI script together with the other mutant builds, while every
+check of the other stages runs in a session of its own, and the kernel of the
+CI machine shares the cores between sessions first (autogroup scheduling). It
+got a small share of the cores and took 1,437 s, and the mutants and the
+proofs waited for it. The present layout has not been timed as a whole yet.
 
-| Stage | Jobs on 8 cores | Start | Time |
+| Stage (commit d5fe041) | Jobs on 8 cores | Start | Time |
 |---|---|---|---|
 | lint | 1 | +0 s | 146 s |
 | elab | 1 | +0 s | 126 s |
@@ -130,6 +142,21 @@ with the test and coverage builds, followed by the mutants.
 | unchanged mutant testbenches | 4 | +0 s | 1,437 s |
 | formal | 2 | +1,437 s | 621 s |
 | mutants | 6 | +1,437 s | 744 s |
+
+The pieces of the present layout were measured two at a time, with `JOBS=2`
+and `nice -n 5`, on the same machine while other work kept it loaded (load
+20 to 30). Wall times were therefore long, and only the CPU times compare
+(user plus system for the builds, user for the runs).
+
+| Piece | Grouped files | Mutant flags |
+|---|---|---|
+| `make build/top/Vtb` | 516 s | 1,067 s |
+| `make build/unit/cmd_queue/Vtb` | 301 s | 292 s |
+| `build/unit/scheduler/Vtb +verilator+seed+1` | 472 s | 441 s |
+| five top-level tests of `dv/tests/list.txt` | 60 s | 69 s |
+
+The mutant copies of M02 and M10, built on the cache of `make build/top/Vtb`,
+recompiled 4 files and took the other 848 from the cache.
 
 Tests whose names begin with `dual_` run on a second testbench, built as
 `build/dual/Vtb`, in which two controllers share one APB bus with a select
@@ -580,8 +607,9 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   completion from the PHY read pins through SECDED decode and line assembly
   (20 levels), a path between its ports that passes within `lmc_top`.
 - `make gls` has no result yet (see "Gate level").
-- `.ci/run` took 2,181 s on eight cores with nothing else running, over its
-  limit of 35 minutes (see "Continuous integration").
+- The last full run of `.ci/run` took 2,181 s on eight cores with nothing
+  else running, over its limit of 35 minutes, and the present layout has not
+  been timed as a whole (see "Continuous integration").
 - Layout (see "Layout"): only the units in the layout table have been laid
   out on the present design. `lmc_host_read_data` cannot meet its share of
   the early completion path with any split of the budget. The bypass fire
