@@ -432,7 +432,7 @@ def execute(group, checks, after=None):
         for name, ok, note in after(records):
             record(name, ok, note)
     publish(f"{group}.json")
-    (RESULTS / f"{group}.partial.json").unlink()
+    (RESULTS / f"{group}.partial.json").unlink(missing_ok=True)
     log(f"{group}: {passed} passed, {failed} failed")
     return failed
 
