@@ -98,9 +98,11 @@ by default).
 
 `.ci/run` runs the stages side by side and gives each its own share of the
 cores that `nproc` reports. The tests (half of the cores, and every core for
-the compile of the top-level testbench), the mutants (three quarters), the
+the compile of the top-level testbench), the mutants (a job per core), the
 coverage builds and runs (the rest less one), lint and elaboration (one job
-each) start together. The proofs (a quarter) start once the top-level
+each) start together. The mutant copies run in the session of the script,
+while every other check runs in a session of its own, so they take a small
+share of the cores until the other stages end and then every core. The proofs (a quarter) start once the top-level
 testbench is built, because their limit is wall-clock time and that build is
 the busiest part of the run. Every line of a stage carries its name in
 brackets, and each stage prints its start, its own time and its end as
