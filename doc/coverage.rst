@@ -187,7 +187,10 @@ or the wall-clock limit is never a kill. A row whose tests do not pass on the
 product is not run and fails, and so does a row whose line can no longer be
 found at its line or that no longer builds. A row whose line has moved is
 re-pointed, and one that does not build or whose line is gone is removed from
-the table, which is the only way a row leaves it.
+the table, which is the only way a row leaves it. A line counts as gone only
+when no line of the design does its job any more. When a change rewrites the
+line, the row is put on the line that now does the job, with the same operator
+on the same operand.
 
 After the RTL changes, re-point the table with the command below. It moves every
 row whose old text now stands on exactly one line of its file, and lists each
@@ -230,8 +233,6 @@ after ``make test``: it tries the tests of each named row in order, and
 Rows M01 to M30 come from an earlier draw whose pool still held reset tests and
 reset values. Thirteen of them (M02, M05, M07 to M10, M16, M24 to M29) fault a
 reset, and any test catches an inverted reset test. They stay in the table.
-M04 and M29 have left it, because the read-return change removed their lines,
-and M13, because the address map no longer has its grant line.
 
 Rows M31 to M46 were drawn on the merged design with this command, and a
 later draw takes a seed file of its own:
@@ -242,11 +243,113 @@ later draw takes a seed file of its own:
 
 Add ``--dry-run`` to print the rows without writing the table.
 
+History of the table
+--------------------
+
+The table was drawn twice and never redrawn. Rows M01 to M30 are the first
+draw and rows M31 to M46 the second, each from its own seed file. No row has
+had its old or new text rewritten in place. Two fields have changed over time.
+The line number of a row whose line moved was set by ``draw.py --repoint``, and
+by hand for M02 and M28, whose text stands on several lines. The test column
+first named the unit test of each row, then a top-level test followed by the
+unit test, and the search then replaced each list with the one test that
+killed the row.
+
+Seven rows were taken out when their text was no longer found at their line.
+M04 and M29 went with the read-return change, M13 with the rework of the
+address map's grants, and M01, M32, M34 and M40 with the rebuilt scheduler.
+Six of them still had their job in the design. They are back as extra rows
+with their original id and fault, on the line that now does that job. M32 had
+once been listed as a survivor, before ``switch_full_traffic`` killed it, and
+its line was never gone. Only its alignment had changed, so the re-pointing no
+longer found its text.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 26 18 48
+
+   * - Row
+     - Earlier line
+     - Present line
+     - What changed
+   * - M01
+     - ``pwr_idle_q`` in ``lmc_scheduler.sv``
+     - ``lmc_sched_status.sv:65``
+     - The three queue terms arrive as one ``queue_busy_s0`` input. The first
+       ``&&`` is turned into ``||`` as before
+   * - M04
+     - ``lane_missing`` in ``lmc_slot_read.sv``
+     - ``lmc_slot_read.sv:300``
+     - The missing-beat flag is formed from the capture register's valid
+       instead of the pin
+   * - M13
+     - default of ``grant_internal_s0`` in ``lmc_addr_map.sv``
+     - ``lmc_addr_map.sv:269``
+     - The grants are worked out for every value of the room flags, so the
+       default is that of ``case_internal_s0[room]``
+   * - M29
+     - reset value of ``rd_valid_q`` in ``lmc_phy_if.sv``
+     - ``lmc_slot_read.sv:277``
+     - The PHY interface passes the read lanes on unregistered, and the read
+       valid is registered in the slot engine's capture. The row now counts
+       to the slot engine
+   * - M32
+     - ``quiesce_s0`` in ``lmc_scheduler.sv``
+     - ``lmc_scheduler.sv:122``
+     - Alignment only
+   * - M34
+     - ``rank_present`` in ``lmc_sched_pick.sv``
+     - ``lmc_sched_pick.sv:33``
+     - The class is a two-bit code compared whole, so no ``~`` is left to
+       drop. The new text has the effect of the dropped invert, so the
+       presence of each class whose urgent bit is clear is taken from the
+       urgent candidates
+
+The six rows were run alone with ``python3 dv/mutants/run.py`` and their
+ids. Five were killed, each by a failing check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - Row
+     - Test
+     - Check that failed
+   * - M01
+     - ``unit_scheduler``
+     - ``sched_pwr_idle`` differs from the unit's reference model in cycle 1
+   * - M04
+     - ``unit_slot_engine``
+     - The checker's ``a_early_matches``, because every expected beat is
+       flagged missing in the captured completion but not in the early one
+   * - M13
+     - ``scrub_under_traffic``
+     - The PHY interface checker's ``a_no_early_cmd``
+   * - M29
+     - ``unit_slot_engine``
+     - None, the test passed. The row is proved equivalent with eqy (see
+       below)
+   * - M32
+     - ``unit_scheduler``
+     - A row command that the reference model holds back, in cycle 301 of the
+       quiesce phase, after 1,101 s, because that phase runs last
+   * - M34
+     - ``unit_scheduler``
+     - A row command other than the reference model's, in cycle 7
+
+M40 stays out. It set the per-bank precharge hold flag (``pre_hold_q``) to one
+instead of clearing it when the bank closed or the direction changed. The
+rebuilt scheduler keeps no such flag. Stage 1 recomputes the precharge veto of
+every bank in each cycle from the queued hits and conflicts
+(``pre_veto_s0`` in ``lmc_sched_policy.sv``), so no held state is left for a
+close to clear.
+
 Results of the new rows
 -----------------------
 
-The rows below were run by ``make mutants`` on the present design. The
-classes are those of the draw.
+The rows below were run by ``make mutants``. M32, M34 and M40 were run on the
+scheduler before its rebuild, and M32 and M34 again on their present lines.
+The classes are those of the draw.
 
 .. list-table::
    :header-rows: 1
@@ -263,7 +366,9 @@ classes are those of the draw.
    * - M32
      - ``scheduler``
      - data
-     - Killed by ``switch_full_traffic``. The fault ignores the sequencer's quiesce, which only a timing-set switch raises
+     - Killed by ``switch_full_traffic`` on the earlier scheduler. The fault
+       ignores the sequencer's quiesce, which only a timing-set switch raises
+       at the top level. On its present line killed by ``unit_scheduler``
    * - M33
      - ``cmd_queue``
      - control
@@ -271,7 +376,9 @@ classes are those of the draw.
    * - M34
      - ``scheduler``
      - data
-     - Killed by ``random_indep4`` (checker assertion)
+     - Killed by ``random_indep4`` (checker assertion) on the earlier scheduler.
+       On its present line killed by ``unit_scheduler``, whose reference
+       predicts a different row command in cycle 7
    * - M35
      - ``cmd_queue``
      - control
@@ -295,7 +402,8 @@ classes are those of the draw.
    * - M40
      - ``scheduler``
      - control
-     - Killed by ``sched_write_stream_age_cap``
+     - Killed by ``sched_write_stream_age_cap`` on the earlier scheduler. Out
+       of the table since, because its flag is gone (see the history above)
    * - M41
      - ``axi_host``
      - data
@@ -331,8 +439,8 @@ runs any test. A proof counts as a pass. A failed or undecided proof falls
 through to the tests.
 
 Each configuration reads ``lmc_top`` and turns every unit that the argument
-does not need into a black box, or reads the faulted module alone when the
-fault cannot reach beyond it. The outputs of a black box are free and equal
+does not need into a black box, or reads the faulted module or its unit alone
+when the fault cannot reach beyond it. The outputs of a black box are free and equal
 on both sides, so the kept units see a wider environment than the real one and
 a proof holds in the real design too. The flops on which the argument rests,
 and the wires between them, are left out of matching, so that one partition
@@ -361,6 +469,16 @@ same on both sides, and ``sby`` proves the others.
        (``clk2fflogic``), so the proof holds for any ratio and phase of
        ``clk`` and ``pclk``. Induction cannot find the invariant, so the
        ``sby`` strategy runs PDR
+   * - M29
+     - Slot engine with its read side, every other submodule and every input
+       free
+     - The capture valid is set to one only while the reset is asserted and
+       is reloaded from the pins at the first edge after it. Its two readers
+       AND it with the expected beat of the capture register and with the
+       beat count, which the same reset clears, so the missing and spurious
+       flags are zero on both sides until the valid agrees. The capture
+       registers and the expected-beat outputs that alias them are kept out of
+       matching, and ``sat`` proves every partition by induction (457 s)
    * - M46
      - Scheduler refresh issue alone, every input free
      - At ``serve_limit`` equal to 2 both forms of the comparison load
@@ -373,4 +491,6 @@ Waivers
 -------
 
 At most two surviving rows may be waived, each with its reason in
-``dv/mutants/waivers.txt``. No row is waived.
+``dv/mutants/waivers.txt``. M37 is the one row waived. It leaves RLAST high
+after the last R beat while RVALID is low, and an AXI master samples RLAST only
+with RVALID.

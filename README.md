@@ -203,17 +203,45 @@ the test plan are hit. The points and the tests that hit them are listed in
 
 The rows of `dv/mutants/table.tsv` are deliberate test bugs, each applied by
 `make mutants` to a copy of the design and run against the one test that the
-row names. The table has 39 rows. M01, M32, M34 and M40 left it because their
-lines are gone with the rebuilt scheduler, and the other rows were re-pointed
-at their lines in the present design by `draw.py --repoint` (M02 and M28, whose
-text stands on several lines, by hand at the register they faulted before).
-In the last `.ci/run`, M05, M27 and M46 were proved equivalent with eqy, 31
-rows were killed by their test, and M37 survived. M37 is waived with its
-reason in `dv/mutants/waivers.txt`: it leaves RLAST high after the last R beat
-while RVALID is low, which no AXI master samples. M03, M15, M23 and M24 were
-not killed by `random_indep4`, which their rows then named, and now name
-their unit tests, each of which killed its row when the four were run again
-alone.
+row names. The table has 45 of the 46 rows drawn so far (30 in the first draw
+and 16 in the second). Seven rows had been taken out when their text left its
+line (M04 and M29 with the read-return change, M13 with the rework of the
+address map's grants, and M01, M32, M34 and M40 with the rebuilt scheduler),
+although only the job of M40 is gone from the design. The line of M32 only
+changed its alignment. The other six are back as extra rows with their
+original faults on the lines that now do their jobs. M40 set a per-bank
+precharge hold flag that the rebuilt scheduler no longer has, because stage 1
+recomputes the precharge veto every cycle. The table was never redrawn and no
+fault was rewritten in place. Rows whose line moved were re-pointed with
+`draw.py --repoint` (M02 and M28, whose text stands on several lines, by
+hand), and the test of each row was narrowed to the one that kills it.
+[doc/coverage.rst](doc/coverage.rst) gives the lines of the six rows and the
+history of the table.
+
+In the last `.ci/run`, on the 39 rows of that time, M05, M27 and M46 were
+proved equivalent with eqy, 31 rows were killed by their test, and M37
+survived. M03, M15, M23 and M24 were not killed by `random_indep4`, which
+their rows then named, and now name their unit tests, each of which killed its
+row when the four were run again alone. The six rows that came back were run
+alone with `python3 dv/mutants/run.py` and their ids, which is what `make
+mutants` runs for every row. M01, M32 and M34 were killed by `unit_scheduler`,
+M04 by `unit_slot_engine` and M13 by `scrub_under_traffic`. M29 survived
+`unit_slot_engine` and was then proved equivalent with eqy in 459 s, because
+the capture valid that it sets to one is reloaded at the first edge after
+reset, and its two readers are masked by registers that the same reset
+clears. M32 is killed only in the last phase of `unit_scheduler`, after
+1,101 s. Counting each row by the last run that settled it, the 45 rows stand
+as follows.
+
+| Result | Rows | Count |
+|---|---|---|
+| Killed by its test | every other row | 40 |
+| Proved equivalent with eqy | M05, M27, M29, M46 | 4 |
+| Waived | M37 | 1 |
+
+M37 is waived with its reason in `dv/mutants/waivers.txt`, because it leaves
+RLAST high after the last R beat while RVALID is low, which no AXI master
+samples. The whole table of 45 rows has not yet been run by `.ci/run`.
 
 ## Formal verification
 
