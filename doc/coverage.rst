@@ -330,9 +330,10 @@ ids. Five were killed, each by a failing check.
      - None, the test passed. The row is proved equivalent with eqy (see
        below)
    * - M32
-     - ``unit_scheduler``
-     - A row command that the reference model holds back, in cycle 301 of the
-       quiesce phase, after 1,101 s, because that phase runs last
+     - ``switch_full_traffic``
+     - The scheduler checker's ``a_quiesce_no_act`` (50 s). ``unit_scheduler``
+       also kills it, by a row command that its reference model holds back,
+       but only in the quiesce phase, which runs last, after 1,101 s
    * - M34
      - ``unit_scheduler``
      - A row command other than the reference model's, in cycle 7
@@ -368,7 +369,7 @@ The classes are those of the draw.
      - data
      - Killed by ``switch_full_traffic`` on the earlier scheduler. The fault
        ignores the sequencer's quiesce, which only a timing-set switch raises
-       at the top level. On its present line killed by ``unit_scheduler``
+       at the top level. On its present line killed by the same test
    * - M33
      - ``cmd_queue``
      - control
@@ -440,9 +441,9 @@ through to the tests.
 
 Each configuration reads ``lmc_top`` and turns every unit that the argument
 does not need into a black box, or reads the faulted module or its unit alone
-when the fault cannot reach beyond it. The outputs of a black box are free and equal
-on both sides, so the kept units see a wider environment than the real one and
-a proof holds in the real design too. The flops on which the argument rests,
+when the fault cannot reach beyond it. The outputs of a black box are free and
+equal on both sides, so the kept units see a wider environment than the real
+one and a proof holds in the real design too. The flops on which the argument rests,
 and the wires between them, are left out of matching, so that one partition
 holds all of them. The ``sat`` strategy settles the partitions that are the
 same on both sides, and ``sby`` proves the others.

@@ -224,13 +224,13 @@ survived. M03, M15, M23 and M24 were not killed by `random_indep4`, which
 their rows then named, and now name their unit tests, each of which killed its
 row when the four were run again alone. The six rows that came back were run
 alone with `python3 dv/mutants/run.py` and their ids, which is what `make
-mutants` runs for every row. M01, M32 and M34 were killed by `unit_scheduler`,
-M04 by `unit_slot_engine` and M13 by `scrub_under_traffic`. M29 survived
+mutants` runs for every row. M01 and M34 were killed by `unit_scheduler`, M04
+by `unit_slot_engine`, M13 by `scrub_under_traffic` and M32 by
+`switch_full_traffic`. M29 survived
 `unit_slot_engine` and was then proved equivalent with eqy in 459 s, because
 the capture valid that it sets to one is reloaded at the first edge after
 reset, and its two readers are masked by registers that the same reset
-clears. M32 is killed only in the last phase of `unit_scheduler`, after
-1,101 s. Counting each row by the last run that settled it, the 45 rows stand
+clears. Counting each row by the last run that settled it, the 45 rows stand
 as follows.
 
 | Result | Rows | Count |
