@@ -223,8 +223,9 @@ proved equivalent with eqy, 31 rows were killed by their test, and M37
 survived. M03, M15, M23 and M24 were not killed by `random_indep4`, which
 their rows then named, and now name their unit tests, each of which killed its
 row when the four were run again alone. The six rows that came back were run
-alone with `python3 dv/mutants/run.py` and their ids, which is what `make
-mutants` runs for every row. M01 and M34 were killed by `unit_scheduler`, M04
+alone with `python3 dv/mutants/run.py M01 M04 M13 M29 M32 M34`, which runs
+them as `make mutants` runs every row, and it ended with 6 passed and 0
+failed in 379 s. M01 and M34 were killed by `unit_scheduler`, M04
 by `unit_slot_engine`, M13 by `scrub_under_traffic` and M32 by
 `switch_full_traffic`. M29 survived
 `unit_slot_engine` and was then proved equivalent with eqy in 459 s, because
