@@ -272,7 +272,7 @@ def main():
             verdict = "FAIL"
         log(f"{verdict:6} mutant_{ident} {row['unit']} {row['file']}:{row['line']} {row['operator']}: "
             f"{note} ({elapsed:.0f} s)")
-        results.append({"name": f"mutant_{ident}", "state": verdict})
+        results.append({"name": f"mutant_{ident}", "state": verdict, "outcome": state})
 
     # Start each row once its tests have passed on the product, whose builds fill the cache
     found = {}
@@ -318,6 +318,14 @@ def main():
     (BUILD / "results" / "mutants.json").write_text(json.dumps(results, indent=1))
     killed = sum(r["state"] == "PASS" for r in results)
     failed = sum(r["state"] == "FAIL" for r in results)
+
+    # Count the rows by how they ended, besides the pass and fail count of the stage
+    count = {outcome: sum(r.get("outcome") == outcome and r["state"] == "PASS" for r in results)
+             for outcome in ("killed", "equivalent")}
+    waived = sum(r["state"] == "WAIVED" for r in results)
+    listed = sum(r["state"] == "KNOWN" for r in results)
+    log(f"mutants: {len(results)} rows, {count['killed']} killed by their test, {count['equivalent']} proved "
+        f"equivalent, {waived} waived, {listed} known survivors, {failed} failed")
     log(f"mutants: {killed} passed, {failed} failed")
     sys.exit(1 if failed else 0)
 
