@@ -114,7 +114,7 @@ indices.
 Every signal that stage 2 or the final enable reads from another unit is a
 flop output in that unit, except the power-down exit. PDX is loaded into row
 port 0 from ``host_sched_wake`` (the AXI address valids) and
-``pwr_sched_powerdown`` (the power-down state), because a registered wake
+``bank_sched_powerdown`` (the bank engine's power-down flop), because a registered wake
 would add a cycle to the idle read latency.
 
 The readiness vectors of the bank engine (``bank_sched_*_ok``) and the slot

@@ -16,7 +16,9 @@ module lmc_commit_formal
   input logic                 sched_seq_ready,
   input lmc_cmd_issue_t       sched_all_cmd,
   input lmc_ref_req_t [LMC_LAYERS_MAX-1:0] ref_sched_req,
+  input logic                 bank_pwr_powerdown,
   input logic                 bank_pwr_selfrefresh,
+  input logic                 pwr_seq_active,
   input logic                 phy_seq_rate_ack,
   input logic                 map_seq_copy_ready,
   input logic                 map_seq_copy_restart,
@@ -59,7 +61,9 @@ module lmc_commit_formal
     .sched_seq_ready       (sched_seq_ready),
     .sched_all_cmd         (sched_all_cmd),
     .ref_sched_req         (ref_sched_req),
+    .bank_pwr_powerdown    (bank_pwr_powerdown),
     .bank_pwr_selfrefresh  (bank_pwr_selfrefresh),
+    .pwr_seq_active        (pwr_seq_active),
     .seq_pwr_block         (seq_pwr_block),
     .phy_rate_req          (phy_rate_req),
     .phy_rate_half         (phy_rate_half),
@@ -82,6 +86,7 @@ module lmc_commit_formal
   lmc_commit_req_t commit_q;
   logic [1:0]      half_rate_q;
   logic            switch_running_q;
+  logic            sre_allowed_q;
 
   always_ff @(posedge clk) begin
     first_q     <= 1'b0;
@@ -91,6 +96,8 @@ module lmc_commit_formal
     half_rate_q <= {cfg.timing[1].half_rate, cfg.timing[0].half_rate};
     switch_running_q <= rst_n && (regs_seq_commit.valid ? regs_seq_commit.switch_set
                         : (switch_running_q && seq_regs_busy));
+    sre_allowed_q <= (!bank_pwr_powerdown && !bank_pwr_selfrefresh && pwr_seq_active)
+                     || (seq_sched_cmd.valid && seq_sched_cmd.op == LMC_ROW_SRE);
   end
 
   // Reset in the first cycle only
@@ -144,6 +151,11 @@ module lmc_commit_formal
       // Rate changes and maintenance commands only inside a quiesced switch
       assert (!phy_rate_req || (seq_sched_quiesce && seq_pwr_block));
       assert (!seq_sched_cmd.valid || (seq_sched_quiesce && seq_pwr_block));
+
+      // Power commands: never PDX, and SRE first presented only after a cycle
+      // with the stack awake and the power unit active
+      assert (!seq_sched_cmd.valid || seq_sched_cmd.op inside {LMC_ROW_SRE, LMC_ROW_SRX, LMC_ROW_MRW});
+      assert (!(seq_sched_cmd.valid && seq_sched_cmd.op == LMC_ROW_SRE) || sre_allowed_q);
       assert (!seq_host_hold || seq_regs_busy);
 
       // Each kind of commit point is reachable

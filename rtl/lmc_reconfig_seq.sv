@@ -22,7 +22,9 @@ module lmc_reconfig_seq
   input logic                 sched_seq_ready,
   input lmc_cmd_issue_t       sched_all_cmd,
   input lmc_ref_req_t [LMC_LAYERS_MAX-1:0] ref_sched_req,
+  input logic                 bank_pwr_powerdown,
   input logic                 bank_pwr_selfrefresh,
+  input logic                 pwr_seq_active,
   output logic                seq_pwr_block,
   output logic                phy_rate_req,
   output logic                phy_rate_half,
@@ -42,14 +44,13 @@ module lmc_reconfig_seq
     SEQ_IDLE     = 4'd0,
     SEQ_HOLD     = 4'd1,
     SEQ_QUIESCE  = 4'd2,
-    SEQ_PDX      = 4'd3,
-    SEQ_SRE      = 4'd4,
-    SEQ_SR_WAIT  = 4'd5,
-    SEQ_RATE_REQ = 4'd6,
-    SEQ_APPLY    = 4'd7,
-    SEQ_SRX      = 4'd8,
-    SEQ_MRW      = 4'd9,
-    SEQ_END      = 4'd10
+    SEQ_SRE      = 4'd3,
+    SEQ_SR_WAIT  = 4'd4,
+    SEQ_RATE_REQ = 4'd5,
+    SEQ_APPLY    = 4'd6,
+    SEQ_SRX      = 4'd7,
+    SEQ_MRW      = 4'd8,
+    SEQ_END      = 4'd9
   } lmc_seq_state_e;
 
   // Cycles a quiesce request is held before power state and quiesced count
@@ -80,8 +81,8 @@ module lmc_reconfig_seq
   logic                       exit_accept;
   logic                       hold_q;
   logic                       quiesce_q;
-  logic                       powerdown_q;
-  logic                       selfrefresh_q;
+  logic                       stack_free;
+  logic                       switch_go;
   logic                       rate_req_q;
   logic                       rate_half_q;
   logic                       rate_start;
@@ -95,8 +96,6 @@ module lmc_reconfig_seq
   lmc_mrw_t                   mrw_entry_d;
   lmc_row_cmd_t               cmd_q;
   lmc_row_cmd_t               cmd_d;
-  logic                       row0_valid;
-  lmc_row_op_e                row0_op;
   logic                       sre_issue;
   logic                       cmd_accept;
   logic                       apply_ready;
@@ -131,28 +130,16 @@ module lmc_reconfig_seq
   assign cmd_accept  = cmd_q.valid && sched_seq_ready;
   assign apply_ready = regs_seq_commit.valid && bank_pwr_selfrefresh && (!commit_map_q || idle_all);
 
-  // Track power-down and self-refresh from the issued commands
-  assign row0_valid = sched_all_cmd.row[0].valid;
-  assign row0_op    = sched_all_cmd.row[0].op;
-  assign sre_issue  = row0_valid && row0_op == LMC_ROW_SRE;
+  // Stack awake and left to the sequencer
+  // The bank engine owns the power state, and the refresh and power unit
+  // takes the stack out of power-down or its own self-refresh once it sees
+  // the quiesce. Waiting for both keeps the sequencer from presenting an
+  // exit that unit may already have issued, which would never be legal.
+  assign sre_issue  = sched_all_cmd.row[0].valid && sched_all_cmd.row[0].op == LMC_ROW_SRE;
+  assign stack_free = !bank_pwr_powerdown && !bank_pwr_selfrefresh && pwr_seq_active;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      powerdown_q   <= 1'b0;
-      selfrefresh_q <= 1'b0;
-    end else if (row0_valid) begin
-      if (row0_op == LMC_ROW_PDE) begin
-        powerdown_q <= 1'b1;
-      end else if (row0_op == LMC_ROW_PDX) begin
-        powerdown_q <= 1'b0;
-      end
-      if (row0_op == LMC_ROW_SRE) begin
-        selfrefresh_q <= 1'b1;
-      end else if (row0_op == LMC_ROW_SRX) begin
-        selfrefresh_q <= 1'b0;
-      end
-    end
-  end
+  // Start a switch only after initialization and outside software self-refresh
+  assign switch_go = init_all_done && !cfg.power.sr_request;
 
   // Commit sequence
   always_comb begin
@@ -169,7 +156,7 @@ module lmc_reconfig_seq
           if (regs_seq_commit.map_change) begin
             state_d = SEQ_HOLD;
           end else if (regs_seq_commit.switch_set) begin
-            state_d = init_all_done ? SEQ_QUIESCE : SEQ_IDLE;
+            state_d = switch_go ? SEQ_QUIESCE : SEQ_IDLE;
           end else begin
             apply   = 1'b1;
             state_d = SEQ_END;
@@ -179,7 +166,7 @@ module lmc_reconfig_seq
       SEQ_HOLD: begin
         if (idle_all) begin
           if (regs_seq_commit.switch_set) begin
-            state_d = init_all_done ? SEQ_QUIESCE : SEQ_HOLD;
+            state_d = switch_go ? SEQ_QUIESCE : SEQ_HOLD;
           end else begin
             apply   = regs_seq_commit.valid;
             state_d = SEQ_END;
@@ -190,19 +177,8 @@ module lmc_reconfig_seq
         // Present SRE once no refresh is forced, without waiting for idle banks.
         // Forced refreshes start under quiesce until SRE is pending, so at the
         // quarter refresh interval some bank is always inside its tRFC.
-        if (settle_q == 2'(QUIESCE_SETTLE)) begin
-          if (powerdown_q) begin
-            state_d = SEQ_PDX;
-          end else if (selfrefresh_q) begin
-            state_d = SEQ_SR_WAIT;
-          end else if (refresh_forced == '0) begin
-            state_d = SEQ_SRE;
-          end
-        end
-      end
-      SEQ_PDX: begin
-        if (cmd_accept) begin
-          state_d = SEQ_QUIESCE;
+        if (settle_q == 2'(QUIESCE_SETTLE) && stack_free && refresh_forced == '0) begin
+          state_d = SEQ_SRE;
         end
       end
       SEQ_SRE: begin
@@ -211,7 +187,7 @@ module lmc_reconfig_seq
         end
       end
       SEQ_SR_WAIT: begin
-        if (selfrefresh_q || sre_issue) begin
+        if (bank_pwr_selfrefresh || sre_issue) begin
           if (commit_map_q && !idle_all) begin
             abort_set = 1'b1;
             state_d   = SEQ_SRX;
@@ -233,7 +209,7 @@ module lmc_reconfig_seq
         end
       end
       SEQ_APPLY: begin
-        if (!selfrefresh_q) begin
+        if (!bank_pwr_selfrefresh) begin
           state_d = SEQ_QUIESCE;
         end else if (apply_ready) begin
           apply   = 1'b1;
@@ -434,7 +410,7 @@ module lmc_reconfig_seq
     end
   end
 
-  // Self-refresh entry and exit, power-down exit and mode-register writes
+  // Self-refresh entry and exit and mode-register writes
   // The command is built from the next state and loaded into a register, because
   // the scheduler reads it in its pick stage. SRX waits for the rate acknowledge
   // to fall so the PHY has settled first.
@@ -444,10 +420,6 @@ module lmc_reconfig_seq
     cmd_d            = '0;
     cmd_d.all_layers = 1'b1;
     unique case (state_d)
-      SEQ_PDX: begin
-        cmd_d.valid = 1'b1;
-        cmd_d.op    = LMC_ROW_PDX;
-      end
       SEQ_SRE: begin
         cmd_d.valid = 1'b1;
         cmd_d.op    = LMC_ROW_SRE;

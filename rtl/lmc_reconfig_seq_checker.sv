@@ -20,6 +20,7 @@ module lmc_reconfig_seq_checker
   input logic                                  seq_sched_quiesce,
   input lmc_row_cmd_t                          seq_sched_cmd,
   input logic                                  sched_seq_ready,
+  input logic                                  bank_pwr_powerdown,
   input logic                                  bank_pwr_selfrefresh,
   input logic                                  seq_pwr_block,
   input logic                                  phy_rate_req,
@@ -32,7 +33,6 @@ module lmc_reconfig_seq_checker
   input lmc_spare_wr_t                         seq_map_spare_wr,
   input lmc_rd_cpl_t                           slot_all_cpl,
   input lmc_rd_fwd_t                           queue_all_fwd,
-  input logic                                  selfrefresh_q,
   input logic [LMC_COPY_SLOTS-1:0][2:0]        copy_slot_state
 );
 
@@ -51,7 +51,7 @@ module lmc_reconfig_seq_checker
                                 |-> seq_host_hold && host_seq_idle && map_seq_idle
                                     && queue_seq_empty && scrub_seq_idle && !seq_map_copy_valid);
   a_apply_switch: assert property (seq_regs_commit_apply && regs_seq_commit.switch_set
-                                   |-> init_all_done && bank_pwr_selfrefresh && selfrefresh_q && seq_sched_quiesce
+                                   |-> init_all_done && bank_pwr_selfrefresh && seq_sched_quiesce
                                        && seq_pwr_block && !phy_rate_req
                                        && phy_rate_half == cfg.timing[regs_seq_commit.new_set].half_rate);
   a_apply_plain: assert property (regs_seq_commit.valid && !seq_regs_busy && !regs_seq_commit.map_change
@@ -60,13 +60,52 @@ module lmc_reconfig_seq_checker
 
   // Maintenance commands and the rate handshake
   a_cmd_ops: assert property (seq_sched_cmd.valid
-                              |-> seq_sched_cmd.op inside {LMC_ROW_PDX, LMC_ROW_SRE, LMC_ROW_SRX, LMC_ROW_MRW}
+                              |-> seq_sched_cmd.op inside {LMC_ROW_SRE, LMC_ROW_SRX, LMC_ROW_MRW}
                                   && seq_sched_cmd.all_layers);
   a_cmd_quiesced: assert property (seq_sched_cmd.valid |-> seq_sched_quiesce && seq_pwr_block);
   a_cmd_held: assert property (seq_sched_cmd.valid && !sched_seq_ready && !phy_seq_rate_ack
                                |=> seq_sched_cmd.valid && $stable(seq_sched_cmd));
+
+  // SRE only on an awake stack and SRX only in self-refresh, since no other
+  // unit may leave a state the sequencer entered
+  a_sre_awake: assert property (seq_sched_cmd.valid && seq_sched_cmd.op == LMC_ROW_SRE
+                                |-> !bank_pwr_powerdown && !bank_pwr_selfrefresh);
+  a_srx_asleep: assert property (seq_sched_cmd.valid && seq_sched_cmd.op == LMC_ROW_SRX
+                                 |-> bank_pwr_selfrefresh);
+
+  // Presented command accepted within a bound
+  // The longest legal wait is one all-bank refresh ahead of SRE, tCKESR ahead
+  // of SRX, or tXS and tMRD ahead of an MRW. Both sets count because the
+  // active set changes inside self-refresh, and the margin covers the drain
+  // and refused cycles.
+  localparam int unsigned ACCEPT_MARGIN = 256;
+
+  logic [15:0] accept_wait_q;
+  logic [15:0] accept_bound;
+
+  always_comb begin
+    accept_bound = 16'(ACCEPT_MARGIN);
+    for (int set = 0; set < 2; set++) begin
+      accept_bound = accept_bound + 16'(cfg.timing[set].t_rfcab) + 16'(cfg.timing[set].t_ckesr)
+                     + 16'(cfg.timing[set].t_xs) + 16'(cfg.timing[set].t_mrd);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_wait_q <= '0;
+    end else if (!seq_sched_cmd.valid || sched_seq_ready) begin
+      accept_wait_q <= '0;
+    end else if (accept_wait_q != '1) begin
+      accept_wait_q <= accept_wait_q + 16'd1;
+    end
+  end
+
+  a_cmd_accept_bound: assert property (accept_wait_q <= accept_bound)
+    else $error("sequencer command %0d presented for %0d cycles", seq_sched_cmd.op, accept_wait_q);
+
   a_rate_held: assert property (phy_rate_req && !phy_seq_rate_ack |=> phy_rate_req && $stable(phy_rate_half));
-  a_rate_in_sr: assert property (phy_rate_req |-> selfrefresh_q && seq_sched_quiesce && seq_pwr_block);
+  a_rate_in_sr: assert property (phy_rate_req |-> bank_pwr_selfrefresh && seq_sched_quiesce && seq_pwr_block);
   a_rate_drop: assert property (phy_rate_req && phy_seq_rate_ack |=> !phy_rate_req);
 
   // Copy requests and the swap

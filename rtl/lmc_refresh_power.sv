@@ -31,7 +31,7 @@ module lmc_refresh_power
   output lmc_row_cmd_t                      pwr_sched_cmd,
   input logic                               sched_pwr_ready,
   output logic                              pwr_sched_quiesce,
-  output logic                              pwr_sched_powerdown,
+  output logic                              pwr_seq_active,
   output logic [LMC_LAYERS_MAX-1:0][4:0]    pwr_regs_debt,
   output logic [1:0]                        pwr_regs_state
 );
@@ -311,11 +311,9 @@ module lmc_refresh_power
   pwr_state_e state_q;
   pwr_state_e state_d;
   logic       stack_awake;
-  logic       chan_pde;
   logic       chan_pdx;
 
   assign stack_awake = !bank_pwr_powerdown && !bank_pwr_selfrefresh;
-  assign chan_pde    = sched_all_cmd.row[0].valid && (sched_all_cmd.row[0].op == LMC_ROW_PDE);
   assign chan_pdx    = sched_all_cmd.row[0].valid && (sched_all_cmd.row[0].op == LMC_ROW_PDX);
 
   always_comb begin
@@ -443,33 +441,25 @@ module lmc_refresh_power
   assign chan_srx         = sched_all_cmd.row[0].valid && (sched_all_cmd.row[0].op == LMC_ROW_SRX);
   assign selfrefresh_next = chan_sre || (bank_pwr_selfrefresh && !chan_srx);
 
-  // Register the command and the quiesce until self-refresh entry is seen
+  // Register the command, the quiesce until self-refresh entry is seen, and the active state
   logic quiesce_q;
+  logic active_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pwr_cmd_q <= '0;
       quiesce_q <= 1'b0;
+      active_q  <= 1'b1;
     end else begin
       pwr_cmd_q <= pwr_cmd_d;
       quiesce_q <= (state_d == PWR_SRE_ASK) || ((state_d == PWR_SRE_SENT) && !selfrefresh_next);
+      active_q  <= (state_d == PWR_ACTIVE);
     end
   end
 
-  // Track power-down from the issued commands until a PDX is issued
-  logic powerdown_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      powerdown_q <= 1'b0;
-    end else if (chan_pde || chan_pdx) begin
-      powerdown_q <= chan_pde;
-    end
-  end
-
-  assign pwr_sched_cmd       = pwr_cmd_q;
-  assign pwr_sched_quiesce   = quiesce_q;
-  assign pwr_sched_powerdown = powerdown_q;
+  assign pwr_sched_cmd     = pwr_cmd_q;
+  assign pwr_sched_quiesce = quiesce_q;
+  assign pwr_seq_active    = active_q;
 
   // Report the power state
   assign pwr_regs_state = bank_pwr_selfrefresh ? 2'd2 : bank_pwr_powerdown ? 2'd1 : 2'd0;

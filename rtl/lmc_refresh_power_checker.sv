@@ -17,7 +17,7 @@ module lmc_refresh_power_checker
   input lmc_row_cmd_t                      pwr_sched_cmd,
   // verilator lint_on UNUSEDSIGNAL
   input logic                              pwr_sched_quiesce,
-  input logic                              pwr_sched_powerdown,
+  input logic                              pwr_seq_active,
   input logic [LMC_LAYERS_MAX-1:0][4:0]    pwr_regs_debt,
   input logic [1:0]                        pwr_regs_state
 );
@@ -87,9 +87,14 @@ module lmc_refresh_power_checker
     pwr_sched_quiesce |-> !bank_pwr_powerdown && !bank_pwr_selfrefresh
   ) else $error("quiesce requested in a power state");
 
-  // The power-down flag for the scheduler follows the stack exactly
-  a_powerdown_flag : assert property (pwr_sched_powerdown == bank_pwr_powerdown)
-    else $error("power-down flag differs from the stack state");
+  // Active only out of power-down with no power command presented. Self-refresh
+  // seen while active must be the sequencer's own.
+  a_active_awake : assert property (
+    pwr_seq_active |-> !bank_pwr_powerdown && !pwr_sched_cmd.valid
+  ) else $error("power unit active in power-down or with a command presented");
+
+  a_active_selfrefresh : assert property (pwr_seq_active && bank_pwr_selfrefresh |-> seq_pwr_block)
+    else $error("self-refresh outside a switch while the power unit is active");
 
   a_state_code : assert property (pwr_regs_state != 2'd3)
     else $error("invalid power state code");
@@ -108,7 +113,7 @@ bind lmc_refresh_power lmc_refresh_power_checker #(
   .ref_sched_req        (ref_sched_req),
   .pwr_sched_cmd        (pwr_sched_cmd),
   .pwr_sched_quiesce    (pwr_sched_quiesce),
-  .pwr_sched_powerdown  (pwr_sched_powerdown),
+  .pwr_seq_active       (pwr_seq_active),
   .pwr_regs_debt        (pwr_regs_debt),
   .pwr_regs_state       (pwr_regs_state)
 );

@@ -7,6 +7,7 @@ module lmc_sched_page
     input  logic                                                    rst_n,
     input  logic                                                    merged,
     input  logic           [               7:0]                     page_idle,
+    input  logic                                                    bank_sched_powerdown,
     input  lmc_cmd_issue_t                                          cmd_s1,
     output logic           [ LMC_BANKS_MAX-1:0]                     idle_expired_s0
 );
@@ -15,21 +16,6 @@ module lmc_sched_page
   logic [LMC_BANKS_MAX-1:0]      idle_restart;
   logic [LMC_BANKS_MAX-1:0]      idle_left_en;
   logic [              7:0]      idle_load;
-  logic                          powerdown_q;
-  logic                          chan_pde;
-  logic                          chan_pdx;
-
-  // Track power-down from the issued commands
-  assign chan_pde = cmd_s1.row[0].valid && (cmd_s1.row[0].op == LMC_ROW_PDE);
-  assign chan_pdx = cmd_s1.row[0].valid && (cmd_s1.row[0].op == LMC_ROW_PDX);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      powerdown_q <= 1'b0;
-    end else if (chan_pde || chan_pdx) begin
-      powerdown_q <= chan_pde;
-    end
-  end
 
   // Restart a timer on every access
   always_comb begin
@@ -50,7 +36,7 @@ module lmc_sched_page
   // Hold every timer from the cycle after PDE to the PDX cycle
   always_comb begin
     for (int b = 0; b < LMC_BANKS_MAX; b++) begin
-      idle_left_en[b] = idle_restart[b] || ((idle_left_q[b] != '0) && !powerdown_q);
+      idle_left_en[b] = idle_restart[b] || ((idle_left_q[b] != '0) && !bank_sched_powerdown);
     end
   end
 

@@ -21,7 +21,7 @@ module lmc_sched_rows
     input  lmc_row_cmd_t                                      init_sched_cmd,
     input  lmc_row_cmd_t                                      seq_sched_cmd,
     input  lmc_row_cmd_t                                      pwr_sched_cmd,
-    input  logic                                              pwr_sched_powerdown,
+    input  logic                                              bank_sched_powerdown,
     input  logic                                              host_sched_wake,
     input  logic                                              quiesce_s0,
     input  logic                                              entry_hold_s0,
@@ -70,7 +70,7 @@ module lmc_sched_rows
   logic pwr_pdx_s0;
 
   assign pdx_pending_s1 = cmd_s1.row[0].valid && (cmd_s1.row[0].op == LMC_ROW_PDX);
-  assign pdx_take_s0    = pwr_sched_powerdown && host_sched_wake && chan_ok_s1[LMC_ROW_PDX] && !pdx_pending_s1;
+  assign pdx_take_s0    = bank_sched_powerdown && host_sched_wake && chan_ok_s1[LMC_ROW_PDX] && !pdx_pending_s1;
   assign pwr_pdx_s0     = pwr_sched_cmd.valid && (pwr_sched_cmd.op == LMC_ROW_PDX);
 
   // Maintenance commands

@@ -43,7 +43,7 @@ module lmc_scheduler
     input  lmc_ref_req_t   [LMC_LAYERS_MAX-1:0]                 ref_sched_req,
     input  lmc_row_cmd_t                                        pwr_sched_cmd,
     output logic                                                sched_pwr_ready,
-    input  logic                                                pwr_sched_powerdown,
+    input  logic                                                bank_sched_powerdown,
     input  logic                                                host_sched_wake,
     input  lmc_row_cmd_t                                        seq_sched_cmd,
     output logic                                                sched_seq_ready,
@@ -277,12 +277,13 @@ module lmc_scheduler
   logic [BANKS-1:0] idle_expired_s0;
 
   lmc_sched_page u_page (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .merged         (merged),
-      .page_idle      (cfg.sched.page_idle),
-      .cmd_s1         (cmd_s1),
-      .idle_expired_s0(idle_expired_s0)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .merged              (merged),
+      .page_idle           (cfg.sched.page_idle),
+      .bank_sched_powerdown(bank_sched_powerdown),
+      .cmd_s1              (cmd_s1),
+      .idle_expired_s0     (idle_expired_s0)
   );
 
   // Stage 1: candidacy per queue
@@ -766,7 +767,7 @@ module lmc_scheduler
       .init_sched_cmd      (init_sched_cmd),
       .seq_sched_cmd       (seq_sched_cmd),
       .pwr_sched_cmd       (pwr_sched_cmd),
-      .pwr_sched_powerdown (pwr_sched_powerdown),
+      .bank_sched_powerdown(bank_sched_powerdown),
       .host_sched_wake     (host_sched_wake),
       .quiesce_s0          (quiesce_s0),
       .entry_hold_s0       (entry_hold_s0),

@@ -237,7 +237,7 @@ module lmc_top
   logic              seq_sched_quiesce;
   logic              init_sched_quiesce;
   logic              pwr_sched_quiesce;
-  logic              pwr_sched_powerdown;
+  logic              pwr_seq_active;
   logic              pwr_init_debt_clear;
   logic              init_pwr_training;
   logic              phy_seq_rate_ack;
@@ -521,7 +521,7 @@ module lmc_top
     .ref_sched_req        (ref_sched_req),
     .pwr_sched_cmd        (pwr_sched_cmd),
     .sched_pwr_ready      (sched_pwr_ready),
-    .pwr_sched_powerdown  (pwr_sched_powerdown),
+    .bank_sched_powerdown (bank_pwr_powerdown),
     .host_sched_wake      (host_pwr_wake),
     .seq_sched_cmd        (seq_sched_cmd),
     .sched_seq_ready      (sched_seq_ready),
@@ -606,7 +606,7 @@ module lmc_top
     .pwr_sched_cmd        (pwr_sched_cmd),
     .sched_pwr_ready      (sched_pwr_ready),
     .pwr_sched_quiesce    (pwr_sched_quiesce),
-    .pwr_sched_powerdown  (pwr_sched_powerdown),
+    .pwr_seq_active       (pwr_seq_active),
     .pwr_regs_debt        (pwr_regs_debt),
     .pwr_regs_state       (pwr_regs_state)
   );
@@ -648,7 +648,9 @@ module lmc_top
     .sched_seq_ready       (sched_seq_ready),
     .sched_all_cmd         (sched_all_cmd),
     .ref_sched_req         (ref_sched_req),
+    .bank_pwr_powerdown    (bank_pwr_powerdown),
     .bank_pwr_selfrefresh  (bank_pwr_selfrefresh),
+    .pwr_seq_active        (pwr_seq_active),
     .seq_pwr_block         (seq_pwr_block),
     .phy_rate_req          (phy_rate_req),
     .phy_rate_half         (phy_rate_half),

@@ -104,11 +104,12 @@ set interfaces {
     "The layer engine's readiness leaves the bank engine as bank_sched_*_ok without
      further logic, or through only an AND across layers, so it has the budget of
      bank_sched_*_ok."}
-  {{init_sched_cmd* init_sched_quiesce pwr_sched_cmd* pwr_sched_quiesce pwr_sched_powerdown
+  {{init_sched_cmd* init_sched_quiesce pwr_sched_cmd* pwr_sched_quiesce bank_sched_powerdown
     ref_sched_req*} 0.1
     "Stage 2 of the scheduler and its issue enable read the maintenance commands,
      the quiesce holds, the power-down flag and the refresh requests with no logic in
-     front, so they are registers in the PHY interface and the refresh and power unit."}
+     front, so they are registers in the PHY interface, the bank engine and the
+     refresh and power unit."}
   {{host_pwr_wake host_sched_wake} 0.45
     "Timing exception for power-down exit. The AXI address valids reach the port-0
      command register of the scheduler through one OR gate in the host port, the only

@@ -64,7 +64,9 @@ module tb_reconfig_seq;
   logic                 sched_seq_ready;
   lmc_cmd_issue_t       sched_all_cmd;
   lmc_ref_req_t [LMC_LAYERS_MAX-1:0] ref_sched_req;
+  logic                 bank_pwr_powerdown;
   logic                 bank_pwr_selfrefresh;
+  logic                 pwr_seq_active;
   logic                 seq_pwr_block;
   logic                 phy_rate_req;
   logic                 phy_rate_half;
@@ -100,7 +102,9 @@ module tb_reconfig_seq;
     .sched_seq_ready       (sched_seq_ready),
     .sched_all_cmd         (sched_all_cmd),
     .ref_sched_req         (ref_sched_req),
+    .bank_pwr_powerdown    (bank_pwr_powerdown),
     .bank_pwr_selfrefresh  (bank_pwr_selfrefresh),
+    .pwr_seq_active        (pwr_seq_active),
     .seq_pwr_block         (seq_pwr_block),
     .phy_rate_req          (phy_rate_req),
     .phy_rate_half         (phy_rate_half),
@@ -130,6 +134,11 @@ module tb_reconfig_seq;
   bit  knob_copy_row;        // host writes aim at the row being copied
   bit  knob_storm;           // forced refreshes overlap under quiesce
   bit  knob_exit_reforce;    // refreshes are forced again after SRX, as the debt climbs through tXS
+  bit  knob_power_hold;      // the power model leaves a state only for the block, as software holds it
+  bit  force_entry;          // the power model presents force_op once, as soon as the stack is awake
+  bit  power_entered;        // the forced entry was taken
+  bit  power_exit_now;       // the power model leaves its state at once, as when CTRL.SR_REQ clears
+  lmc_row_op_e force_op;
   bit  scrub_force;          // one scrub request now, whatever the rate
 
   int  checks = 0;
@@ -222,6 +231,9 @@ module tb_reconfig_seq;
   lmc_row_cmd_t power_cmd_q;        // the power model's presented command
   bit           block_seen_q;       // the power model sees the block one cycle late
   bit           power_owned_sr;
+  bit           power_exit_q;       // the power model's PDX or SRX is in the issue register
+  bit           power_issue_q;      // any command of the power model is in the issue register
+  int           power_exits = 0;
   bit           sched_issue_active; // bursts may issue (queue drains)
 
   // Forced refresh storm on the last layer: a refresh is forced every interval and
@@ -288,6 +300,11 @@ module tb_reconfig_seq;
 
   assign sched_seq_ready      = seq_take;
   assign bank_pwr_selfrefresh = stack_sr;
+  assign bank_pwr_powerdown   = stack_pd;
+
+  // The power model is active when it presents nothing, has nothing in the
+  // issue register and holds no power state of its own
+  assign pwr_seq_active = !power_cmd_q.valid && !power_issue_q && !stack_pd && !(stack_sr && power_owned_sr);
 
   always_comb begin
     sched_all_cmd        = '0;
@@ -420,6 +437,11 @@ module tb_reconfig_seq;
     power_cmd_q         <= '0;
     block_seen_q        <= 1'b0;
     power_owned_sr      = 1'b0;
+    power_exit_q        <= 1'b0;
+    power_issue_q       <= 1'b0;
+    force_entry         = 1'b0;
+    power_entered       = 1'b0;
+    power_exit_now      = 1'b0;
     sched_drained       <= 1'b0;
     storm_due           = 1'b0;
     storm_issue_q       <= 1'b0;
@@ -641,23 +663,51 @@ module tb_reconfig_seq;
     sched_issue_active = !seq_sched_quiesce && !stack_sr && !stack_pd;
   endtask
 
-  // Power unit: enters and leaves power states unless blocked, sampling the block late
+  // Power unit: enters power states unless blocked, sampling the block late.
+  // Under the block it leaves power-down and its own self-refresh by itself,
+  // as the refresh and power unit does, and keeps that exit presented until
+  // the scheduler takes it.
   task automatic step_power();
+    bit exit_due;
     block_seen_q <= seq_pwr_block;
+    power_exit_q  <= power_take && power_cmd_q.op inside {LMC_ROW_PDX, LMC_ROW_SRX};
+    power_issue_q <= power_take;
+    exit_due = (stack_pd || (stack_sr && power_owned_sr)) && !power_exit_q;
+    if (block_seen_q) begin
+      force_entry = 1'b0;
+    end
     if (power_take) begin
       power_cmd_q <= '0;
       if (power_cmd_q.op == LMC_ROW_SRE) begin
         power_owned_sr = 1'b1;
       end
+      if (power_cmd_q.op inside {LMC_ROW_PDX, LMC_ROW_SRX} && block_seen_q) begin
+        power_exits++;
+      end
+      if (power_cmd_q.op == force_op && knob_power_hold) begin
+        power_entered = 1'b1;
+      end
+    end else if (block_seen_q && power_cmd_q.valid && power_cmd_q.op inside {LMC_ROW_PDX, LMC_ROW_SRX}) begin
+      // Keep a presented exit
+    end else if (block_seen_q && exit_due) begin
+      power_cmd_q.valid      <= 1'b1;
+      power_cmd_q.op         <= stack_pd ? LMC_ROW_PDX : LMC_ROW_SRX;
+      power_cmd_q.all_layers <= 1'b1;
     end else if (!power_cmd_q.valid && !block_seen_q) begin
-      if (!stack_sr && !stack_pd && chance_mille(knob_power_rate)) begin
+      if (!stack_sr && !stack_pd && !issue_q.valid && force_entry) begin
+        power_cmd_q.valid      <= 1'b1;
+        power_cmd_q.op         <= force_op;
+        power_cmd_q.all_layers <= 1'b1;
+        force_entry            = 1'b0;
+      end else if (!stack_sr && !stack_pd && chance_mille(knob_power_rate)) begin
         power_cmd_q.valid      <= 1'b1;
         power_cmd_q.op         <= chance(50) ? LMC_ROW_PDE : LMC_ROW_SRE;
         power_cmd_q.all_layers <= 1'b1;
-      end else if ((stack_pd || (stack_sr && power_owned_sr)) && chance(5)) begin
+      end else if (exit_due && !knob_power_hold && (power_exit_now || chance(5))) begin
         power_cmd_q.valid      <= 1'b1;
         power_cmd_q.op         <= stack_pd ? LMC_ROW_PDX : LMC_ROW_SRX;
         power_cmd_q.all_layers <= 1'b1;
+        power_exit_now         = 1'b0;
       end
     end else if (power_cmd_q.valid) begin
       // A command the scheduler did not take is dropped and decided again
@@ -1274,6 +1324,122 @@ module tb_reconfig_seq;
              "forced cycles after the first MRW");
   endtask
 
+  // Switch commits from a few cycles before to well after the power unit
+  // presents PDE or SRE. The power unit leaves the state by itself once it sees
+  // the block, so the sequencer must wait for an awake stack and never present
+  // an exit of its own.
+  task automatic test_power_race(input lmc_row_op_e op, input int first_offset, input int last_offset);
+    int applied_before;
+    int exits_before;
+    int entries;
+    set_traffic(0, 0, 0);
+    knob_drain_max   = 5;
+    knob_ready_stall = 0;
+    knob_power_hold  = 1'b1;
+    applied_before   = commits_applied;
+    exits_before     = power_exits;
+    entries          = 0;
+    for (int offset = first_offset; offset <= last_offset; offset++) begin
+      wait_idle(10000);
+      while (stack_pd || stack_sr || power_cmd_q.valid || issue_q.valid || queue_size_q != 0
+             || host_pending_q != 0) begin
+        @(posedge clk);
+      end
+      wait_cycles(10);
+      randomize_tables();
+      fork
+        begin
+          wait_cycles(offset < 0 ? 0 : offset);
+          commit(1'b0, 1'b1);
+        end
+        begin
+          wait_cycles(offset < 0 ? -offset : 0);
+          force_op    = op;
+          force_entry = 1'b1;
+        end
+      join
+      wait_cycles(2);
+      wait_idle(5000);
+      entries += power_entered;
+      power_entered = 1'b0;
+      check(!stack_pd && !stack_sr, $sformatf("%s race, commit %0d cycles after the request: stack left asleep",
+                                              op.name(), offset));
+    end
+    knob_power_hold = 1'b0;
+    check(commits_applied - applied_before == last_offset - first_offset + 1,
+          $sformatf("%s race: %0d of %0d switches applied", op.name(), commits_applied - applied_before,
+                    last_offset - first_offset + 1));
+    check(entries > 0 && power_exits > exits_before, $sformatf("%s race: the power unit never entered and left", op.name()));
+    $display("[%0d] %s race: %0d switches committed %0d to %0d cycles after the request, %0d entries, %0d exits by the power unit",
+             cycle, op.name(), last_offset - first_offset + 1, first_offset, last_offset, entries,
+             power_exits - exits_before);
+  endtask
+
+  // Switch committed while software holds self-refresh. The switch must not
+  // start until CTRL.SR_REQ clears. Then the clear, with the power unit's own
+  // SRX right after it, is swept from before to after the commit.
+  task automatic software_sr_enter();
+    wait_idle(10000);
+    while (stack_pd || stack_sr || power_cmd_q.valid || issue_q.valid || queue_size_q != 0
+           || host_pending_q != 0) begin
+      @(posedge clk);
+    end
+    knob_power_hold        = 1'b1;
+    cfg_q.power.sr_request = 1'b1;
+    force_op               = LMC_ROW_SRE;
+    force_entry            = 1'b1;
+    while (!stack_sr) @(posedge clk);
+    wait_cycles(20);
+    randomize_tables();
+  endtask
+
+  task automatic software_sr_clear();
+    cfg_q.power.sr_request = 1'b0;
+    knob_power_hold        = 1'b0;
+    power_exit_now         = 1'b1;
+  endtask
+
+  task automatic test_software_sr(input int first_offset, input int last_offset);
+    int applied_before;
+    set_traffic(0, 0, 0);
+    knob_drain_max   = 5;
+    knob_ready_stall = 0;
+    applied_before   = commits_applied;
+
+    software_sr_enter();
+    commit(1'b0, 1'b1);
+    wait_cycles(200);
+    check(stack_sr && !seq_sched_quiesce && !seq_pwr_block && !seq_sched_cmd.valid && regs_seq_commit.valid,
+          "switch started while software holds self-refresh");
+    software_sr_clear();
+    wait_idle(5000);
+    check(!stack_pd && !stack_sr, "software self-refresh: stack left asleep after the held switch");
+
+    for (int offset = first_offset; offset <= last_offset; offset++) begin
+      software_sr_enter();
+      fork
+        begin
+          wait_cycles(offset < 0 ? 0 : offset);
+          commit(1'b0, 1'b1);
+        end
+        begin
+          wait_cycles(offset < 0 ? -offset : 0);
+          software_sr_clear();
+        end
+      join
+      wait_cycles(2);
+      wait_idle(5000);
+      check(!stack_pd && !stack_sr, $sformatf("software self-refresh, commit %0d cycles after the clear: stack left asleep",
+                                              offset));
+    end
+    power_exit_now = 1'b0;
+    check(commits_applied - applied_before == last_offset - first_offset + 2,
+          $sformatf("software self-refresh: %0d of %0d switches applied", commits_applied - applied_before,
+                    last_offset - first_offset + 2));
+    $display("[%0d] software self-refresh: a switch held until CTRL.SR_REQ cleared, %0d committed %0d to %0d cycles after the clear",
+             cycle, last_offset - first_offset + 1, first_offset, last_offset);
+  endtask
+
   // Measure the switch overhead
   task automatic measure_switch(input string name, input bit rate_change, input int drain, input int rate_delay,
                                 input bit tables);
@@ -1313,6 +1479,7 @@ module tb_reconfig_seq;
     knob_copy_row        = 1'b0;
     knob_storm           = 1'b0;
     knob_exit_reforce    = 1'b0;
+    knob_power_hold      = 1'b0;
     init_all_done        = 1'b0;
     set_traffic(0, 0, 0);
     rst_n = 1'b0;
@@ -1346,6 +1513,14 @@ module tb_reconfig_seq;
 
     set_traffic(50, 0, 0);
     run_commits("switch under traffic", 20, 1'b0, 1'b1, 20000);
+
+    // Power-down and self-refresh entered by the power unit just before or after the commit
+    test_power_race(LMC_ROW_PDE, -6, 12);
+    test_power_race(LMC_ROW_SRE, -6, 16);
+    test_software_sr(-4, 8);
+    knob_ready_stall = 20;
+    knob_drain_max   = 20;
+
     set_traffic(10, 0, 30);
     run_commits("switch with power states", 40, 1'b0, 1'b1, 20000);
     set_traffic(40, 40, 10);

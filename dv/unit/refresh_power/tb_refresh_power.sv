@@ -57,7 +57,7 @@ module tb_refresh_power;
   logic                              pwr_init_debt_clear;
   lmc_ref_req_t [LMC_LAYERS_MAX-1:0] ref_sched_req;
   lmc_row_cmd_t                      pwr_sched_cmd;
-  logic                              pwr_sched_powerdown;
+  logic                              pwr_seq_active;
   logic                              sched_pwr_ready;
   logic                              pwr_sched_quiesce;
   logic [LMC_LAYERS_MAX-1:0][4:0]    pwr_regs_debt;
@@ -86,7 +86,7 @@ module tb_refresh_power;
     .pwr_sched_cmd        (pwr_sched_cmd),
     .sched_pwr_ready      (sched_pwr_ready),
     .pwr_sched_quiesce    (pwr_sched_quiesce),
-    .pwr_sched_powerdown  (pwr_sched_powerdown),
+    .pwr_seq_active       (pwr_seq_active),
     .pwr_regs_debt        (pwr_regs_debt),
     .pwr_regs_state       (pwr_regs_state)
   );
@@ -264,8 +264,8 @@ module tb_refresh_power;
       fail($sformatf("power command %0b/%0d, expected %0b/%0d", pwr_sched_cmd.valid,
                      pwr_sched_cmd.op, expect_valid, expect_op));
     end
-    if (pwr_sched_powerdown !== bank_pwr_powerdown) begin
-      fail($sformatf("power-down flag %0b, stack in power-down %0b", pwr_sched_powerdown, bank_pwr_powerdown));
+    if (pwr_seq_active !== (model_state == M_ACTIVE)) begin
+      fail($sformatf("active flag %0b in model state %0d", pwr_seq_active, model_state));
     end
     if (pwr_sched_quiesce !== expect_quiesce) begin
       fail($sformatf("quiesce %0b, expected %0b", pwr_sched_quiesce, expect_quiesce));
@@ -404,7 +404,7 @@ module tb_refresh_power;
 
     // Issue PDX for a host wake on the power-down flag, ahead of any power command
     sched_pwr_ready = 1'b0;
-    if (pwr_sched_powerdown && host_pwr_wake && !sched_all_cmd.row[0].valid && (residency >= 3)) begin
+    if (bank_pwr_powerdown && host_pwr_wake && !sched_all_cmd.row[0].valid && (residency >= 3)) begin
       next_cmd.row[0].valid      = 1'b1;
       next_cmd.row[0].op         = LMC_ROW_PDX;
       next_cmd.row[0].all_layers = 1'b1;

@@ -155,7 +155,7 @@ module tb_scheduler #(
       .ref_sched_req       (ref_req),
       .pwr_sched_cmd       (pwr_cmd),
       .sched_pwr_ready     (pwr_ready),
-      .pwr_sched_powerdown (pwr_powerdown),
+      .bank_sched_powerdown(pwr_powerdown),
       .host_sched_wake     (host_wake),
       .seq_sched_cmd       (seq_cmd),
       .sched_seq_ready     (seq_ready),
