@@ -1201,6 +1201,18 @@ high, the scheduler loads PDX into row port 0 in that cycle, so PDX is issued
 in the next cycle, provided tCKE after PDE has passed and PDX is not already
 in the issue register. Nothing else is issued in that cycle.
 
+The power state has a single owner, the bank engine, which follows PDE, PDX,
+SRE and SRX as they are issued. Every other unit reads its state from there.
+Only the refresh and power unit issues PDE, and it issues the PDX, SRE and SRX
+of power-down and of a software or idle self-refresh. The scheduler may issue
+PDX for a host wake as described above. The sequencer issues only the SRE and
+SRX of a switch, and never PDX. When a switch raises the quiesce, the refresh
+and power unit leaves power-down or its own self-refresh by itself, and the
+sequencer presents SRE only once the stack is awake and the refresh and power
+unit has no entry or exit in progress. A power command that the sequencer
+presents is therefore never made illegal by another unit's command, so it is
+always issued.
+
 Scheduling
 ==========
 
@@ -2730,12 +2742,13 @@ Timing-set and rate switch
 
 A commit whose ``TIMING_SEL.SEL`` differs from the active select runs this
 sequence. It waits until ``CTRL.SR_REQ`` is clear and no training is in
-progress.
+progress. A commit made while software holds self-refresh therefore stays
+pending, with the stack in self-refresh, until you clear ``CTRL.SR_REQ``.
 
 #. The scheduler stops issuing activates. Column commands already issued
    complete, and queued requests stay queued.
-#. The controller leaves power-down if it is in it, and every bank is
-   precharged. Meanwhile every layer is refreshed until its debt is at most
+#. The controller leaves power-down or an idle self-refresh if it is in one,
+   and every bank is precharged. Meanwhile every layer is refreshed until its debt is at most
    -4 (0 in all-bank mode).
 #. SRE is presented and then issued, in the order given in `Drain, refresh
    and SRE`_.
@@ -2795,8 +2808,9 @@ each other only as the table says. Anything not listed does not hold a step.
      - Its bank precharged, tXS after SRX, and no SRE or MRW presented
      - Idle banks elsewhere, requests queued for its bank
    * - SRE presented
-     - 3 cycles of quiesce, power-down left, and a cycle in which no layer
-       has a refresh forced
+     - 3 cycles of quiesce, the stack out of power-down and self-refresh with
+       no power-state entry or exit in progress, and a cycle in which no
+       layer has a refresh forced
      - Idle banks, the end of a tRFC
    * - SRE issued
      - Every bank precharged, every burst ended, every tRFC passed
@@ -2815,7 +2829,9 @@ each other only as the table says. Anything not listed does not hold a step.
      - Queued requests, refresh debt
 
 SRE is therefore presented in the fourth cycle after the quiesce rises when no
-refresh is forced and the stack is not in power-down. From the cycle SRE is
+refresh is forced and the stack is awake. From power-down it is presented
+after the PDX of the refresh and power unit (or of a host wake) has been
+issued, tCKE after PDE at the earliest. From the cycle SRE is
 presented until SRX no refresh starts, so the refreshes already running are
 the last ones before self-refresh. Likewise no refresh starts while an MRW is
 presented. Once the first MRW has been presented, the table walk goes on to
