@@ -13,6 +13,7 @@ package lmc_tests_pkg;
   import lmc_reconfig_tests_pkg::*;
   import lmc_target_tests_pkg::*;
   import lmc_policy_tests_pkg::*;
+  import lmc_power_switch_tests_pkg::*;
 
   // Random mixed traffic with backpressure
   class test_random extends lmc_test;
@@ -256,7 +257,12 @@ package lmc_tests_pkg;
         test_hot_row test = new(1'b1);
         return test;
       end
-      default: return lmc_target_test_factory(name);
+      default: begin
+        lmc_test test;
+        test = lmc_target_test_factory(name);
+        if (test == null) test = lmc_power_switch_test_factory(name);
+        return test;
+      end
     endcase
   endfunction
 

@@ -1,0 +1,484 @@
+// Loimaa-MC timing switch from power-down and self-refresh
+
+package lmc_power_switch_tests_pkg;
+  import lmc_pkg::*;
+  import lmc_tb_pkg::*;
+  import lmc_test_base_pkg::*;
+  import lmc_config_tests_pkg::*;
+  import lmc_maintenance_tests_pkg::*;
+  import lmc_reconfig_tests_pkg::*;
+
+  // Longer than the page idle time, so that rows are closed before every PDE
+  localparam int unsigned PD_IDLE = 24;
+
+  // A switch still busy this far past its bound is reported as hung
+  localparam int unsigned HANG_MARGIN = 1500;
+
+  localparam int unsigned ATTEMPTS = 4;
+
+  // Cycles between PDE and COMMIT.GO when the host wakes the channel in the commit cycle
+  localparam int unsigned WAKE_DEPTH = 20;
+
+  // Core cycles and APB clock repeat their phase every five core cycles
+  localparam int unsigned CLOCK_PHASES = 5;
+
+  class lmc_power_switch_test extends lmc_reconfig_test;
+    string       name;
+    bit          merged;
+    bit          wake;
+    int          offset;
+    int unsigned apb_latency [CLOCK_PHASES];
+    bit          latency_known [CLOCK_PHASES];
+    bit          hung;
+    longint      trigger_line;
+    string       reached_text;
+
+    function new(input string test_name, input bit test_merged, input bit test_wake, input int test_offset);
+      name   = test_name;
+      merged = test_merged;
+      wake   = test_wake;
+      offset = test_offset;
+    endfunction
+
+    // Boot with power-down after PD_IDLE idle cycles and warm the channel up
+    task boot_power_down();
+      configure(4, merged);
+      env.cfg.pd_enable  = 1'b1;
+      env.cfg.pd_idle    = PD_IDLE;
+      env.cfg.int_enable = INT_COMMIT_DONE;
+      env.boot();
+      env.axi.no_backpressure();
+      env.traffic.window_lines = 4096;
+      trigger_line = line_at(0, 3, 77, 5);
+      random_traffic(200, 32);
+      env.wait_idle();
+      note($sformatf("power switch: %s booted, %0d PDE so far", env.cfg.describe(), env.monitor.row_ops[LMC_ROW_PDE]));
+    endtask
+
+    // Start one APB write in a given core cycle and learn its length for that clock phase
+    task timed_write(input logic [11:0] offset_reg, input logic [31:0] value, input longint start,
+                     output longint done);
+      while (core_cycle < start) begin
+        env.board.core_cycles(1);
+      end
+      start = core_cycle;
+      env.apb.write(offset_reg, value);
+      done = core_cycle;
+      apb_latency[int'(start % CLOCK_PHASES)]   = int'(done - start);
+      latency_known[int'(start % CLOCK_PHASES)] = 1'b1;
+    endtask
+
+    // Measure the APB write length in every clock phase with writes that change nothing
+    task learn_apb_latency();
+      string text;
+      text = "";
+      for (int phase = 0; phase < int'(CLOCK_PHASES); phase++) begin
+        longint done;
+        while ((core_cycle % CLOCK_PHASES) != phase) begin
+          env.board.core_cycles(1);
+        end
+        timed_write(REG_INT_CLEAR, 32'h0, core_cycle, done);
+        text = {text, $sformatf(" %0d", apb_latency[phase])};
+      end
+      note($sformatf("power switch: APB write takes%s core cycles by clock phase", text));
+    endtask
+
+    // Latest start cycle whose write completes exactly in the target cycle
+    function longint start_for(input longint target, input longint earliest);
+      longint best;
+      best = -1;
+      for (longint start = earliest; start <= target; start++) begin
+        if (latency_known[int'(start % CLOCK_PHASES)] && start + apb_latency[int'(start % CLOCK_PHASES)] == target) begin
+          best = start;
+        end
+      end
+      if (best < 0) begin
+        best = target - apb_latency[int'(target % CLOCK_PHASES)];
+        if (best < earliest) best = earliest;
+      end
+      return best;
+    endfunction
+
+    // First row command of one kind after a cycle, or -1
+    function longint row_after(input int unsigned op, input longint after);
+      foreach (env.monitor.row_log[index]) begin
+        if (env.monitor.row_log[index].cycle > after && env.monitor.row_log[index].op == op) begin
+          return env.monitor.row_log[index].cycle;
+        end
+      end
+      return -1;
+    endfunction
+
+    // Wake the channel with one read and return the cycle of its RD at the PHY
+    task trigger_read(output longint rd_cycle);
+      lmc_axi_txn  txn;
+      longint      reads_before;
+      int unsigned waited;
+      reads_before = env.monitor.reads;
+      txn          = env.line_read(trigger_line, 5);
+      waited       = 0;
+      while (env.monitor.reads == reads_before && waited < 2000) begin
+        env.board.core_cycles(1);
+        waited++;
+      end
+      rd_cycle = (env.monitor.reads == reads_before) ? -1 : env.monitor.last_col.cycle;
+    endtask
+
+    // Cycles from the trigger read's RD to the PDE that follows it
+    task pde_lead(output int lead);
+      longint      rd_cycle;
+      longint      pdes;
+      int unsigned waited;
+      lead = -1;
+      env.wait_idle(20000);
+      trigger_read(rd_cycle);
+      pdes   = env.monitor.row_ops[LMC_ROW_PDE];
+      waited = 0;
+      while (env.monitor.row_ops[LMC_ROW_PDE] == pdes && waited < 1000) begin
+        env.board.core_cycles(1);
+        waited++;
+      end
+      if (rd_cycle < 0 || env.monitor.row_ops[LMC_ROW_PDE] == pdes) begin
+        report_error($sformatf("no PDE within 1000 cycles of the RD in cycle %0d", rd_cycle));
+        return;
+      end
+      lead = int'(row_after(LMC_ROW_PDE, rd_cycle) - rd_cycle);
+    endtask
+
+    // Name the last row and column commands and the status for a stall report
+    task phy_snapshot(output string text);
+      logic [31:0]     status;
+      lmc_row_record_t row;
+      lmc_row_op_e     kind;
+      env.apb.read(REG_STATUS, status);
+      if (env.monitor.row_log.size() == 0) begin
+        text = $sformatf("no row command, STATUS 0x%03h", status);
+        return;
+      end
+      row  = env.monitor.row_log[env.monitor.row_log.size() - 1];
+      kind = lmc_row_op_e'(row.op);
+      text = $sformatf("last row command %s in cycle %0d, last column command in cycle %0d, STATUS 0x%03h, stack in set %0d",
+                       kind.name(), row.cycle, env.monitor.last_col.cycle, status, env.stack.active_set());
+    endtask
+
+    // Wait for COMMIT_DONE and tell whether it came before the hang limit
+    task wait_switch(input longint from, input int unsigned limit, output longint irq_cycle);
+      irq_cycle = -1;
+      while (irq_cycle < 0 && core_cycle - from < limit) begin
+        env.board.core_negedge();
+        if (env.board.irq()) irq_cycle = core_cycle;
+      end
+    endtask
+
+    // Check the state after COMMIT_DONE and record SRE, SRX and the first access after SRX
+    task close_switch(input int unsigned to_set, input longint from, input longint bound_start,
+                      output lmc_switch_record_t record);
+      lmc_timing_t timing;
+      logic [31:0] status;
+      timing = env.cfg.timing[to_set];
+      record = '{to_set: to_set, go_done: bound_start - 1, sre: -1, srx: -1, resume: -1, mrw: 0, overhead: -1};
+      env.apb.expect_read(REG_INT_STATUS, INT_COMMIT_DONE, INT_COMMIT_DONE);
+      env.apb.write(REG_INT_CLEAR, INT_COMMIT_DONE);
+      env.cfg.half_rate = timing.half_rate;
+      env.apb.read(REG_STATUS, status);
+      if ((status & STATUS_SWITCH_BUSY) != 0 || ((status & STATUS_TIMING_SEL) != 0) != (to_set == 1) ||
+          ((status & STATUS_HALF_RATE) != 0) != timing.half_rate) begin
+        report_error($sformatf("STATUS 0x%03h after the switch to set %0d", status, to_set));
+      end
+      if (env.stack.active_set() != to_set) begin
+        report_error($sformatf("stack model checks against set %0d after the switch to set %0d", env.stack.active_set(),
+                               to_set));
+      end
+
+      // Let the requests held by the switch reach the PHY
+      env.board.core_cycles(100);
+      foreach (env.monitor.row_log[index]) begin
+        lmc_row_record_t entry;
+        entry = env.monitor.row_log[index];
+        if (entry.cycle <= from) continue;
+        if (entry.op == LMC_ROW_SRE && record.resume < 0) record.sre = entry.cycle;
+        if (entry.op == LMC_ROW_SRX && record.resume < 0) record.srx = entry.cycle;
+        if (entry.op == LMC_ROW_MRW && record.srx >= 0 && record.resume < 0) record.mrw++;
+        if (entry.op == LMC_ROW_ACT && record.srx >= 0 && record.resume < 0) record.resume = entry.cycle;
+      end
+      foreach (env.monitor.col_log[index]) begin
+        if (record.srx >= 0 && env.monitor.col_log[index].cycle > record.srx &&
+            (record.resume < 0 || env.monitor.col_log[index].cycle < record.resume)) begin
+          record.resume = env.monitor.col_log[index].cycle;
+          break;
+        end
+      end
+      if (record.sre < 0 || record.srx < 0 || record.resume < 0) begin
+        report_error($sformatf("switch to set %0d: SRE at %0d, SRX at %0d, first access at %0d", to_set, record.sre,
+                               record.srx, record.resume));
+        return;
+      end
+      if (record.mrw != 2) begin
+        report_error($sformatf("switch to set %0d wrote %0d mode registers after SRX, expected the 2 enabled entries",
+                               to_set, record.mrw));
+      end
+      record.overhead = int'(record.resume - bound_start) - int'(timing.t_ckesr) - int'(timing.t_xs);
+    endtask
+
+    // Send traffic that the switch must hold and then serve
+    task traffic_after(input int unsigned delay, input int unsigned bursts, input int unsigned spread);
+      env.board.core_cycles(delay);
+      for (int unsigned index = 0; index < bursts; index++) begin
+        env.axi.send(env.traffic.make(chance(50)));
+        env.board.core_cycles($urandom % (spread + 1));
+      end
+    endtask
+
+    // One switch committed at an offset from a PDE, or in power-down with a host read beside it
+    task power_down_attempt(input int unsigned to_set, output int reached, output bit landed);
+      lmc_timing_t        timing;
+      lmc_switch_record_t record;
+      longint             rd_cycle;
+      longint             target;
+      longint             start;
+      longint             pde;
+      longint             irq_cycle;
+      longint             pde_limit;
+      longint             ar_cycle;
+      lmc_axi_txn         wake_txn;
+      int                 lead;
+      int unsigned        bound;
+      string              snapshot;
+      timing  = env.cfg.timing[to_set];
+      bound   = max_ckesr() + timing.t_xs + SWITCH_BUDGET;
+      landed  = 1'b0;
+      reached = 0;
+
+      // Measure the RD to PDE lead twice, keeping the second, which starts from power-down like the attempt
+      pde_lead(lead);
+      pde_lead(lead);
+      if (lead < 0) return;
+      write_shadow(REG_TIMING_SEL, 32'(to_set));
+      env.apb.expect_read(REG_STATUS, 32'h0, STATUS_COMMIT_PENDING);
+      env.stack.expect_switch(to_set);
+      env.wait_idle(20000);
+
+      // Time the GO write from the predicted PDE
+      trigger_read(rd_cycle);
+      target = rd_cycle + lead + (wake ? WAKE_DEPTH : offset);
+      start  = start_for(target, core_cycle + 1);
+      go_start_cycle = start;
+      ar_cycle       = -1;
+      fork
+        timed_write(REG_COMMIT, 32'h1, start, go_done_cycle);
+        if (wake) begin
+          while (core_cycle < target + offset - 1) begin
+            env.board.core_cycles(1);
+          end
+          wake_txn = env.line_read(line_at(0, 6, 90, 9), 6);
+
+          // Take the first cycle in which the controller sees ARVALID high
+          while (!env.axi.vif.arvalid && core_cycle < target + offset + 20) begin
+            env.board.core_negedge();
+          end
+          if (env.axi.vif.arvalid) ar_cycle = core_cycle;
+        end
+      join
+      fork
+        traffic_after(50, 12, 8);
+      join_none
+
+      // Judge the switch against its bound, and stop the test on a hang
+      wait_switch(go_done_cycle, bound + HANG_MARGIN, irq_cycle);
+      pde_limit = row_after(LMC_ROW_SRE, go_done_cycle - 40);
+      if (pde_limit < 0) pde_limit = go_done_cycle + 40;
+      pde = row_after(LMC_ROW_PDE, rd_cycle);
+      landed = pde >= 0 && pde < pde_limit;
+      if (wake) begin
+        reached = (ar_cycle < 0) ? 9999 : int'(ar_cycle - go_done_cycle);
+        landed  = landed && ar_cycle >= 0;
+      end else begin
+        reached = landed ? int'(go_done_cycle - pde) : 9999;
+      end
+      reached_text = {reached_text, landed ? $sformatf(" %0d", reached) : " none"};
+      note($sformatf("case %s: to set %0d, RD %0d, predicted PDE %0d, PDE %0d, GO written %0d to %0d, %s %0d",
+                     name, to_set, rd_cycle, rd_cycle + lead, landed ? pde : -1, start, go_done_cycle,
+                     wake ? "ARVALID at GO" : "GO done at PDE", reached));
+      if (irq_cycle < 0) begin
+        hung = 1'b1;
+        phy_snapshot(snapshot);
+        describe_stall();
+        report_error($sformatf("switch to set %0d hung: no COMMIT_DONE %0d cycles after COMMIT.GO (bound %0d), %s",
+                               to_set, bound + HANG_MARGIN, bound, snapshot));
+        return;
+      end
+      close_switch(to_set, go_done_cycle - 40, go_done_cycle + 1, record);
+      note($sformatf("case %s: SRE %0d, SRX %0d, first ACT/RD/WR %0d, COMMIT_DONE %0d, overhead %0d of %0d",
+                     name, record.sre, record.srx, record.resume, irq_cycle, record.overhead, SWITCH_BUDGET));
+      if (record.resume >= 0) switches.push_back(record);
+      env.wait_idle(20000);
+      env.check_debt();
+    endtask
+
+    function int unsigned max_ckesr();
+      return (env.cfg.timing[0].t_ckesr > env.cfg.timing[1].t_ckesr) ? env.cfg.timing[0].t_ckesr :
+                                                                      env.cfg.timing[1].t_ckesr;
+    endfunction
+
+    // Commit sweeps: retry until the GO write lands on the wanted offset
+    task run_power_down();
+      bit hit;
+      boot_power_down();
+      learn_apb_latency();
+      reached_text = "";
+      hit          = 1'b0;
+      for (int attempt = 0; attempt < int'(ATTEMPTS) && !hit; attempt++) begin
+        int reached;
+        bit landed;
+        power_down_attempt(env.cfg.active_set() ? 0 : 1, reached, landed);
+        if (hung) return;
+        hit = landed && reached == offset;
+      end
+      note($sformatf("case %s: offsets reached%s, wanted %0d", name, reached_text, offset));
+      if (!hit) begin
+        report_error($sformatf("%s offset %0d not reached in %0d attempts (reached%s)",
+                               wake ? "ARVALID" : "commit", offset, ATTEMPTS, reached_text));
+      end
+      report_switches(name);
+      env.finish();
+    endtask
+
+    // Commit while software holds self-refresh, then release it
+    task run_self_refresh();
+      lmc_switch_record_t record;
+      lmc_timing_t        old_timing;
+      lmc_timing_t        timing;
+      logic [31:0]        status;
+      longint             sre_cycle;
+      longint             clear_done;
+      longint             irq_cycle;
+      longint             sres;
+      longint             sr_start;
+      int unsigned        waited;
+      int unsigned        bound;
+      int unsigned        lead;
+      string              snapshot;
+      boot_power_down();
+      old_timing = env.cfg.active_timing();
+      timing     = env.cfg.timing[1];
+      bound      = old_timing.t_xs + max_ckesr() + timing.t_xs + SWITCH_BUDGET;
+      if (!$value$plusargs("sr_lead=%d", lead)) lead = 8;
+
+      // Enter self-refresh by software
+      sres      = env.monitor.row_ops[LMC_ROW_SRE];
+      sr_start  = core_cycle;
+      env.apb.write(REG_CTRL, CTRL_SR_REQ);
+      waited = 0;
+      while (env.monitor.row_ops[LMC_ROW_SRE] == sres && waited < 2000) begin
+        env.board.core_cycles(1);
+        waited++;
+      end
+      sre_cycle = row_after(LMC_ROW_SRE, sr_start);
+      if (sre_cycle < 0) begin
+        report_error("no SRE within 2000 cycles of setting CTRL.SR_REQ");
+        return;
+      end
+      env.board.core_cycles(lead);
+
+      // Commit in self-refresh with requests arriving meanwhile
+      write_shadow(REG_TIMING_SEL, 32'h1);
+      env.apb.expect_read(REG_STATUS, 32'h0, STATUS_COMMIT_PENDING);
+      env.stack.expect_switch(1);
+      go_start_cycle = core_cycle;
+      env.apb.write(REG_COMMIT, 32'h1);
+      go_done_cycle = core_cycle;
+      note($sformatf("case %s: SRE %0d, GO written %0d to %0d", name, sre_cycle, go_start_cycle, go_done_cycle));
+      fork
+        traffic_after(20, 12, 10);
+      join_none
+      env.board.core_cycles(300);
+
+      // The switch waits for CTRL.SR_REQ to clear
+      env.apb.read(REG_STATUS, status);
+      if ((status & STATUS_SELF_REFRESH) == 0 || (status & STATUS_COMMIT_PENDING) == 0 ||
+          (status & STATUS_TIMING_SEL) != 0) begin
+        report_error($sformatf("STATUS 0x%03h with CTRL.SR_REQ set and the switch waiting", status));
+      end
+      if (row_after(LMC_ROW_SRX, sre_cycle) >= 0 || row_after(LMC_ROW_MRW, sre_cycle) >= 0) begin
+        report_error($sformatf("SRX or MRW while CTRL.SR_REQ is set, SRE in cycle %0d", sre_cycle));
+      end
+      env.apb.write(REG_CTRL, 32'h0);
+      clear_done = core_cycle;
+      note($sformatf("case %s: CTRL.SR_REQ cleared in cycle %0d, bound %0d cycles", name, clear_done, bound));
+
+      wait_switch(clear_done, bound + HANG_MARGIN, irq_cycle);
+      if (irq_cycle < 0) begin
+        hung = 1'b1;
+        phy_snapshot(snapshot);
+        describe_stall();
+        report_error($sformatf("switch to set 1 hung: no COMMIT_DONE %0d cycles after CTRL.SR_REQ cleared (bound %0d), %s",
+                               bound + HANG_MARGIN, bound, snapshot));
+        return;
+      end
+
+      // The software exit and its tXS come before the switch, so they join the bound
+      close_switch(1, clear_done, clear_done + 1, record);
+      if (record.resume >= 0 && record.sre >= 0 && record.sre < record.srx) begin
+        record.overhead = int'(record.resume - (clear_done + 1)) - int'(old_timing.t_xs + max_ckesr() + timing.t_xs);
+        note($sformatf("case %s: SRX %0d, SRE %0d, SRX %0d, first ACT/RD/WR %0d, COMMIT_DONE %0d, overhead %0d",
+                       name, row_after(LMC_ROW_SRX, clear_done), record.sre, record.srx, record.resume, irq_cycle,
+                       record.overhead));
+        measure({name, "_overhead"}, record.overhead, SWITCH_BUDGET, 1'b1,
+                "cycles beyond tXS of the old set, tCKESR and tXS of the new set");
+      end else if (record.resume >= 0) begin
+        report_error($sformatf("switch after the software exit: SRE %0d not before SRX %0d", record.sre, record.srx));
+      end
+      env.wait_idle(20000);
+      env.check_debt();
+      env.finish();
+    endtask
+
+    virtual task run();
+      if (offset == -1000) begin
+        run_self_refresh();
+      end else begin
+        run_power_down();
+      end
+    endtask
+  endclass
+
+  // Offset written as digits, with a leading m for a negative one
+  function automatic int parse_offset(input string text);
+    string digits;
+    if (text.len() > 1 && text.substr(0, 0) == "m") begin
+      digits = text.substr(1, text.len() - 1);
+      return -digits.atoi();
+    end
+    return text.atoi();
+  endfunction
+
+  // switch_pde_<org>_<offset>, switch_pde_wake_<org>_<offset> and switch_sr_<org>
+  function automatic lmc_test lmc_power_switch_test_factory(input string name);
+    lmc_power_switch_test test;
+    string                rest;
+    bit                   wake;
+    bit                   merged;
+    if (name.len() > 10 && name.substr(0, 9) == "switch_sr_") begin
+      rest = name.substr(10, name.len() - 1);
+      if (rest != "indep" && rest != "merged") return null;
+      test = new(name, rest == "merged", 1'b0, -1000);
+      return test;
+    end
+    if (name.len() <= 11 || name.substr(0, 10) != "switch_pde_") return null;
+    rest = name.substr(11, name.len() - 1);
+    wake = rest.len() > 5 && rest.substr(0, 4) == "wake_";
+    if (wake) rest = rest.substr(5, rest.len() - 1);
+    if (rest.len() > 6 && rest.substr(0, 5) == "indep_") begin
+      merged = 1'b0;
+      rest   = rest.substr(6, rest.len() - 1);
+    end else if (rest.len() > 7 && rest.substr(0, 6) == "merged_") begin
+      merged = 1'b1;
+      rest   = rest.substr(7, rest.len() - 1);
+    end else begin
+      return null;
+    end
+    test = new(name, merged, wake, parse_offset(rest));
+    return test;
+  endfunction
+
+endpackage
