@@ -8,11 +8,12 @@ package lmc_power_switch_tests_pkg;
   import lmc_maintenance_tests_pkg::*;
   import lmc_reconfig_tests_pkg::*;
 
-  // Longer than the page idle time, so that rows are closed before every PDE
-  localparam int unsigned PD_IDLE = 24;
+  // Longer than the page idle time, so that rows are closed before every PDE, and than three APB transfers
+  localparam int unsigned PD_IDLE = 64;
 
-  // A switch still busy this far past its bound is reported as hung
-  localparam int unsigned HANG_MARGIN = 1500;
+  // A switch still busy this far past its bound is reported as hung. It is short because a stalled
+  // refresh reaches the debt limit about 400 cycles after the bound, where the refresh checker stops the run.
+  localparam int unsigned HANG_MARGIN = 200;
 
   localparam int unsigned ATTEMPTS = 4;
 
@@ -26,6 +27,8 @@ package lmc_power_switch_tests_pkg;
     string       name;
     bit          merged;
     bit          wake;
+    bit          shadow_only;
+    bit          read_only;
     int          offset;
     int unsigned apb_latency [CLOCK_PHASES];
     bit          latency_known [CLOCK_PHASES];
@@ -40,6 +43,43 @@ package lmc_power_switch_tests_pkg;
       offset = test_offset;
     endfunction
 
+    // Print every channel-wide row command as it reaches the PHY
+    task trace_power();
+      longint seen;
+      seen = 0;
+      forever begin
+        int first;
+        env.board.core_negedge();
+        first = env.monitor.row_log.size();
+        while (first > 0 && env.monitor.row_log[first - 1].cycle > seen) first--;
+        for (int index = first; index < env.monitor.row_log.size(); index++) begin
+          lmc_row_record_t entry;
+          lmc_row_op_e     kind;
+          entry = env.monitor.row_log[index];
+          kind  = lmc_row_op_e'(entry.op);
+          if (entry.op >= LMC_ROW_PDE || entry.op == LMC_ROW_REFAB || entry.op == LMC_ROW_PREA) begin
+            note($sformatf("phy: %s in cycle %0d", kind.name(), entry.cycle));
+          end
+          seen = entry.cycle;
+        end
+      end
+    endtask
+
+    // Row commands of the last cycles, oldest first
+    function string recent_rows(input int unsigned count);
+      string text;
+      int    first;
+      text  = "";
+      first = env.monitor.row_log.size() - int'(count);
+      if (first < 0) first = 0;
+      for (int index = first; index < env.monitor.row_log.size(); index++) begin
+        lmc_row_op_e kind;
+        kind = lmc_row_op_e'(env.monitor.row_log[index].op);
+        text = {text, $sformatf(" %s@%0d", kind.name(), env.monitor.row_log[index].cycle)};
+      end
+      return text;
+    endfunction
+
     // Boot with power-down after PD_IDLE idle cycles and warm the channel up
     task boot_power_down();
       configure(4, merged);
@@ -50,7 +90,13 @@ package lmc_power_switch_tests_pkg;
       env.axi.no_backpressure();
       env.traffic.window_lines = 4096;
       trigger_line = line_at(0, 3, 77, 5);
-      random_traffic(200, 32);
+      fork
+        trace_power();
+      join_none
+      fork
+        random_traffic(200, 32);
+        learn_apb_latency();
+      join
       env.wait_idle();
       note($sformatf("power switch: %s booted, %0d PDE so far", env.cfg.describe(), env.monitor.row_ops[LMC_ROW_PDE]));
     endtask
@@ -58,12 +104,28 @@ package lmc_power_switch_tests_pkg;
     // Start one APB write in a given core cycle and learn its length for that clock phase
     task timed_write(input logic [11:0] offset_reg, input logic [31:0] value, input longint start,
                      output longint done);
+      longint finished;
       while (core_cycle < start) begin
         env.board.core_cycles(1);
       end
-      start = core_cycle;
-      env.apb.write(offset_reg, value);
-      done = core_cycle;
+      start    = core_cycle;
+      finished = -1;
+      fork
+        begin
+          env.apb.write(offset_reg, value);
+          finished = core_cycle;
+        end
+        begin
+          env.board.core_cycles(300);
+          if (finished < 0) begin
+            report_error($sformatf("APB write to 0x%03h from cycle %0d not complete after 300 core cycles, last column command in cycle %0d, layer 0 debt %0d, last row commands%s",
+                                   offset_reg, start, env.monitor.last_col.cycle, env.stack.refresh_debt(0),
+                                   recent_rows(12)));
+          end
+        end
+      join_any
+      wait (finished >= 0);
+      done = finished;
       apb_latency[int'(start % CLOCK_PHASES)]   = int'(done - start);
       latency_known[int'(start % CLOCK_PHASES)] = 1'b1;
     endtask
@@ -117,11 +179,19 @@ package lmc_power_switch_tests_pkg;
       reads_before = env.monitor.reads;
       txn          = env.line_read(trigger_line, 5);
       waited       = 0;
-      while (env.monitor.reads == reads_before && waited < 2000) begin
+      while (env.monitor.reads == reads_before && waited < 300) begin
         env.board.core_cycles(1);
         waited++;
       end
       rd_cycle = (env.monitor.reads == reads_before) ? -1 : env.monitor.last_col.cycle;
+      if (rd_cycle >= 0) note($sformatf("power switch: trigger read RD in cycle %0d", rd_cycle));
+      if (rd_cycle < 0) begin
+        string snapshot;
+        hung = 1'b1;
+        phy_snapshot(snapshot);
+        report_error($sformatf("read sent in cycle %0d got no RD in 300 cycles, %s, last row commands%s",
+                               core_cycle - 300, snapshot, recent_rows(12)));
+      end
     endtask
 
     // Cycles from the trigger read's RD to the PDE that follows it
@@ -132,6 +202,7 @@ package lmc_power_switch_tests_pkg;
       lead = -1;
       env.wait_idle(20000);
       trigger_read(rd_cycle);
+      if (rd_cycle < 0) return;
       pdes   = env.monitor.row_ops[LMC_ROW_PDE];
       waited = 0;
       while (env.monitor.row_ops[LMC_ROW_PDE] == pdes && waited < 1000) begin
@@ -249,25 +320,37 @@ package lmc_power_switch_tests_pkg;
       landed  = 1'b0;
       reached = 0;
 
+      // Stage the switch while a read keeps the channel awake, far from any PDE
+      env.wait_idle(20000);
+      trigger_read(rd_cycle);
+      if (rd_cycle < 0) return;
+      if (!shadow_only && !read_only) begin
+        write_shadow(REG_TIMING_SEL, 32'(to_set));
+        env.apb.expect_read(REG_STATUS, 32'h0, STATUS_COMMIT_PENDING);
+        env.stack.expect_switch(to_set);
+      end
+
       // Measure the RD to PDE lead twice, keeping the second, which starts from power-down like the attempt
       pde_lead(lead);
-      pde_lead(lead);
+      if (lead >= 0) pde_lead(lead);
       if (lead < 0) return;
-      write_shadow(REG_TIMING_SEL, 32'(to_set));
-      env.apb.expect_read(REG_STATUS, 32'h0, STATUS_COMMIT_PENDING);
-      env.stack.expect_switch(to_set);
       env.wait_idle(20000);
 
       // Time the GO write from the predicted PDE
       trigger_read(rd_cycle);
+      if (rd_cycle < 0) return;
+      if (read_only) begin
+        read_attempt(rd_cycle, rd_cycle + lead, reached, landed);
+        return;
+      end
       target = rd_cycle + lead + (wake ? WAKE_DEPTH : offset);
       start  = start_for(target, core_cycle + 1);
       go_start_cycle = start;
       ar_cycle       = -1;
       fork
-        timed_write(REG_COMMIT, 32'h1, start, go_done_cycle);
+        timed_write(shadow_only ? REG_TIMING_SEL : REG_COMMIT, shadow_only ? 32'(to_set) : 32'h1, start, go_done_cycle);
         if (wake) begin
-          while (core_cycle < target + offset - 1) begin
+          while (core_cycle < target + offset - 2) begin
             env.board.core_cycles(1);
           end
           wake_txn = env.line_read(line_at(0, 6, 90, 9), 6);
@@ -282,9 +365,19 @@ package lmc_power_switch_tests_pkg;
       fork
         traffic_after(50, 12, 8);
       join_none
+      if (shadow_only) begin
+        shadow_attempt(to_set, rd_cycle, reached, landed);
+        return;
+      end
 
       // Judge the switch against its bound, and stop the test on a hang
-      wait_switch(go_done_cycle, bound + HANG_MARGIN, irq_cycle);
+      wait_switch(go_done_cycle, bound, irq_cycle);
+      if (irq_cycle < 0) begin
+        phy_snapshot(snapshot);
+        report_error($sformatf("switch to set %0d not finished %0d cycles after COMMIT.GO done in cycle %0d, %s, last row commands%s",
+                               to_set, bound, go_done_cycle, snapshot, recent_rows(12)));
+        wait_switch(go_done_cycle, bound + HANG_MARGIN, irq_cycle);
+      end
       pde_limit = row_after(LMC_ROW_SRE, go_done_cycle - 40);
       if (pde_limit < 0) pde_limit = go_done_cycle + 40;
       pde = row_after(LMC_ROW_PDE, rd_cycle);
@@ -303,8 +396,8 @@ package lmc_power_switch_tests_pkg;
         hung = 1'b1;
         phy_snapshot(snapshot);
         describe_stall();
-        report_error($sformatf("switch to set %0d hung: no COMMIT_DONE %0d cycles after COMMIT.GO (bound %0d), %s",
-                               to_set, bound + HANG_MARGIN, bound, snapshot));
+        report_error($sformatf("switch to set %0d hung: no COMMIT_DONE %0d cycles after COMMIT.GO (bound %0d), %s, last row commands%s",
+                               to_set, bound + HANG_MARGIN, bound, snapshot, recent_rows(12)));
         return;
       end
       close_switch(to_set, go_done_cycle - 40, go_done_cycle + 1, record);
@@ -312,6 +405,66 @@ package lmc_power_switch_tests_pkg;
                      name, record.sre, record.srx, record.resume, irq_cycle, record.overhead, SWITCH_BUDGET));
       if (record.resume >= 0) switches.push_back(record);
       env.wait_idle(20000);
+      env.check_debt();
+    endtask
+
+    // A shadow write beside a PDE must change nothing: the channel keeps refreshing and serves the next read
+    task shadow_attempt(input int unsigned to_set, input longint rd_cycle, output int reached, output bit landed);
+      longint pde;
+      env.board.core_cycles(600);
+      pde     = row_after(LMC_ROW_PDE, rd_cycle);
+      landed  = pde >= 0 && pde < go_done_cycle + 40;
+      reached = landed ? int'(go_done_cycle - pde) : 9999;
+      reached_text = {reached_text, landed ? $sformatf(" %0d", reached) : " none"};
+      note($sformatf("case %s: TIMING_SEL written %0d to %0d, PDE %0d, write done at PDE %0d, last row commands%s", name,
+                     go_start_cycle, go_done_cycle, pde, reached, recent_rows(8)));
+      env.wait_idle(2000);
+      trigger_read(rd_cycle);
+      if (rd_cycle < 0) return;
+      env.apb.expect_read(REG_TIMING_SEL, 32'(to_set));
+      env.apb.expect_read(REG_STATUS, env.cfg.half_rate ? STATUS_TIMING_SEL : 32'h0, STATUS_TIMING_SEL | STATUS_COMMIT_PENDING);
+      env.check_debt();
+    endtask
+
+    // A host read whose ARVALID rises at an offset from a PDE must get its RD, and refresh must go on
+    task read_attempt(input longint rd_cycle, input longint predicted, output int reached, output bit landed);
+      lmc_axi_txn  txn;
+      longint      ar_cycle;
+      longint      pde;
+      longint      reads_before;
+      int unsigned waited;
+      while (core_cycle < predicted + offset - 1) begin
+        env.board.core_cycles(1);
+      end
+      reads_before = env.monitor.reads;
+      txn          = env.line_read(line_at(0, 6, 90, 9), 6);
+      ar_cycle     = -1;
+      while (!env.axi.vif.arvalid && core_cycle < predicted + offset + 20) begin
+        env.board.core_negedge();
+      end
+      if (env.axi.vif.arvalid) ar_cycle = core_cycle;
+      waited = 0;
+      while (env.monitor.reads == reads_before && waited < 300) begin
+        env.board.core_cycles(1);
+        waited++;
+      end
+      pde     = row_after(LMC_ROW_PDE, rd_cycle);
+      landed  = pde >= 0 && ar_cycle >= 0;
+      reached = landed ? int'(ar_cycle - pde) : 9999;
+      reached_text = {reached_text, landed ? $sformatf(" %0d", reached) : " none"};
+      note($sformatf("case %s: PDE %0d, predicted %0d, ARVALID from %0d (PDE %0d), RD %0d, last row commands%s", name, pde,
+                     predicted, ar_cycle, reached, env.monitor.reads == reads_before ? -1 : env.monitor.last_col.cycle,
+                     recent_rows(6)));
+      if (env.monitor.reads == reads_before) begin
+        string snapshot;
+        hung = 1'b1;
+        phy_snapshot(snapshot);
+        report_error($sformatf("read with ARVALID from cycle %0d, PDE in %0d, got no RD in 300 cycles, %s", ar_cycle, pde,
+                               snapshot));
+        return;
+      end
+      env.board.core_cycles(600);
+      env.wait_idle(2000);
       env.check_debt();
     endtask
 
@@ -324,7 +477,6 @@ package lmc_power_switch_tests_pkg;
     task run_power_down();
       bit hit;
       boot_power_down();
-      learn_apb_latency();
       reached_text = "";
       hit          = 1'b0;
       for (int attempt = 0; attempt < int'(ATTEMPTS) && !hit; attempt++) begin
@@ -332,6 +484,9 @@ package lmc_power_switch_tests_pkg;
         bit landed;
         power_down_attempt(env.cfg.active_set() ? 0 : 1, reached, landed);
         if (hung) return;
+        if (shadow_only && !landed) begin
+          env.apb.write(REG_TIMING_SEL, 32'(env.cfg.active_set()));
+        end
         hit = landed && reached == offset;
       end
       note($sformatf("case %s: offsets reached%s, wanted %0d", name, reached_text, offset));
@@ -339,7 +494,7 @@ package lmc_power_switch_tests_pkg;
         report_error($sformatf("%s offset %0d not reached in %0d attempts (reached%s)",
                                wake ? "ARVALID" : "commit", offset, ATTEMPTS, reached_text));
       end
-      report_switches(name);
+      if (!shadow_only && !read_only) report_switches(name);
       env.finish();
     endtask
 
@@ -353,6 +508,7 @@ package lmc_power_switch_tests_pkg;
       longint             clear_done;
       longint             irq_cycle;
       longint             sres;
+      longint             srxs;
       longint             sr_start;
       int unsigned        waited;
       int unsigned        bound;
@@ -381,9 +537,16 @@ package lmc_power_switch_tests_pkg;
       env.board.core_cycles(lead);
 
       // Commit in self-refresh with requests arriving meanwhile
+      // The stack model learns of the switch at the first SRX, because the software exit comes first
       write_shadow(REG_TIMING_SEL, 32'h1);
       env.apb.expect_read(REG_STATUS, 32'h0, STATUS_COMMIT_PENDING);
-      env.stack.expect_switch(1);
+      srxs = env.monitor.row_ops[LMC_ROW_SRX];
+      fork
+        begin
+          while (env.monitor.row_ops[LMC_ROW_SRX] == srxs) env.board.core_negedge();
+          env.stack.expect_switch(1);
+        end
+      join_none
       go_start_cycle = core_cycle;
       env.apb.write(REG_COMMIT, 32'h1);
       go_done_cycle = core_cycle;
@@ -400,7 +563,8 @@ package lmc_power_switch_tests_pkg;
         report_error($sformatf("STATUS 0x%03h with CTRL.SR_REQ set and the switch waiting", status));
       end
       if (row_after(LMC_ROW_SRX, sre_cycle) >= 0 || row_after(LMC_ROW_MRW, sre_cycle) >= 0) begin
-        report_error($sformatf("SRX or MRW while CTRL.SR_REQ is set, SRE in cycle %0d", sre_cycle));
+        report_error($sformatf("SRX or MRW while CTRL.SR_REQ is set, SRE in cycle %0d, last row commands%s", sre_cycle,
+                               recent_rows(12)));
       end
       env.apb.write(REG_CTRL, 32'h0);
       clear_done = core_cycle;
@@ -411,8 +575,8 @@ package lmc_power_switch_tests_pkg;
         hung = 1'b1;
         phy_snapshot(snapshot);
         describe_stall();
-        report_error($sformatf("switch to set 1 hung: no COMMIT_DONE %0d cycles after CTRL.SR_REQ cleared (bound %0d), %s",
-                               bound + HANG_MARGIN, bound, snapshot));
+        report_error($sformatf("switch to set 1 hung: no COMMIT_DONE %0d cycles after CTRL.SR_REQ cleared (bound %0d), %s, last row commands%s",
+                               bound + HANG_MARGIN, bound, snapshot, recent_rows(12)));
         return;
       end
 
@@ -452,11 +616,13 @@ package lmc_power_switch_tests_pkg;
     return text.atoi();
   endfunction
 
-  // switch_pde_<org>_<offset>, switch_pde_wake_<org>_<offset> and switch_sr_<org>
+  // switch_pde_<org>_<offset>, switch_pde_{wake,shadow,read}_<org>_<offset> and switch_sr_<org>
   function automatic lmc_test lmc_power_switch_test_factory(input string name);
     lmc_power_switch_test test;
     string                rest;
     bit                   wake;
+    bit                   shadow;
+    bit                   read;
     bit                   merged;
     if (name.len() > 10 && name.substr(0, 9) == "switch_sr_") begin
       rest = name.substr(10, name.len() - 1);
@@ -468,6 +634,10 @@ package lmc_power_switch_tests_pkg;
     rest = name.substr(11, name.len() - 1);
     wake = rest.len() > 5 && rest.substr(0, 4) == "wake_";
     if (wake) rest = rest.substr(5, rest.len() - 1);
+    shadow = rest.len() > 7 && rest.substr(0, 6) == "shadow_";
+    if (shadow) rest = rest.substr(7, rest.len() - 1);
+    read = rest.len() > 5 && rest.substr(0, 4) == "read_";
+    if (read) rest = rest.substr(5, rest.len() - 1);
     if (rest.len() > 6 && rest.substr(0, 5) == "indep_") begin
       merged = 1'b0;
       rest   = rest.substr(6, rest.len() - 1);
@@ -477,7 +647,9 @@ package lmc_power_switch_tests_pkg;
     end else begin
       return null;
     end
-    test = new(name, merged, wake, parse_offset(rest));
+    test             = new(name, merged, wake, parse_offset(rest));
+    test.shadow_only = shadow;
+    test.read_only   = read;
     return test;
   endfunction
 
