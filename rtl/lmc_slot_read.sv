@@ -22,6 +22,8 @@ module lmc_slot_read
   output logic                                    read_room,
   output lmc_rd_cpl_t                             slot_all_cpl,
   output lmc_rd_cpl_t                             slot_host_early_cpl,
+  output logic                                    slot_host_early_next_valid,
+  output lmc_ret_tag_t                            slot_host_early_next_tag,
   output lmc_dram_addr_t                          slot_scrub_addr,
   output lmc_err_event_t                          slot_regs_err,
   output logic [LMC_LANES-1:0]                    read_expect,
@@ -383,27 +385,67 @@ module lmc_slot_read
     end
   end
 
+  // Find the burst whose last beat reaches the pins in the next cycle
+  //
+  // The host port looks its tag up a cycle ahead of the early completion. A
+  // burst booked in this cycle is not in the calendar yet, so its last beat is
+  // taken from the booking when it falls into the next cycle, which happens
+  // only in the merged organization at full rate.
+  logic [LMC_LANES-1:0][CAL_W-1:0] next_slot;
+  logic                            next_due_last;
+  logic                            next_done;
+  logic [TRACK_W-1:0]              next_id;
+  logic [LMC_LAYER_W-1:0]          next_layer;
+  expect_t                         next_expect;
+
+  assign next_due_last = due_now && ((32'(due_lane) + (32'd3 << step_log2)) < 32'(beats));
+
+  always_comb begin
+    next_done  = next_due_last;
+    next_id    = next_due_last ? due_id_q[cycle_count] : '0;
+    next_layer = (next_due_last && !merged) ? due_layer : '0;
+    for (int unsigned lane = 0; lane < LMC_LANES; lane++) begin
+      next_slot[lane] = slot_base + CAL_W'(beats) + CAL_W'(lane);
+      next_expect     = cal_expect_q[next_slot[lane]];
+      if ((lane < 32'(beats)) && cal_valid_q[next_slot[lane]] && next_expect.expect_beat
+          && (next_expect.beat == 2'd3)) begin
+        next_done  = 1'b1;
+        next_id    = next_id | next_expect.id;
+        next_layer = next_layer | (merged ? '0 : next_expect.layer);
+      end
+    end
+  end
+
+  // Take the tag from the queue when it arrives in this cycle, at the shortest RL
+  assign slot_host_early_next_valid = next_done;
+  assign slot_host_early_next_tag   = (tag_pending_q && queue_slot_rtag_valid && (tag_id_q == next_id))
+                                      ? queue_slot_rtag : record_tag_q[next_id];
+
   // Complete the burst whose last beat is at the pins
   //
   // The host port loads its R register from this line, so that RVALID follows
   // the last beat by one cycle. Beats of the cycle before are still in the
   // capture register and not yet held. The same line completes again on
   // slot_all_cpl in the next cycle, for every consumer.
-  logic [TRACK_W-1:0]         early_id;
-  logic [LMC_LAYER_W-1:0]     early_layer;
-  logic                       early_done;
+  logic                       early_done_q;
+  logic [TRACK_W-1:0]         early_id_q;
+  logic [LMC_LAYER_W-1:0]     early_layer_q;
+  lmc_ret_tag_t               early_tag_q;
   lane_beat_t [LMC_BEATS-1:0] early_beat;
 
-  always_comb begin
-    early_id    = '0;
-    early_layer = '0;
-    early_done  = 1'b0;
-    for (int unsigned lane = 0; lane < LMC_LANES; lane++) begin
-      if (pins_expect[lane].expect_beat && (pins_expect[lane].beat == 2'd3)) begin
-        early_done  = 1'b1;
-        early_id    = early_id | pins_expect[lane].id;
-        early_layer = early_layer | (merged ? '0 : pins_expect[lane].layer);
-      end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_done_q <= 1'b0;
+    end else begin
+      early_done_q <= next_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (next_done) begin
+      early_id_q    <= next_id;
+      early_layer_q <= next_layer;
+      early_tag_q   <= slot_host_early_next_tag;
     end
   end
 
@@ -419,12 +461,12 @@ module lmc_slot_read
       from_capture  = '0;
       for (int unsigned lane = 0; lane < LMC_LANES; lane++) begin
         if (pins_expect[lane].expect_beat && (pins_expect[lane].beat == 2'(beat))
-            && (pins_expect[lane].id == early_id)) begin
+            && (pins_expect[lane].id == early_id_q)) begin
           found_pins = 1'b1;
           from_pins  = from_pins | pins_beat[lane];
         end
         if (capture_expect_q[lane].expect_beat && (capture_expect_q[lane].beat == 2'(beat))
-            && (capture_expect_q[lane].id == early_id)) begin
+            && (capture_expect_q[lane].id == early_id_q)) begin
           found_capture = 1'b1;
           from_capture  = from_capture | lane_beat[lane];
         end
@@ -434,14 +476,14 @@ module lmc_slot_read
       end else if (found_capture) begin
         early_beat[beat] = from_capture;
       end else if (beat < HELD_BEATS) begin
-        early_beat[beat] = held_q[early_layer][beat];
+        early_beat[beat] = held_q[early_layer_q][beat];
       end else begin
         early_beat[beat] = '0;
       end
     end
   end
 
-  assign slot_host_early_cpl = line_cpl(early_done, record_tag_q[early_id], early_beat);
+  assign slot_host_early_cpl = line_cpl(early_done_q, early_tag_q, early_beat);
 
   // Give the scrubber the address the burst read
   assign slot_scrub_addr = record_addr_q[done_id];

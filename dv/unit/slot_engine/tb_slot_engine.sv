@@ -252,32 +252,36 @@ module tb_slot_engine;
   logic                                    slot_phy_frame_start;
   lmc_rd_cpl_t                             slot_all_cpl;
   lmc_rd_cpl_t                             slot_host_early_cpl;
+  logic                                    slot_host_early_next_valid;
+  lmc_ret_tag_t                            slot_host_early_next_tag;
   lmc_dram_addr_t                          slot_scrub_addr;
   lmc_err_event_t                          slot_regs_err;
   logic [LMC_LAYERS_MAX-1:0][2:0]          slot_regs_data_slots;
   logic [2:0]                              slot_regs_total_slots;
 
   lmc_slot_engine u_dut (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .cfg                   (cfg),
-    .regs_init_start       (regs_init_start),
-    .sched_all_cmd         (sched_all_cmd),
-    .bank_all_open_row     (bank_all_open_row),
-    .slot_sched_rd_ok      (slot_sched_rd_ok),
-    .slot_sched_wr_ok      (slot_sched_wr_ok),
-    .queue_slot_wline      (queue_slot_wline),
-    .queue_slot_rtag_valid (queue_slot_rtag_valid),
-    .queue_slot_rtag       (queue_slot_rtag),
-    .slot_phy_wr_beat      (slot_phy_wr_beat),
-    .phy_slot_rd_beat      (phy_slot_rd_beat),
-    .slot_phy_frame_start  (slot_phy_frame_start),
-    .slot_all_cpl          (slot_all_cpl),
-    .slot_host_early_cpl   (slot_host_early_cpl),
-    .slot_scrub_addr       (slot_scrub_addr),
-    .slot_regs_err         (slot_regs_err),
-    .slot_regs_data_slots  (slot_regs_data_slots),
-    .slot_regs_total_slots (slot_regs_total_slots)
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .cfg                        (cfg),
+    .regs_init_start            (regs_init_start),
+    .sched_all_cmd              (sched_all_cmd),
+    .bank_all_open_row          (bank_all_open_row),
+    .slot_sched_rd_ok           (slot_sched_rd_ok),
+    .slot_sched_wr_ok           (slot_sched_wr_ok),
+    .queue_slot_wline           (queue_slot_wline),
+    .queue_slot_rtag_valid      (queue_slot_rtag_valid),
+    .queue_slot_rtag            (queue_slot_rtag),
+    .slot_phy_wr_beat           (slot_phy_wr_beat),
+    .phy_slot_rd_beat           (phy_slot_rd_beat),
+    .slot_phy_frame_start       (slot_phy_frame_start),
+    .slot_all_cpl               (slot_all_cpl),
+    .slot_host_early_cpl        (slot_host_early_cpl),
+    .slot_host_early_next_valid (slot_host_early_next_valid),
+    .slot_host_early_next_tag   (slot_host_early_next_tag),
+    .slot_scrub_addr            (slot_scrub_addr),
+    .slot_regs_err              (slot_regs_err),
+    .slot_regs_data_slots       (slot_regs_data_slots),
+    .slot_regs_total_slots      (slot_regs_total_slots)
   );
 
   initial begin
@@ -339,6 +343,7 @@ module tb_slot_engine;
   int              stat_write_beats;
   int              stat_completions;
   int              stat_early;
+  int              stat_ahead;
   int              stat_events;
   int              stat_spurious;
   int              stat_missing;
@@ -406,6 +411,7 @@ module tb_slot_engine;
     stat_write_beats = 0;
     stat_completions = 0;
     stat_early       = 0;
+    stat_ahead       = 0;
     stat_events      = 0;
     stat_spurious    = 0;
     stat_missing     = 0;
@@ -741,6 +747,19 @@ module tb_slot_engine;
     end else if (slot_host_early_cpl.valid) begin
       fail("early completion with no read due");
     end
+
+    // Tag of the next cycle's early completion
+    if (expected_done.exists(cycle + 2)) begin
+      if (!slot_host_early_next_valid) begin
+        fail($sformatf("read issued in cycle %0d was not named a cycle ahead", expected_done[cycle + 2].issue));
+      end else if (slot_host_early_next_tag !== expected_done[cycle + 2].tag) begin
+        fail($sformatf("tag named ahead %h, expected %h", slot_host_early_next_tag, expected_done[cycle + 2].tag));
+      end else begin
+        stat_ahead++;
+      end
+    end else if (slot_host_early_next_valid) begin
+      fail("tag named ahead with no read due");
+    end
     if (expected_done.exists(cycle)) begin
       expected_cpl_t expected = expected_done[cycle];
       if (!slot_all_cpl.valid) begin
@@ -983,8 +1002,9 @@ module tb_slot_engine;
 
   task automatic report_run(string name);
     $display("[tb_slot_engine] %s: %s", name, describe());
-    $display("    %0d reads, %0d writes, %0d write beats, %0d completions (%0d early), %0d events",
-             stat_reads, stat_writes, stat_write_beats, stat_completions, stat_early, stat_events);
+    $display("    %0d reads, %0d writes, %0d write beats, %0d completions (%0d early, %0d named ahead), %0d events",
+             stat_reads, stat_writes, stat_write_beats, stat_completions, stat_early, stat_ahead,
+             stat_events);
     $display("    %0d spurious and %0d missing beats injected, %0d rule checks", stat_spurious,
              stat_missing, stat_rule_checks);
     if (stat_legal > 0) begin
