@@ -67,6 +67,8 @@ module lmc_axi_host
   output logic                          host_queue_fwd_ready,
   input lmc_rd_cpl_t                    slot_all_cpl,
   input lmc_rd_cpl_t                    slot_host_early_cpl,
+  input logic                           slot_host_early_next_valid,
+  input lmc_ret_tag_t                   slot_host_early_next_tag,
   output logic                          host_pwr_wake,
   output logic                          host_seq_idle,
   output logic                          host_regs_decerr
@@ -130,7 +132,6 @@ module lmc_axi_host
   logic [7:0]                  tags_data_pick_last_beat;
   logic                        tags_data_pick_burst_end;
   lmc_resp_e                   tags_data_pick_resp;
-  logic [LMC_TAG_IDX_W-1:0]    data_tags_bypass_tag;
   logic                        tags_data_bypass_head;
   logic [LMC_AXI_ID_WIDTH-1:0] tags_data_bypass_id;
   logic [7:0]                  tags_data_bypass_last_beat;
@@ -157,7 +158,8 @@ module lmc_axi_host
     .tags_data_pick_last_beat   (tags_data_pick_last_beat),
     .tags_data_pick_burst_end   (tags_data_pick_burst_end),
     .tags_data_pick_resp        (tags_data_pick_resp),
-    .data_tags_bypass_tag       (data_tags_bypass_tag),
+    .slot_host_early_next_valid (slot_host_early_next_valid),
+    .slot_host_early_next_tag   (slot_host_early_next_tag),
     .tags_data_bypass_head      (tags_data_bypass_head),
     .tags_data_bypass_id        (tags_data_bypass_id),
     .tags_data_bypass_last_beat (tags_data_bypass_last_beat),
@@ -183,7 +185,6 @@ module lmc_axi_host
     .tags_data_pick_last_beat   (tags_data_pick_last_beat),
     .tags_data_pick_burst_end   (tags_data_pick_burst_end),
     .tags_data_pick_resp        (tags_data_pick_resp),
-    .data_tags_bypass_tag       (data_tags_bypass_tag),
     .tags_data_bypass_head      (tags_data_bypass_head),
     .tags_data_bypass_id        (tags_data_bypass_id),
     .tags_data_bypass_last_beat (tags_data_bypass_last_beat),

@@ -55,7 +55,15 @@ module lmc_axi_host_checker
   input logic [LMC_TAG_IDX_W-1:0]      tags_data_pick_tag,
   input logic                          data_tags_select_enable,
   input logic                          data_tags_bypass_fire,
-  input logic [LMC_TAG_IDX_W-1:0]      data_tags_bypass_tag,
+  input logic [LMC_TAG_IDX_W-1:0]      tags_bypass_tag,
+  input logic                          tags_data_bypass_head,
+  input logic [LMC_AXI_ID_WIDTH-1:0]   tags_data_bypass_id,
+  input logic [7:0]                    tags_data_bypass_last_beat,
+  input logic                          tags_data_bypass_burst_end,
+  input logic [LMC_HOST_READS-1:0]     tags_head,
+  input logic [LMC_HOST_READS-1:0][LMC_AXI_ID_WIDTH-1:0] tags_id,
+  input logic [LMC_HOST_READS-1:0][7:0] tags_last_beat,
+  input logic [LMC_HOST_READS-1:0]     tags_burst_end,
   input logic                          data_tags_complete,
   input logic [LMC_TAG_IDX_W-1:0]      data_tags_complete_tag,
   input logic [2:0]                    r_occupancy,
@@ -160,11 +168,13 @@ module lmc_axi_host_checker
   logic                                  cpl_host;
   logic                                  early_host;
   logic                                  bypass_last_q;
+  logic [LMC_TAG_IDX_W-1:0]              bypass_tag;
 
-  assign retire_fire = select_fire || data_tags_bypass_fire;
-  assign retire_tag  = data_tags_bypass_fire ? data_tags_bypass_tag : tags_data_pick_tag;
   assign cpl_host    = slot_all_cpl.valid && (slot_all_cpl.tag.kind == LMC_RET_HOST) && !bypass_last_q;
   assign early_host  = slot_host_early_cpl.valid && (slot_host_early_cpl.tag.kind == LMC_RET_HOST);
+  assign bypass_tag  = cpl_host ? slot_all_cpl.tag.index : slot_host_early_cpl.tag.index;
+  assign retire_fire = select_fire || data_tags_bypass_fire;
+  assign retire_tag  = data_tags_bypass_fire ? bypass_tag : tags_data_pick_tag;
 
   // Remember a bypass from the early completion, whose line completes again in the next cycle
   always_ff @(posedge clk or negedge rst_n) begin
@@ -223,9 +233,15 @@ module lmc_axi_host_checker
     early_host |-> allocated[slot_host_early_cpl.tag.index] && !completed[slot_host_early_cpl.tag.index]);
 
   a_bypass_source : assert property (@(posedge clk) disable iff (!rst_n)
-    data_tags_bypass_fire |-> (cpl_host && (data_tags_bypass_tag == slot_all_cpl.tag.index))
-                              || (!cpl_host && early_host
-                                  && (data_tags_bypass_tag == slot_host_early_cpl.tag.index)));
+    data_tags_bypass_fire |-> cpl_host || early_host);
+
+  // The flags registered a cycle ahead equal the tag state of the candidate now
+  a_bypass_ahead : assert property (@(posedge clk) disable iff (!rst_n)
+    (cpl_host || early_host) |-> (tags_bypass_tag == bypass_tag)
+                                 && (tags_data_bypass_head == tags_head[bypass_tag])
+                                 && (tags_data_bypass_id == tags_id[bypass_tag])
+                                 && (tags_data_bypass_last_beat == tags_last_beat[bypass_tag])
+                                 && (tags_data_bypass_burst_end == tags_burst_end[bypass_tag]));
 
   a_fwd_expected : assert property (@(posedge clk) disable iff (!rst_n)
     queue_all_fwd.valid && (queue_all_fwd.tag.kind == LMC_RET_HOST)
@@ -272,64 +288,72 @@ module lmc_axi_host_checker
 endmodule
 
 bind lmc_axi_host lmc_axi_host_checker u_checker (
-  .clk                     (clk),
-  .rst_n                   (rst_n),
-  .axi_awid                (axi_awid),
-  .axi_awaddr              (axi_awaddr),
-  .axi_awlen               (axi_awlen),
-  .axi_awsize              (axi_awsize),
-  .axi_awburst             (axi_awburst),
-  .axi_awvalid             (axi_awvalid),
-  .axi_awready             (axi_awready),
-  .axi_wdata               (axi_wdata),
-  .axi_wstrb               (axi_wstrb),
-  .axi_wlast               (axi_wlast),
-  .axi_wvalid              (axi_wvalid),
-  .axi_wready              (axi_wready),
-  .axi_bid                 (axi_bid),
-  .axi_bresp               (axi_bresp),
-  .axi_bvalid              (axi_bvalid),
-  .axi_bready              (axi_bready),
-  .axi_arid                (axi_arid),
-  .axi_araddr              (axi_araddr),
-  .axi_arlen               (axi_arlen),
-  .axi_arsize              (axi_arsize),
-  .axi_arburst             (axi_arburst),
-  .axi_arvalid             (axi_arvalid),
-  .axi_arready             (axi_arready),
-  .axi_rid                 (axi_rid),
-  .axi_rdata               (axi_rdata),
-  .axi_rresp               (axi_rresp),
-  .axi_rlast               (axi_rlast),
-  .axi_rvalid              (axi_rvalid),
-  .axi_rready              (axi_rready),
-  .init_host_open          (init_host_open),
-  .seq_host_hold           (seq_host_hold),
-  .host_map_rd             (host_map_rd),
-  .host_map_rd_valid       (host_map_rd_valid),
-  .map_host_rd_ready       (map_host_rd_ready),
-  .host_map_wr             (host_map_wr),
-  .host_map_wr_valid       (host_map_wr_valid),
-  .map_host_wr_ready       (map_host_wr_ready),
-  .slot_all_cpl            (slot_all_cpl),
-  .slot_host_early_cpl     (slot_host_early_cpl),
-  .queue_all_fwd           (queue_all_fwd),
-  .host_queue_fwd_ready    (host_queue_fwd_ready),
-  .split_tags_alloc        (split_tags_alloc),
-  .tags_split_tag          (tags_split_tag),
-  .split_tags_id           (split_tags_id),
-  .split_tags_decerr       (split_tags_decerr),
-  .tags_split_available    (tags_split_available),
-  .tags_data_pick_valid    (tags_data_pick_valid),
-  .tags_data_pick_tag      (tags_data_pick_tag),
-  .data_tags_select_enable (data_tags_select_enable),
-  .data_tags_bypass_fire   (data_tags_bypass_fire),
-  .data_tags_bypass_tag    (data_tags_bypass_tag),
-  .data_tags_complete      (data_tags_complete),
-  .data_tags_complete_tag  (data_tags_complete_tag),
-  .r_occupancy             (u_read_data.r_occupancy),
-  .host_seq_idle           (host_seq_idle),
-  .read_burst_valid        (split_burst_valid),
-  .write_gen_active        (u_write.gen_active),
-  .tags_tail_match         (u_read_tags.tail_match)
+  .clk                        (clk),
+  .rst_n                      (rst_n),
+  .axi_awid                   (axi_awid),
+  .axi_awaddr                 (axi_awaddr),
+  .axi_awlen                  (axi_awlen),
+  .axi_awsize                 (axi_awsize),
+  .axi_awburst                (axi_awburst),
+  .axi_awvalid                (axi_awvalid),
+  .axi_awready                (axi_awready),
+  .axi_wdata                  (axi_wdata),
+  .axi_wstrb                  (axi_wstrb),
+  .axi_wlast                  (axi_wlast),
+  .axi_wvalid                 (axi_wvalid),
+  .axi_wready                 (axi_wready),
+  .axi_bid                    (axi_bid),
+  .axi_bresp                  (axi_bresp),
+  .axi_bvalid                 (axi_bvalid),
+  .axi_bready                 (axi_bready),
+  .axi_arid                   (axi_arid),
+  .axi_araddr                 (axi_araddr),
+  .axi_arlen                  (axi_arlen),
+  .axi_arsize                 (axi_arsize),
+  .axi_arburst                (axi_arburst),
+  .axi_arvalid                (axi_arvalid),
+  .axi_arready                (axi_arready),
+  .axi_rid                    (axi_rid),
+  .axi_rdata                  (axi_rdata),
+  .axi_rresp                  (axi_rresp),
+  .axi_rlast                  (axi_rlast),
+  .axi_rvalid                 (axi_rvalid),
+  .axi_rready                 (axi_rready),
+  .init_host_open             (init_host_open),
+  .seq_host_hold              (seq_host_hold),
+  .host_map_rd                (host_map_rd),
+  .host_map_rd_valid          (host_map_rd_valid),
+  .map_host_rd_ready          (map_host_rd_ready),
+  .host_map_wr                (host_map_wr),
+  .host_map_wr_valid          (host_map_wr_valid),
+  .map_host_wr_ready          (map_host_wr_ready),
+  .slot_all_cpl               (slot_all_cpl),
+  .slot_host_early_cpl        (slot_host_early_cpl),
+  .queue_all_fwd              (queue_all_fwd),
+  .host_queue_fwd_ready       (host_queue_fwd_ready),
+  .split_tags_alloc           (split_tags_alloc),
+  .tags_split_tag             (tags_split_tag),
+  .split_tags_id              (split_tags_id),
+  .split_tags_decerr          (split_tags_decerr),
+  .tags_split_available       (tags_split_available),
+  .tags_data_pick_valid       (tags_data_pick_valid),
+  .tags_data_pick_tag         (tags_data_pick_tag),
+  .data_tags_select_enable    (data_tags_select_enable),
+  .data_tags_bypass_fire      (data_tags_bypass_fire),
+  .tags_bypass_tag            (u_read_tags.bypass_tag),
+  .tags_data_bypass_head      (tags_data_bypass_head),
+  .tags_data_bypass_id        (tags_data_bypass_id),
+  .tags_data_bypass_last_beat (tags_data_bypass_last_beat),
+  .tags_data_bypass_burst_end (tags_data_bypass_burst_end),
+  .tags_head                  (u_read_tags.head_q),
+  .tags_id                    (u_read_tags.id_q),
+  .tags_last_beat             (u_read_tags.last_beat_q),
+  .tags_burst_end             (u_read_tags.burst_end_q),
+  .data_tags_complete         (data_tags_complete),
+  .data_tags_complete_tag     (data_tags_complete_tag),
+  .r_occupancy                (u_read_data.r_occupancy),
+  .host_seq_idle              (host_seq_idle),
+  .read_burst_valid           (split_burst_valid),
+  .write_gen_active           (u_write.gen_active),
+  .tags_tail_match            (u_read_tags.tail_match)
 );

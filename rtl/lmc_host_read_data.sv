@@ -25,7 +25,6 @@ module lmc_host_read_data
   input  logic [7:0]                    tags_data_pick_last_beat,
   input  logic                          tags_data_pick_burst_end,
   input  lmc_resp_e                     tags_data_pick_resp,
-  output logic [LMC_TAG_IDX_W-1:0]      data_tags_bypass_tag,
   input  logic                          tags_data_bypass_head,
   input  logic [LMC_AXI_ID_WIDTH-1:0]   tags_data_bypass_id,
   input  logic [7:0]                    tags_data_bypass_last_beat,
@@ -92,12 +91,13 @@ module lmc_host_read_data
   assign data_tags_select_enable = 32'(r_occupancy) < R_ENTRIES;
 
   // Bypass an idle return path straight into the R register
+  // The fire sets only valid flags. Every wide register loads whether or not
+  // the line bypasses, because the fire arrives too late to enable them.
   logic      bypass_early_s0;
   lmc_resp_e bypass_resp_s0;
 
   assign bypass_early_s0       = !cpl_host_s0;
   assign bypass_resp_s0        = bypass_early_s0 ? early_resp_s0 : cpl_resp_s0;
-  assign data_tags_bypass_tag  = bypass_early_s0 ? slot_host_early_cpl.tag.index : slot_all_cpl.tag.index;
   assign data_tags_bypass_fire = (cpl_host_s0 || early_host_s0) && tags_data_bypass_head
                                  && !tags_data_pick_valid && !read_valid_s1 && (skid_count_q == '0)
                                  && (!axi_rvalid || r_finishing);
@@ -133,7 +133,7 @@ module lmc_host_read_data
   end
 
   always_ff @(posedge clk) begin
-    if (cpl_take_s0) begin
+    if (cpl_host_s0) begin
       cpl_capture_q.tag  <= slot_all_cpl.tag.index;
       cpl_capture_q.resp <= cpl_resp_s0;
       cpl_capture_q.data <= slot_all_cpl.data;
@@ -225,6 +225,8 @@ module lmc_host_read_data
   end
 
   // Queue lines behind the R register
+  // A bypass never queues, because it fires only into a free R register with
+  // the queue empty. The tail line is free whenever a buffer line arrives.
   r_line_t [SKID-1:0] skid_line_q;
   logic               skid_head_q;
   logic               skid_tail_q;
@@ -236,7 +238,7 @@ module lmc_host_read_data
 
   assign r_free      = !axi_rvalid || r_finishing;
   assign skid_pop    = r_free && (skid_count_q != '0);
-  assign skid_push   = insert_valid && !(r_free && (skid_count_q == '0));
+  assign skid_push   = read_valid_s1 && !(r_free && (skid_count_q == '0));
   assign r_load      = r_free && ((skid_count_q != '0) || insert_valid);
   assign r_load_line = (skid_count_q != '0) ? skid_line_q[skid_head_q] : insert_line;
 
@@ -257,7 +259,7 @@ module lmc_host_read_data
   end
 
   always_ff @(posedge clk) begin
-    if (skid_push) begin
+    if (read_valid_s1) begin
       skid_line_q[skid_tail_q] <= insert_line;
     end
   end
@@ -283,8 +285,9 @@ module lmc_host_read_data
     end
   end
 
+  // Load the line whenever the R register is free, and let the valid flag decide
   always_ff @(posedge clk) begin
-    if (r_load) begin
+    if (r_free) begin
       axi_rid   <= r_load_line.id;
       axi_rresp <= r_load_line.resp;
       axi_rdata <= r_load_line.data;

@@ -22,7 +22,8 @@ module lmc_host_read_tags
   output logic [7:0]                  tags_data_pick_last_beat,
   output logic                        tags_data_pick_burst_end,
   output lmc_resp_e                   tags_data_pick_resp,
-  input  logic [LMC_TAG_IDX_W-1:0]    data_tags_bypass_tag,
+  input  logic                        slot_host_early_next_valid,
+  input  lmc_ret_tag_t                slot_host_early_next_tag,
   output logic                        tags_data_bypass_head,
   output logic [LMC_AXI_ID_WIDTH-1:0] tags_data_bypass_id,
   output logic [7:0]                  tags_data_bypass_last_beat,
@@ -93,12 +94,6 @@ module lmc_host_read_tags
   assign tags_data_pick_burst_end = burst_end_q[tags_data_pick_tag];
   assign tags_data_pick_resp      = resp_q[tags_data_pick_tag];
 
-  // Look up a completion that may bypass the buffer
-  assign tags_data_bypass_head      = head_q[data_tags_bypass_tag];
-  assign tags_data_bypass_id        = id_q[data_tags_bypass_tag];
-  assign tags_data_bypass_last_beat = last_beat_q[data_tags_bypass_tag];
-  assign tags_data_bypass_burst_end = burst_end_q[data_tags_bypass_tag];
-
   // Retire a tag when its line leaves for the R channel
   logic select_fire;
 
@@ -115,6 +110,7 @@ module lmc_host_read_tags
   // Decode the retiring tag and its successor with the bypass fire last
   // The bypass fire comes from the early completion late in the cycle, so both
   // candidates are looked up in parallel and the fire only selects.
+  logic [LMC_TAG_IDX_W-1:0] bypass_tag;
   logic                     bypass_next_valid;
   logic [LMC_TAG_IDX_W-1:0] bypass_next_tag;
   logic                     pick_next_valid;
@@ -124,13 +120,13 @@ module lmc_host_read_tags
   logic [TAGS-1:0]          retire_hit;
   logic [TAGS-1:0]          promote_hit;
 
-  assign bypass_next_valid = next_valid_q[data_tags_bypass_tag];
-  assign bypass_next_tag   = next_tag_q[data_tags_bypass_tag];
+  assign bypass_next_valid = next_valid_q[bypass_tag];
+  assign bypass_next_tag   = next_tag_q[bypass_tag];
   assign pick_next_valid   = next_valid_q[tags_data_pick_tag];
   assign pick_next_tag     = next_tag_q[tags_data_pick_tag];
 
   for (genvar tag = 0; tag < TAGS; tag++) begin : g_retire
-    assign bypass_hit[tag]  = data_tags_bypass_tag == LMC_TAG_IDX_W'(tag);
+    assign bypass_hit[tag]  = bypass_tag == LMC_TAG_IDX_W'(tag);
     assign pick_hit[tag]    = tags_data_pick_tag == LMC_TAG_IDX_W'(tag);
     assign retire_hit[tag]  = data_tags_bypass_fire ? bypass_hit[tag]
                               : (select_fire && pick_hit[tag]);
@@ -139,6 +135,81 @@ module lmc_host_read_tags
                               : (select_fire && pick_next_valid
                                  && (pick_next_tag == LMC_TAG_IDX_W'(tag)));
   end
+
+  // Register the bypass candidates a cycle ahead
+  //
+  // The slot engine names the early completion of the next cycle, and the same
+  // line completes again on slot_all_cpl in the cycle after. Its head flag is
+  // registered as it will be after this cycle's retire, so the read data sees
+  // only flops. The repeated completion is the candidate exactly when the
+  // early one was not bypassed.
+  logic                        ahead_load;
+  logic                        ahead_head;
+  logic                        early_valid_q;
+  logic [LMC_TAG_IDX_W-1:0]    early_tag_q;
+  logic                        early_head_q;
+  logic [LMC_AXI_ID_WIDTH-1:0] early_id_q;
+  logic [7:0]                  early_last_beat_q;
+  logic                        early_burst_end_q;
+  logic                        repeat_valid_q;
+  logic [LMC_TAG_IDX_W-1:0]    repeat_tag_q;
+  logic                        repeat_head_q;
+  logic [LMC_AXI_ID_WIDTH-1:0] repeat_id_q;
+  logic [7:0]                  repeat_last_beat_q;
+  logic                        repeat_burst_end_q;
+  logic [LMC_TAG_IDX_W-1:0]    ahead_tag;
+  logic                        ahead_promote;
+  logic                        early_promote;
+  logic                        early_head_now;
+
+  assign ahead_tag  = slot_host_early_next_tag.index;
+  assign ahead_load = slot_host_early_next_valid && (slot_host_early_next_tag.kind == LMC_RET_HOST);
+
+  // Promote the two candidates by compares, without the 64-way decode
+  assign ahead_promote  = data_tags_bypass_fire
+                          ? (bypass_next_valid && (bypass_next_tag == ahead_tag))
+                          : (select_fire && pick_next_valid && (pick_next_tag == ahead_tag));
+  assign early_promote  = data_tags_bypass_fire
+                          ? (bypass_next_valid && (bypass_next_tag == early_tag_q))
+                          : (select_fire && pick_next_valid && (pick_next_tag == early_tag_q));
+  assign ahead_head     = head_q[ahead_tag] || ahead_promote;
+  assign early_head_now = early_head_q || early_promote;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_valid_q  <= 1'b0;
+      repeat_valid_q <= 1'b0;
+    end else begin
+      early_valid_q  <= ahead_load;
+      repeat_valid_q <= early_valid_q && !(data_tags_bypass_fire && !repeat_valid_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ahead_load) begin
+      early_tag_q       <= ahead_tag;
+      early_head_q      <= ahead_head;
+      early_id_q        <= id_q[ahead_tag];
+      early_last_beat_q <= last_beat_q[ahead_tag];
+      early_burst_end_q <= burst_end_q[ahead_tag];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (early_valid_q) begin
+      repeat_tag_q       <= early_tag_q;
+      repeat_head_q      <= early_head_now;
+      repeat_id_q        <= early_id_q;
+      repeat_last_beat_q <= early_last_beat_q;
+      repeat_burst_end_q <= early_burst_end_q;
+    end
+  end
+
+  assign bypass_tag                 = repeat_valid_q ? repeat_tag_q : early_tag_q;
+  assign tags_data_bypass_head      = repeat_valid_q ? repeat_head_q : early_head_q;
+  assign tags_data_bypass_id        = repeat_valid_q ? repeat_id_q : early_id_q;
+  assign tags_data_bypass_last_beat = repeat_valid_q ? repeat_last_beat_q : early_last_beat_q;
+  assign tags_data_bypass_burst_end = repeat_valid_q ? repeat_burst_end_q : early_burst_end_q;
 
   // Link a new tag behind the newest one of its ID, unless that one retires now
   // An ID has at most one tail, so whether the tail retires reduces to two

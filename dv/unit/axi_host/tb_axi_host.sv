@@ -67,67 +67,70 @@ module tb_axi_host;
   logic                            host_queue_fwd_ready;
   lmc_rd_cpl_t                     slot_all_cpl;
   lmc_rd_cpl_t                     slot_host_early_cpl;
+  lmc_rd_cpl_t                     slot_host_early_ahead;
   logic                            host_pwr_wake;
   logic                            host_seq_idle;
   logic                            host_regs_decerr;
 
   lmc_axi_host u_dut (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .cfg                  (cfg),
-    .axi_awid             (axi_awid),
-    .axi_awaddr           (axi_awaddr),
-    .axi_awlen            (axi_awlen),
-    .axi_awsize           (axi_awsize),
-    .axi_awburst          (axi_awburst),
-    .axi_awlock           (axi_awlock),
-    .axi_awcache          (axi_awcache),
-    .axi_awprot           (axi_awprot),
-    .axi_awqos            (axi_awqos),
-    .axi_awvalid          (axi_awvalid),
-    .axi_awready          (axi_awready),
-    .axi_wdata            (axi_wdata),
-    .axi_wstrb            (axi_wstrb),
-    .axi_wlast            (axi_wlast),
-    .axi_wvalid           (axi_wvalid),
-    .axi_wready           (axi_wready),
-    .axi_bid              (axi_bid),
-    .axi_bresp            (axi_bresp),
-    .axi_bvalid           (axi_bvalid),
-    .axi_bready           (axi_bready),
-    .axi_arid             (axi_arid),
-    .axi_araddr           (axi_araddr),
-    .axi_arlen            (axi_arlen),
-    .axi_arsize           (axi_arsize),
-    .axi_arburst          (axi_arburst),
-    .axi_arlock           (axi_arlock),
-    .axi_arcache          (axi_arcache),
-    .axi_arprot           (axi_arprot),
-    .axi_arqos            (axi_arqos),
-    .axi_arvalid          (axi_arvalid),
-    .axi_arready          (axi_arready),
-    .axi_rid              (axi_rid),
-    .axi_rdata            (axi_rdata),
-    .axi_rresp            (axi_rresp),
-    .axi_rlast            (axi_rlast),
-    .axi_rvalid           (axi_rvalid),
-    .axi_rready           (axi_rready),
-    .init_host_open       (init_host_open),
-    .seq_host_hold        (seq_host_hold),
-    .host_map_rd          (host_map_rd),
-    .host_map_rd_valid    (host_map_rd_valid),
-    .map_host_rd_ready    (map_host_rd_ready),
-    .host_map_wr          (host_map_wr),
-    .host_map_wr_valid    (host_map_wr_valid),
-    .map_host_wr_ready    (map_host_wr_ready),
-    .queue_host_wr_ack    (queue_host_wr_ack),
-    .queue_all_fwd        (queue_all_fwd),
-    .host_queue_fwd_ready (host_queue_fwd_ready),
-    .slot_all_cpl         (slot_all_cpl),
-    .slot_host_early_cpl  (slot_host_early_cpl),
-    .host_pwr_wake        (host_pwr_wake),
-    .host_seq_idle        (host_seq_idle),
-    .host_regs_decerr     (host_regs_decerr)
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .cfg                        (cfg),
+    .axi_awid                   (axi_awid),
+    .axi_awaddr                 (axi_awaddr),
+    .axi_awlen                  (axi_awlen),
+    .axi_awsize                 (axi_awsize),
+    .axi_awburst                (axi_awburst),
+    .axi_awlock                 (axi_awlock),
+    .axi_awcache                (axi_awcache),
+    .axi_awprot                 (axi_awprot),
+    .axi_awqos                  (axi_awqos),
+    .axi_awvalid                (axi_awvalid),
+    .axi_awready                (axi_awready),
+    .axi_wdata                  (axi_wdata),
+    .axi_wstrb                  (axi_wstrb),
+    .axi_wlast                  (axi_wlast),
+    .axi_wvalid                 (axi_wvalid),
+    .axi_wready                 (axi_wready),
+    .axi_bid                    (axi_bid),
+    .axi_bresp                  (axi_bresp),
+    .axi_bvalid                 (axi_bvalid),
+    .axi_bready                 (axi_bready),
+    .axi_arid                   (axi_arid),
+    .axi_araddr                 (axi_araddr),
+    .axi_arlen                  (axi_arlen),
+    .axi_arsize                 (axi_arsize),
+    .axi_arburst                (axi_arburst),
+    .axi_arlock                 (axi_arlock),
+    .axi_arcache                (axi_arcache),
+    .axi_arprot                 (axi_arprot),
+    .axi_arqos                  (axi_arqos),
+    .axi_arvalid                (axi_arvalid),
+    .axi_arready                (axi_arready),
+    .axi_rid                    (axi_rid),
+    .axi_rdata                  (axi_rdata),
+    .axi_rresp                  (axi_rresp),
+    .axi_rlast                  (axi_rlast),
+    .axi_rvalid                 (axi_rvalid),
+    .axi_rready                 (axi_rready),
+    .init_host_open             (init_host_open),
+    .seq_host_hold              (seq_host_hold),
+    .host_map_rd                (host_map_rd),
+    .host_map_rd_valid          (host_map_rd_valid),
+    .map_host_rd_ready          (map_host_rd_ready),
+    .host_map_wr                (host_map_wr),
+    .host_map_wr_valid          (host_map_wr_valid),
+    .map_host_wr_ready          (map_host_wr_ready),
+    .queue_host_wr_ack          (queue_host_wr_ack),
+    .queue_all_fwd              (queue_all_fwd),
+    .host_queue_fwd_ready       (host_queue_fwd_ready),
+    .slot_all_cpl               (slot_all_cpl),
+    .slot_host_early_cpl        (slot_host_early_cpl),
+    .slot_host_early_next_valid (slot_host_early_ahead.valid),
+    .slot_host_early_next_tag   (slot_host_early_ahead.tag),
+    .host_pwr_wake              (host_pwr_wake),
+    .host_seq_idle              (host_seq_idle),
+    .host_regs_decerr           (host_regs_decerr)
   );
 
   int unsigned cycle;
@@ -729,8 +732,8 @@ module tb_axi_host;
       void'(ack_due.pop_front());
     end
 
-    // Completions: the slot engine never waits, and repeats each early line on its bus a cycle later.
-    // Forwards hold until taken
+    // Completions: the slot engine never waits, names each early line's tag a cycle ahead, and repeats
+    // the line on its bus a cycle later. Forwards hold until taken
     cpl_next = '0;
     begin
       int unsigned start;
@@ -757,8 +760,9 @@ module tb_axi_host;
         cpl_next.data      = random_line();
       end
     end
-    slot_host_early_cpl <= cpl_next;
-    slot_all_cpl        <= slot_host_early_cpl;
+    slot_host_early_ahead <= cpl_next;
+    slot_host_early_cpl   <= slot_host_early_ahead;
+    slot_all_cpl          <= slot_host_early_cpl;
 
     if (!(queue_all_fwd.valid && queue_all_fwd.tag.kind == LMC_RET_HOST && !host_queue_fwd_ready)) begin
       fwd_next = '0;
@@ -788,8 +792,9 @@ module tb_axi_host;
       axi_arvalid   <= 1'b0;
       axi_awvalid   <= 1'b0;
       axi_wvalid    <= 1'b0;
-      slot_all_cpl        <= '0;
-      slot_host_early_cpl <= '0;
+      slot_all_cpl          <= '0;
+      slot_host_early_cpl   <= '0;
+      slot_host_early_ahead <= '0;
       queue_all_fwd       <= '0;
     end
   end
