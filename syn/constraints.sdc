@@ -69,17 +69,18 @@ set interfaces {
      and loaded into the R register, the queue and the scrubber. The host port needs
      about 1,050 ps from the tag to the head of its read tags, so the period is split
      evenly."}
-  {data_tags_bypass_tag* 0.73
-    "The early completion crosses the read data and the read tags of the host port
-     twice before the R register, and the two are laid out apart, so the host port's
-     30 % is split along that chain. The read data selects the bypass tag with one
-     multiplexer."}
-  {tags_data_bypass_* 0.85
-    "The read tags look the bypass tag up in a multiplexer over their 64 tags."}
-  {data_tags_bypass_fire 0.88
-    "The read data ANDs the looked-up head flag with registered R-stage flags. The rest
-     of the period goes to the read tags, which retire and promote behind the fire, and
-     to the enable of the R register in the read data."}
+  {slot_host_early_next* 0.4
+    "The slot engine names the tag of the next cycle's early completion from its
+     calendar and read records. The read tags look it up over their 64 tags and
+     register the head and last-beat flags, with the promotion of this cycle's retire
+     behind the fire, so they get the larger share."}
+  {tags_data_bypass_* 0.15
+    "The bypass flags are registers in the read tags behind a two-way select by a
+     register."}
+  {data_tags_bypass_fire 0.85
+    "The read data ANDs the early completion's valid, which arrives with the budget of
+     slot_host_early_cpl, with registered flags, and the fire sets only valid flags.
+     The read tags need the rest to retire and promote behind the fire."}
   {split_tags_* 0.65
     "Inside the host port, the read splitter works out each access from the AR channel
      combinationally and the read tags only write it into the allocated tag, so the
