@@ -236,15 +236,35 @@ slot engine decodes every lane at the pins and registers the decoded beats
 with their expected owner, so the capture register holds corrected data and
 error flags. Let the last beat of a burst be at the pins in cycle ``c``.
 
+* In cycle ``c-1`` the slot engine raises ``slot_host_early_next_valid`` and
+  drives the burst's return tag on ``slot_host_early_next_tag``. It finds the
+  burst in its calendar of expected beats, or in the booking of that cycle
+  when all four beats fall into cycle ``c`` (the merged organization at full
+  rate). At an RL of 2 the tag arrives from the queue in the same cycle and is
+  passed straight through. The read tags of the host port look the tag up and
+  register its head flag, ID, last beat and burst end. The head flag is
+  registered as it will be after the retire of cycle ``c-1``.
 * In cycle ``c`` the slot engine drives ``slot_host_early_cpl`` with the whole
   line, taking the last beat from the pins, beats of cycle ``c-1`` from the
-  capture register and older beats from the held beats. The host port loads
-  its R register from it when the bypass conditions hold, so RVALID follows
-  the last beat by one cycle.
+  capture register and older beats from the held beats. Its valid and tag come
+  from registers loaded in cycle ``c-1``. The host port loads its R register
+  from it when the bypass conditions hold, so RVALID follows the last beat by
+  one cycle.
 * In cycle ``c+1`` the slot engine drives ``slot_all_cpl`` with the same line
   from its own registers, for every consumer. The host port drops it when it
   bypassed the line in cycle ``c``, and otherwise writes it to the read data
-  buffer. The error event of the line is logged from this completion.
+  buffer. The error event of the line is logged from this completion. The read
+  tags carry the flags registered for cycle ``c`` into this cycle, because the
+  line may bypass from here when the early completion did not.
+
+The bypass fire is the last signal to settle on this path, so it never
+enables a wide register. The data, ID and response of the R register load in
+every cycle in which RVALID is low or the last beat of the line is accepted,
+and the completion capture in front of the read data buffer loads with every
+host completion on ``slot_all_cpl``. The fire decides only RVALID, RLAST, the
+valid flag of the capture and the retire in the read tags. None of these
+registers loads while RVALID is high and RREADY is low, so RDATA, RRESP, RLAST
+and RID hold as AXI requires.
 
 The only path that starts at the read pins and ends in another unit is the
 early completion into the R register of the host port. It carries the ECC

@@ -1230,6 +1230,12 @@ module tb_slot_engine;
     random_run(8, 1, 0, 63, 63, 15, 15, 6000);
     random_run(4, 0, 1, 63, 40, 3, 1, 6000);
 
+    // At RL 2 a merged burst is named ahead in the cycle its tag arrives from the queue
+    $display("[tb_slot_engine] shortest read latency");
+    random_run(4, 0, 1, 2, 4, 2, 2, 6000);
+    random_run(8, 0, 1, 2, 4, 2, 2, 6000);
+    random_run(4, 0, 0, 2, 4, 2, 2, 6000);
+
     $display("[tb_slot_engine] write-to-read and read-to-write turnaround at the last slot");
     for (int layers_log2 = 1; layers_log2 <= 3; layers_log2++) begin
       automatic int layers = 1 << layers_log2;
