@@ -173,6 +173,8 @@ module lmc_axi_host
     .rst_n                      (rst_n),
     .slot_all_cpl               (slot_all_cpl),
     .slot_host_early_cpl        (slot_host_early_cpl),
+    .slot_host_early_next_valid (slot_host_early_next_valid),
+    .slot_host_early_next_tag   (slot_host_early_next_tag),
     .queue_all_fwd              (queue_all_fwd),
     .host_queue_fwd_ready       (host_queue_fwd_ready),
     .data_tags_complete         (data_tags_complete),

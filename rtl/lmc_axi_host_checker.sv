@@ -67,6 +67,7 @@ module lmc_axi_host_checker
   input logic                          data_tags_complete,
   input logic [LMC_TAG_IDX_W-1:0]      data_tags_complete_tag,
   input logic [2:0]                    r_occupancy,
+  input logic                          data_early_host,
   input logic                          host_seq_idle,
   input logic                          read_burst_valid,
   input logic                          write_gen_active,
@@ -232,6 +233,10 @@ module lmc_axi_host_checker
   a_early_expected : assert property (@(posedge clk) disable iff (!rst_n)
     early_host |-> allocated[slot_host_early_cpl.tag.index] && !completed[slot_host_early_cpl.tag.index]);
 
+  // The read data registers the early valid from the tag named a cycle ahead
+  a_early_valid_ahead : assert property (@(posedge clk) disable iff (!rst_n)
+    data_early_host == early_host);
+
   a_bypass_source : assert property (@(posedge clk) disable iff (!rst_n)
     data_tags_bypass_fire |-> cpl_host || early_host);
 
@@ -352,6 +357,7 @@ bind lmc_axi_host lmc_axi_host_checker u_checker (
   .data_tags_complete         (data_tags_complete),
   .data_tags_complete_tag     (data_tags_complete_tag),
   .r_occupancy                (u_read_data.r_occupancy),
+  .data_early_host            (u_read_data.early_host_s0),
   .host_seq_idle              (host_seq_idle),
   .read_burst_valid           (split_burst_valid),
   .write_gen_active           (u_write.gen_active),

@@ -10,6 +10,11 @@ module lmc_host_read_data
   input  lmc_rd_cpl_t                   slot_all_cpl,
   input  lmc_rd_cpl_t                   slot_host_early_cpl,
   /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                          slot_host_early_next_valid,
+  // The read tags take the index, the read data only the kind
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  lmc_ret_tag_t                  slot_host_early_next_tag,
+  /* verilator lint_on UNUSEDSIGNAL */
   // Per-word poison is for copies, the response already covers the host
   /* verilator lint_off UNUSEDSIGNAL */
   input  lmc_rd_fwd_t                   queue_all_fwd,
@@ -62,6 +67,9 @@ module lmc_host_read_data
   // A line that went to the R register from the early completion arrives
   // again on slot_all_cpl in the next cycle and is dropped there. A line that
   // did not may still bypass from slot_all_cpl, ahead of the next early line.
+  // The early line's valid is registered here from the tag named a cycle
+  // ahead, because the early completion bus settles late with its data.
+  logic      early_host_q;
   logic      early_host_s0;
   lmc_resp_e early_resp_s0;
   logic      early_taken_q;
@@ -69,7 +77,15 @@ module lmc_host_read_data
   lmc_resp_e cpl_resp_s0;
   logic      fwd_host_s0;
 
-  assign early_host_s0 = slot_host_early_cpl.valid && (slot_host_early_cpl.tag.kind == LMC_RET_HOST);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_host_q <= 1'b0;
+    end else begin
+      early_host_q <= slot_host_early_next_valid && (slot_host_early_next_tag.kind == LMC_RET_HOST);
+    end
+  end
+
+  assign early_host_s0 = early_host_q;
   assign early_resp_s0 = ((|slot_host_early_cpl.uncorrectable) || slot_host_early_cpl.phy_error)
                          ? LMC_RESP_SLVERR : LMC_RESP_OKAY;
   assign cpl_host_s0   = slot_all_cpl.valid && (slot_all_cpl.tag.kind == LMC_RET_HOST) && !early_taken_q;
