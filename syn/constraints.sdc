@@ -73,14 +73,16 @@ set interfaces {
     "The slot engine names the tag of the next cycle's early completion from its
      calendar and read records. The read tags look it up over their 64 tags and
      register the head and last-beat flags, with the promotion of this cycle's retire
-     behind the fire, so they get the larger share."}
+     behind the fire, so they get the larger share. The read data only registers the
+     valid."}
   {tags_data_bypass_* 0.15
     "The bypass flags are registers in the read tags behind a two-way select by a
      register."}
-  {data_tags_bypass_fire 0.85
-    "The read data ANDs the early completion's valid, which arrives with the budget of
-     slot_host_early_cpl, with registered flags, and the fire sets only valid flags.
-     The read tags need the rest to retire and promote behind the fire."}
+  {data_tags_bypass_fire 0.7
+    "The read data ANDs registered flags with the R channel's ready and the valid of
+     slot_all_cpl, so the fire settles within the share of slot_all_cpl and a few
+     gates. The fire sets only valid flags there. The read tags need the rest to
+     retire and promote behind the fire over their 64 tags."}
   {split_tags_* 0.65
     "Inside the host port, the read splitter works out each access from the AR channel
      combinationally and the read tags only write it into the allocated tag, so the
