@@ -243,13 +243,14 @@ error flags. Let the last beat of a burst be at the pins in cycle ``c``.
   rate). At an RL of 2 the tag arrives from the queue in the same cycle and is
   passed straight through. The read tags of the host port look the tag up and
   register its head flag, ID, last beat and burst end. The head flag is
-  registered as it will be after the retire of cycle ``c-1``.
+  registered as it will be after the retire of cycle ``c-1``. The read data
+  registers whether a host line completes early in cycle ``c``.
 * In cycle ``c`` the slot engine drives ``slot_host_early_cpl`` with the whole
   line, taking the last beat from the pins, beats of cycle ``c-1`` from the
   capture register and older beats from the held beats. Its valid and tag come
-  from registers loaded in cycle ``c-1``. The host port loads its R register
-  from it when the bypass conditions hold, so RVALID follows the last beat by
-  one cycle.
+  from registers loaded in cycle ``c-1``, and the host port reads neither of
+  them on this bus. The host port loads its R register from it when the
+  bypass conditions hold, so RVALID follows the last beat by one cycle.
 * In cycle ``c+1`` the slot engine drives ``slot_all_cpl`` with the same line
   from its own registers, for every consumer. The host port drops it when it
   bypassed the line in cycle ``c``, and otherwise writes it to the read data
