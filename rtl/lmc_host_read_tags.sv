@@ -108,8 +108,8 @@ module lmc_host_read_tags
   end
 
   // Decode the retiring tag and its successor with the bypass fire last
-  // The bypass fire comes from the early completion late in the cycle, so both
-  // candidates are looked up in parallel and the fire only selects.
+  // The bypass fire settles late in the cycle, so both candidates are looked
+  // up in parallel and the fire only selects.
   logic [LMC_TAG_IDX_W-1:0] bypass_tag;
   logic                     bypass_next_valid;
   logic [LMC_TAG_IDX_W-1:0] bypass_next_tag;
@@ -141,8 +141,8 @@ module lmc_host_read_tags
   // The slot engine names the early completion of the next cycle, and the same
   // line completes again on slot_all_cpl in the cycle after. Its head flag is
   // registered as it will be after this cycle's retire, so the read data sees
-  // only flops. The repeated completion is the candidate exactly when the
-  // early one was not bypassed.
+  // only flops. The repeated completion is the candidate whenever the early
+  // one was not bypassed.
   logic                        ahead_load;
   logic                        ahead_head;
   logic                        early_valid_q;
