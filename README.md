@@ -330,7 +330,8 @@ whole in the synthesis of `lmc_top`.
 | `phy_slot_rd_beat` | 45 % | Passed from the PHY pins through one gate in the PHY interface, and decoded and registered in the slot engine |
 | `slot_host_early_cpl` | 70 % | The last beat of a burst, decoded at the PHY pins and assembled into the line that the host port loads into its R register in the same cycle. The slot engine needs about 850 ps after the 40 % of the pins |
 | `slot_all_cpl`, `slot_scrub_addr` | 50 % | Assembled from the decoded capture register of the slot engine and loaded into the R register, the queue and the scrubber. The host port needs about 1,050 ps from the tag to the head of its read tags |
-| `data_tags_bypass_tag*`, `tags_data_bypass_*`, `data_tags_bypass_fire` | 73 %, 85 %, 88 % | The early completion crosses the read data and the read tags of the host port twice before the R register, so the host port's 30 % is split along that chain |
+| `slot_host_early_next*` | 40 % | The tag of the next cycle's early completion, found in the calendar and read records of the slot engine. The read tags look it up over 64 tags and register the bypass flags |
+| `tags_data_bypass_*`, `data_tags_bypass_fire` | 15 %, 70 % | The bypass flags are registers in the read tags. The read data ANDs them with its own registered flags, the R channel's ready and the valid of `slot_all_cpl`, and the read tags retire and promote behind the fire |
 | `split_tags_*` | 65 % | Inside the host port, the read splitter decodes each access from the AR channel combinationally, and the read tags only write it into the allocated tag |
 | `host_seq_idle`, `map_seq_idle`, `queue_seq_empty`, `scrub_seq_idle` | 10 % | Safe-point flags, registered in their units |
 | `rst_n`, `preset_n` of a unit | 10 % | Driven by a reset synchronizer in `lmc_top`, so the layout checks recovery and removal |
@@ -474,8 +475,8 @@ These runs gave partial results, none of them a finished layout:
 |---|---|---|---|---|---|---|
 | `lmc_bank_layer` (tCCD logic) | 592605e | global route | +0.4 ps | +457 ps | +28, +21 ps | With `closed_next` at its own budget. After placement it missed by 9 ps from `row_cmd` to `refab_ok`. Detailed route was stopped unfinished to free the machine |
 | `lmc_regs` | 5364b5d | global route | +93 ps | +202 ps | +23, +17 ps | Detailed route was killed when the machine ran out of memory, at 5.4 GB, after showing 980 violations 40 % into its first pass |
-| `lmc_host_read_tags` | c98ab03 with the present read tags | placement | +18 ps | +303 ps | | |
-| `lmc_host_read_data` | 592605e | placement | -98 ps, 466 endpoints | -2 ps | | The bypass fire enables the 459-bit capture register and the R registers through three buffer levels, and the read tags look the bypass tag up over 64 tags. No split of the host port's share meets, so it needs the RTL change in "Known issues" |
+| `lmc_host_read_tags` | 09bfc02 | placement | +52 ps | +295 ps | | The worst path runs from `split_tags_id` to the head flags |
+| `lmc_host_read_data` | 09bfc02 | placement | +383 ps | +501 ps | | The bypass fire sets only valid flags, and the bypass flags arrive registered from the read tags. On 592605e, where the fire enabled the wide registers, it missed by 98 ps at WC |
 | `lmc_slot_write`, `lmc_slot_read`, `lmc_reconfig_seq`, `lmc_addr_map`, `lmc_host_write` | | not run | | | | |
 
 `lmc_refresh_power` and `lmc_host_read_split` have changed since their rows
@@ -583,13 +584,7 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
 - `.ci/run` took 2,181 s on eight cores with nothing else running, over its
   limit of 35 minutes (see "Continuous integration").
 - Layout (see "Layout"): only the units in the layout table have been laid
-  out on the present design. `lmc_host_read_data` cannot meet its share of
-  the early completion path with any split of the budget. The bypass fire
-  should stop enabling the wide data registers (load the capture and R data
-  whenever a line could enter and let the fire decide only the valid flags),
-  and the slot engine should send the tag of an early completion a cycle
-  ahead, so that the read tags register its head and last-beat flags instead
-  of looking them up over 64 tags. Both are needed, and neither is built.
+  out on the present design.
 - A timing-set switch at the quarter refresh interval pulls each layer's
   per-bank refresh debt down to -4 before SRE, and the stack model then sees
   a highest debt of 8 in `switch_refresh_owed` and `switch_refresh_owed_drain`,
