@@ -10,6 +10,11 @@ module lmc_host_read_data
   input  lmc_rd_cpl_t                   slot_all_cpl,
   input  lmc_rd_cpl_t                   slot_host_early_cpl,
   /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                          slot_host_early_next_valid,
+  // The read tags take the index, the read data only the kind
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  lmc_ret_tag_t                  slot_host_early_next_tag,
+  /* verilator lint_on UNUSEDSIGNAL */
   // Per-word poison is for copies, the response already covers the host
   /* verilator lint_off UNUSEDSIGNAL */
   input  lmc_rd_fwd_t                   queue_all_fwd,
@@ -25,7 +30,6 @@ module lmc_host_read_data
   input  logic [7:0]                    tags_data_pick_last_beat,
   input  logic                          tags_data_pick_burst_end,
   input  lmc_resp_e                     tags_data_pick_resp,
-  output logic [LMC_TAG_IDX_W-1:0]      data_tags_bypass_tag,
   input  logic                          tags_data_bypass_head,
   input  logic [LMC_AXI_ID_WIDTH-1:0]   tags_data_bypass_id,
   input  logic [7:0]                    tags_data_bypass_last_beat,
@@ -63,6 +67,9 @@ module lmc_host_read_data
   // A line that went to the R register from the early completion arrives
   // again on slot_all_cpl in the next cycle and is dropped there. A line that
   // did not may still bypass from slot_all_cpl, ahead of the next early line.
+  // The early line's valid is registered here from the tag named a cycle
+  // ahead, because the early completion bus settles late with its data.
+  logic      early_host_q;
   logic      early_host_s0;
   lmc_resp_e early_resp_s0;
   logic      early_taken_q;
@@ -70,7 +77,15 @@ module lmc_host_read_data
   lmc_resp_e cpl_resp_s0;
   logic      fwd_host_s0;
 
-  assign early_host_s0 = slot_host_early_cpl.valid && (slot_host_early_cpl.tag.kind == LMC_RET_HOST);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_host_q <= 1'b0;
+    end else begin
+      early_host_q <= slot_host_early_next_valid && (slot_host_early_next_tag.kind == LMC_RET_HOST);
+    end
+  end
+
+  assign early_host_s0 = early_host_q;
   assign early_resp_s0 = ((|slot_host_early_cpl.uncorrectable) || slot_host_early_cpl.phy_error)
                          ? LMC_RESP_SLVERR : LMC_RESP_OKAY;
   assign cpl_host_s0   = slot_all_cpl.valid && (slot_all_cpl.tag.kind == LMC_RET_HOST) && !early_taken_q;
@@ -92,12 +107,13 @@ module lmc_host_read_data
   assign data_tags_select_enable = 32'(r_occupancy) < R_ENTRIES;
 
   // Bypass an idle return path straight into the R register
+  // The fire sets only valid flags. Every wide register loads whether or not
+  // the line bypasses, because the fire arrives too late to enable them.
   logic      bypass_early_s0;
   lmc_resp_e bypass_resp_s0;
 
   assign bypass_early_s0       = !cpl_host_s0;
   assign bypass_resp_s0        = bypass_early_s0 ? early_resp_s0 : cpl_resp_s0;
-  assign data_tags_bypass_tag  = bypass_early_s0 ? slot_host_early_cpl.tag.index : slot_all_cpl.tag.index;
   assign data_tags_bypass_fire = (cpl_host_s0 || early_host_s0) && tags_data_bypass_head
                                  && !tags_data_pick_valid && !read_valid_s1 && (skid_count_q == '0)
                                  && (!axi_rvalid || r_finishing);
@@ -133,7 +149,7 @@ module lmc_host_read_data
   end
 
   always_ff @(posedge clk) begin
-    if (cpl_take_s0) begin
+    if (cpl_host_s0) begin
       cpl_capture_q.tag  <= slot_all_cpl.tag.index;
       cpl_capture_q.resp <= cpl_resp_s0;
       cpl_capture_q.data <= slot_all_cpl.data;
@@ -225,6 +241,8 @@ module lmc_host_read_data
   end
 
   // Queue lines behind the R register
+  // A bypass never queues, because it fires only into a free R register with
+  // the queue empty. The tail line is free whenever a buffer line arrives.
   r_line_t [SKID-1:0] skid_line_q;
   logic               skid_head_q;
   logic               skid_tail_q;
@@ -236,7 +254,7 @@ module lmc_host_read_data
 
   assign r_free      = !axi_rvalid || r_finishing;
   assign skid_pop    = r_free && (skid_count_q != '0);
-  assign skid_push   = insert_valid && !(r_free && (skid_count_q == '0));
+  assign skid_push   = read_valid_s1 && !(r_free && (skid_count_q == '0));
   assign r_load      = r_free && ((skid_count_q != '0) || insert_valid);
   assign r_load_line = (skid_count_q != '0) ? skid_line_q[skid_head_q] : insert_line;
 
@@ -257,7 +275,7 @@ module lmc_host_read_data
   end
 
   always_ff @(posedge clk) begin
-    if (skid_push) begin
+    if (read_valid_s1) begin
       skid_line_q[skid_tail_q] <= insert_line;
     end
   end
@@ -283,8 +301,9 @@ module lmc_host_read_data
     end
   end
 
+  // Load the line whenever the R register is free, and let the valid flag decide
   always_ff @(posedge clk) begin
-    if (r_load) begin
+    if (r_free) begin
       axi_rid   <= r_load_line.id;
       axi_rresp <= r_load_line.resp;
       axi_rdata <= r_load_line.data;
