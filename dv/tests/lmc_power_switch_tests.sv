@@ -15,7 +15,9 @@ package lmc_power_switch_tests_pkg;
   // refresh reaches the debt limit about 400 cycles after the bound, where the refresh checker stops the run.
   localparam int unsigned HANG_MARGIN = 200;
 
-  localparam int unsigned ATTEMPTS = 4;
+  // Attempts at one offset. The aim is off by a cycle or two after a rate change, so an
+  // offset is often reached only on a later attempt.
+  localparam int unsigned ATTEMPTS = 12;
 
   // Cycles between PDE and COMMIT.GO when the host wakes the channel in the commit cycle
   localparam int unsigned WAKE_DEPTH = 20;
@@ -617,6 +619,9 @@ package lmc_power_switch_tests_pkg;
   endfunction
 
   // switch_pde_<org>_<offset>, switch_pde_{wake,shadow,read}_<org>_<offset> and switch_sr_<org>
+  // A commit sweep starts at offset 3. The core acts on COMMIT.GO about three cycles before the
+  // APB write completes, and a commit already in progress withholds PDE, so a GO write that
+  // completes less than three cycles after PDE cannot occur.
   function automatic lmc_test lmc_power_switch_test_factory(input string name);
     lmc_power_switch_test test;
     string                rest;
