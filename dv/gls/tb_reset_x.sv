@@ -164,7 +164,7 @@ module tb_reset_x;
     if (axi_bvalid === 1'b1 && ^{axi_bid, axi_bresp} === 1'bx) qualified_unknown = 1'b1;
     if (axi_rvalid === 1'b1 && ^{axi_rid, axi_rresp, axi_rlast} === 1'bx)
       qualified_unknown = 1'b1;
-    if (apb_pready === 1'b1 && apb_pslverr === 1'bx) qualified_unknown = 1'b1;
+    if (apb_pready === 1'b1 && ^apb_pslverr === 1'bx) qualified_unknown = 1'b1;
     for (int port = 0; port < 2; port++) begin
       if (phy_row_valid[port] === 1'b1 &&
           ^{phy_row_op[4*port+:4], phy_row_all_layers[port], phy_row_layer[3*port+:3],
@@ -192,6 +192,7 @@ module tb_reset_x;
   int row_cmds  = 0;
   int col_cmds  = 0;
   bit checking  = 1'b0;
+  string dump_file;
 
   // Answer a training request after a few cycles
   always @(posedge clk) begin
@@ -240,6 +241,14 @@ module tb_reset_x;
         if (errors <= 10)
           $display("gls: unknown control output at %t: control %b, row %b %b, col %b, wr mask %b",
                    $realtime, control, phy_row_op, phy_row_addr, phy_col_addr, phy_wr_mask);
+
+        // Save every net of the netlist once, at the first unknown output, to trace its source
+        if (errors == 1 && $value$plusargs("dump=%s", dump_file)) begin
+          $dumpfile(dump_file);
+          $dumpvars(0, u_dut);
+          $display("gls: netlist values at %t written to %0s", $realtime, dump_file);
+          #0.01 $dumpoff;
+        end
       end
       if (phy_row_valid[0] === 1'b1) row_cmds++;
       if (phy_row_valid[1] === 1'b1) row_cmds++;
