@@ -241,6 +241,7 @@ module tb_reset_x;
         if (errors <= 10)
           $display("gls: unknown control output at %t: control %b, row %b %b, col %b, wr mask %b",
                    $realtime, control, phy_row_op, phy_row_addr, phy_col_addr, phy_wr_mask);
+        $fflush();
 
         // Save every net of the netlist once, at the first unknown output, to trace its source
         if (errors == 1 && $value$plusargs("dump=%s", dump_file)) begin
@@ -272,10 +273,19 @@ module tb_reset_x;
     repeat (20) @(posedge clk);
     apb_transfer(1'b1, InitAddress, 32'h1, unused);
     $display("gls: initialization started at %t", $realtime);
+    $fflush();
     repeat (50) @(posedge clk);
     phy_init_done = 1'b1;
 
-    repeat (CheckCycles) @(posedge clk);
+    // Report progress, flushed so that it shows while the run is long
+    for (int cycle = 1; cycle <= CheckCycles; cycle++) begin
+      @(posedge clk);
+      if (cycle % 500 == 0) begin
+        $display("gls: %0d cycles after PHY ready, %0d row commands, %0d errors at %t", cycle,
+                 row_cmds, errors, $realtime);
+        $fflush();
+      end
+    end
 
     // Confirm that initialization finished, so that every step of it was checked
     apb_transfer(1'b0, StatusAddress, 32'h0, status);
