@@ -487,7 +487,13 @@ and have not been laid out again.
 because the full-size netlist of about 800,000 cells is too large to simulate
 in reasonable time. If `build/synth` holds no such netlist, the target first
 synthesizes it (`LMC_UNITS=lmc_top_RD_ENTRIES_16_WR_ENTRIES_16 bash syn/run
-synth build/synth`). It then runs two checks:
+synth build/synth`). To check a netlist synthesized elsewhere, run
+`bash syn/gls <synthesis folder> <build folder>`. The script refuses a
+netlist whose synthesis log has not closed, and one that was synthesized from
+RTL other than that of the checkout or with uncommitted changes.
+`LMC_GLS_NETLIST` names a netlist file and skips both checks.
+
+Two checks run one after the other, because each needs several GB:
 
 - Icarus Verilog simulates the netlist with the PDK's RVT cell models from an
   unknown state. After reset is released, every control output (valids,
@@ -495,19 +501,42 @@ synth build/synth`). It then runs two checks:
   be known at each falling clock edge, through initialization and 3,000 further
   cycles.
 - Verilator builds the top-level testbench around the netlist, with cell
-  models written from the PDK's Liberty functions, and runs
-  `ordering_read_after_b` (seed 21) against the scoreboard and the stack model.
+  models that Yosys writes from the PDK's Liberty functions, and runs
+  `ordering_read_after_b` (seed 21, random initial state) against the
+  scoreboard and the stack model.
 
-The script refuses a netlist that was not synthesized from the RTL of the
-checkout, and a missing netlist, a check that does not compile or a check that
-passes its time limit is a failure.
+Before compiling, the script removes the specify blocks and the gates that
+only feed timing checks from a copy of the cell models, and connects each
+delayed copy of a pin to the pin. Every delay and timing limit in those
+models is zero and Icarus performs no timing checks, so the functional gates
+and UDP tables give the same values with far fewer events to simulate.
 
-Neither check has a result yet. The reduced top was synthesized on commit
-5364b5d (589,507 cells, 33 register-file macros, 88 minutes of synthesis on a
-loaded machine), but both simulations were stopped before they finished,
-because together with the other builds they ran the machine out of memory.
-That netlist also predates the page-timer and refresh changes, so the script
-would refuse it now.
+A missing netlist, tool or log, a check that does not compile and a check
+that passes its time limit are failures, and so is a check left out with
+`LMC_GLS_CHECKS` (`reset test` by default). Each simulation runs under a
+memory limit, `LMC_GLS_ICARUS_GB` (10 by default) for Icarus and
+`LMC_GLS_VERILATOR_GB` (20 by default) for Verilator.
+
+`syn/gls`, the script behind `make gls`, gave these results on the netlist
+of commit 4b4283c (589,948 cell instances, of which 52,780 flops and 33
+register-file macros, 86 minutes of synthesis on a loaded machine):
+
+| Check | Result | Time | Peak memory |
+|---|---|---|---|
+| Reset from an unknown state (Icarus) | passed: 3,095 cycles checked, 353 row commands, no unknown control output | 115 s compile, 729 s run | 6.0 GB compile, 2.1 GB run |
+| `ordering_read_after_b` (Verilator) | not run | | |
+
+The netlist test was not run, for two reasons. The front end of Verilator
+needs about 25 kB per cell instance on a unit netlist, which is about 15 GB
+for this netlist, more than a machine shared with other builds can give, and
+no choice of build jobs, file splitting or C++ optimization changes that part.
+Building the units of the netlist as separate Verilator libraries
+(`--lib-create`) would bound it by the largest unit, and is not built. Also,
+the boot sequence of every top-level test reads `REG_QUEUES` and expects 64
+read and 64 write entries, while the reduced netlist reports 16 and 16, so the
+test fails at that read whatever the netlist does. With the RTL at 16+16
+entries, `ordering_read_after_b` reports that read as its only error. The
+testbench must take the expected depth from the design it runs.
 
 ## Known issues
 
@@ -579,7 +608,8 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
 - In its own synthesis `lmc_slot_engine` misses by 158 ps only on the early
   completion from the PHY read pins through SECDED decode and line assembly
   (20 levels), a path between its ports that passes within `lmc_top`.
-- `make gls` has no result yet (see "Gate level").
+- `make gls`: the reset check passes, but the netlist test has not run and
+  would fail at the boot check of the queue depth (see "Gate level").
 - `.ci/run` took 2,181 s on eight cores with nothing else running, over its
   limit of 35 minutes (see "Continuous integration").
 - Layout (see "Layout"): only the units in the layout table have been laid
