@@ -527,9 +527,11 @@ register-file macros, 86 minutes of synthesis on a loaded machine):
 | `ordering_read_after_b` (Verilator) | not run | | |
 
 The netlist test was not run, for two reasons. The front end of Verilator
-needs about 25 kB per cell instance on a unit netlist, which is about 15 GB
-for this netlist, more than a machine shared with other builds can give, and
-no choice of build jobs, file splitting or C++ optimization changes that part.
+needs about 25 kB per cell instance on the netlist of `lmc_regs`, which points
+to about 15 GB for this netlist, more than a machine shared with other builds
+can give. No choice of build jobs, file splitting or C++ optimization changes
+that part. A front-end run on this netlist alone, stopped after 17 minutes,
+had reached 5.9 GB without finishing.
 Building the units of the netlist as separate Verilator libraries
 (`--lib-create`) would bound it by the largest unit, and is not built. Also,
 the boot sequence of every top-level test reads `REG_QUEUES` and expects 64
