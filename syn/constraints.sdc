@@ -84,6 +84,13 @@ set interfaces {
     "Inside the host port, the read splitter works out each access from the AR channel
      combinationally and the read tags only write it into the allocated tag, so the
      splitter gets the larger share of the period after the AXI input delay."}
+  {{host_map_rd* host_map_wr*} 0.1
+    "The read and write accesses leave the host port from its output registers."}
+  {{scrub_map_req* seq_map_copy_req*} 0.25
+    "The scrubber and the copy engine build their request from registers through a
+     select whose control fans out to the 512-bit data field, so they get more than a
+     register. The address map needs about 2,000 ps for the map, the sparing compare
+     and its output register."}
   {{host_seq_idle map_seq_idle queue_seq_empty scrub_seq_idle} 0.1
     "The safe-point flags are registers in their units."}
   {{limits* layer_enable ccd_enable} 0.1
