@@ -91,6 +91,11 @@ set interfaces {
      select whose control fans out to the 512-bit data field, so they get more than a
      register. The address map needs about 2,000 ps for the map, the sparing compare
      and its output register."}
+  {regs_map_spare_raddr* 0.1
+    "The index of a sparing-table read is a register in the register block."}
+  {map_regs_spare_rdata* 0.8
+    "The register block loads the table entry straight into a register, so the address
+     map gets most of the period for its read multiplexer over the 32 table entries."}
   {{host_seq_idle map_seq_idle queue_seq_empty scrub_seq_idle} 0.1
     "The safe-point flags are registers in their units."}
   {{limits* layer_enable ccd_enable} 0.1
