@@ -86,11 +86,11 @@ set interfaces {
      splitter gets the larger share of the period after the AXI input delay."}
   {{host_map_rd* host_map_wr*} 0.1
     "The read and write accesses leave the host port from its output registers."}
-  {{scrub_map_req* seq_map_copy_req*} 0.25
+  {{scrub_map_req* seq_map_copy_req*} 0.3
     "The scrubber and the copy engine build their request from registers through a
-     select whose control fans out to the 512-bit data field, so they get more than a
-     register. The address map needs about 2,000 ps for the map, the sparing compare
-     and its output register."}
+     select whose control fans out to the 512-bit data field, which takes about 900 ps
+     with its buffer tree. The address map needs about 2,000 ps for the map, the
+     sparing compare and its output register."}
   {regs_map_spare_raddr* 0.1
     "The index of a sparing-table read is a register in the register block."}
   {map_regs_spare_rdata* 0.8
