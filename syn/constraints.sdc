@@ -87,6 +87,18 @@ set interfaces {
     "Inside the host port, the read splitter works out each access from the AR channel
      combinationally and the read tags only write it into the allocated tag, so the
      splitter gets the larger share of the period after the AXI input delay."}
+  {{host_map_rd* host_map_wr*} 0.1
+    "The read and write accesses leave the host port from its output registers."}
+  {{scrub_map_req* seq_map_copy_req*} 0.3
+    "The scrubber and the copy engine build their request from registers through a
+     select whose control fans out to the 512-bit data field, which takes about 900 ps
+     with its buffer tree. The address map needs about 2,000 ps for the map, the
+     sparing compare and its output register."}
+  {regs_map_spare_raddr* 0.1
+    "The index of a sparing-table read is a register in the register block."}
+  {map_regs_spare_rdata* 0.8
+    "The register block loads the table entry straight into a register, so the address
+     map gets most of the period for its read multiplexer over the 32 table entries."}
   {{host_seq_idle map_seq_idle queue_seq_empty scrub_seq_idle} 0.1
     "The safe-point flags are registers in their units."}
   {{limits* layer_enable ccd_enable} 0.1
