@@ -28,10 +28,12 @@ def nickname(entry):
     return "_".join(entry.split())
 
 
-def run_units(mode):
+def run_units(mode, extra=False):
     """Read the unit lists of the run script, so that the table follows it."""
     text = (ROOT / "syn" / "run").read_text()
     arrays = ["synth_units", "full_units"] if mode == "synth" else ["pnr_units"]
+    if extra:
+        arrays = ["reduced_units"]
     units = []
     for array in arrays:
         body = re.search(rf"^{array}=\(\n(.*?)^\)", text, re.S | re.M)
@@ -187,6 +189,10 @@ def main():
     args = parser.parse_args()
 
     units = run_units(args.mode)
+
+    # Take the reduced top, which only a named run builds, when it is named
+    if args.units and args.mode == "synth":
+        units += [unit for unit in run_units(args.mode, extra=True) if nickname(unit) in args.units]
     if args.units:
         units = [unit for unit in units if nickname(unit) in args.units
                  or unit.split()[0] in args.units]
