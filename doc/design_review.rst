@@ -8,7 +8,8 @@ the architecture before the RTL was written. The R rows and the two notes come
 from the review of the plan, the S rows from a second review of the revised
 plan, rows R13 to R17 from a review of the revision that followed the
 first synthesis, and rows R18 to R22 from a review of the revision that
-followed the full-size synthesis. The last column names the test or run that covers each case. Top-level
+followed the full-size synthesis. Row T1 comes from a reading of the RTL
+and was shown with a failing top-level test before it was fixed. The last column names the test or run that covers each case. Top-level
 tests are named as in the test list, unit tests by their unit.
 
 .. list-table::
@@ -281,3 +282,18 @@ tests are named as in the test list, unit tests by their unit.
        until the core has seen the request fall, so an interrupted write takes
        effect completely or not at all.
      - register unit test (APB reset in mid-write)
+   * - T1
+     - A timing-set switch is committed a few cycles after PDE. The refresh
+       and power unit takes the stack out of power-down when it sees the
+       quiesce, while the sequencer, from its own copy of the power state,
+       still presents a PDX, which can never be legal again. Every entry and
+       every refresh stays held. In software self-refresh the switch ran
+       while ``CTRL.SR_REQ`` was still set.
+     - Hang
+     - The bank engine alone keeps the power state. The sequencer never
+       presents PDX, presents SRE only on an awake stack with the refresh and
+       power unit idle, and starts a switch only with ``CTRL.SR_REQ`` clear.
+       A presented sequencer command must be accepted within a bound.
+     - ``switch_pde_indep_3`` to ``_7``, ``switch_pde_merged_3`` to ``_8``,
+       ``switch_sr_indep``, ``switch_sr_merged``, sequencer unit test, switch
+       model (fault 4)
