@@ -392,6 +392,9 @@ whole in the synthesis of `lmc_top`.
 | `tags_data_bypass_*`, `data_tags_bypass_fire` | 15 %, 70 % | The bypass flags are registers in the read tags. The read data ANDs them with its own registered flags, the R channel's ready and the valid of `slot_all_cpl`, and the read tags retire and promote behind the fire |
 | `split_tags_*` | 65 % | Inside the host port, the read splitter decodes each access from the AR channel combinationally, and the read tags only write it into the allocated tag |
 | `host_seq_idle`, `map_seq_idle`, `queue_seq_empty`, `scrub_seq_idle` | 10 % | Safe-point flags, registered in their units |
+| `host_map_rd*`, `host_map_wr*` | 10 % | Output registers of the host port, read by the address map's request select |
+| `scrub_map_req*`, `seq_map_copy_req*` | 30 % | About six levels of logic after a register in the scrubber and the copy engine. The address map needs about 2,000 ps after them |
+| `regs_map_spare_raddr*`, `map_regs_spare_rdata*` | 10 %, 80 % | The index leaves a register of the register block, the address map reads its 32-entry sparing table, and the entry goes straight into a register of the register block |
 | `rst_n`, `preset_n` of a unit | 10 % | Driven by a reset synchronizer in `lmc_top`, so the layout checks recovery and removal |
 
 At `lmc_top` the reset ports are false paths, because they only clear the two
@@ -407,12 +410,27 @@ is timed whole with the same constraint file, so a path between units is timed
 from its launching to its capturing register and the port budgets apply only
 at the pins of `lmc_top`.
 
-`make synth` gave these figures at WC, with slack in ps, on commit 6dded72.
-That commit predates the rebuilt scheduler, the queue's shorter issue paths,
-the registered PHY status inputs and the host-port changes, so this table and
-the two tables of paths below do not describe the present design. A
-full-size synthesis of the present design has not finished yet. Minutes are the elapsed time of the synthesis
-steps, which depends on the load of the machine.
+`make synth` gave these figures at WC, with slack in ps. The rows of commit
+6dded72 predate the rebuilt scheduler, the queue's shorter issue paths, the
+registered PHY status inputs and the host-port changes, so they and the two
+tables of paths below do not describe the present design. The last two rows
+come from commit 4b4283c, which has the rebuilt scheduler but not the later
+changes to the read return, the power-state ownership and the address-map
+budgets. A full-size synthesis of `lmc_top` on the rebuilt scheduler has not
+been run to the end. Minutes are the elapsed time of the synthesis steps,
+which depends on the load of the machine. The scheduler, like the top, is
+synthesized with its stages kept apart.
+
+`lmc_scheduler` at 64+64 entries has +478 ps from register to register. It
+misses only on 11 paths from input ports to output ports, timed against the
+port budgets. The worst runs from the configuration input through stage 2 to
+`sched_queue_pick` (51 levels, -679 ps), and `bank_all_open` reaches the same
+output with -330 ps. With `cfg` budgeted at 10 % and `sched_queue_pick` at
+60 % of the period, such a path gets 900 ps inside the scheduler and needs
+about 1,580 ps. Within `lmc_top` these paths run from a register of the
+register block or the bank engine to a register of the queue, and only a
+full-size synthesis of the top can show whether they meet. The 16+16 top
+meets 3.0 ns with +200 ps.
 
 <!-- synth table begin -->
 | Unit | Entries | Commit | Cells | Worst slack | Failing endpoints | Register to register | Minutes | Worst path |
@@ -429,16 +447,17 @@ steps, which depends on the load of the machine.
 | `lmc_slot_engine` |  | 6dded72 | 150,129 | -158 | 46 | +1,690 | 19 | phy_slot_rd_beat[535] -> slot_host_early_cpl[526] (in2out, 20 levels) |
 | `lmc_cmd_queue` | 64+64 | 6dded72 | 193,794 | +69 | 0 | +1,163 | 68 | queue_regs_rd_count[3]$_DFF_PN0_/QN -> queue_sched_rd_count[3] (reg2out, 2 levels) |
 | `lmc_top` | 64+64 | 6dded72 | 807,147 | -1,605 | 2465 | -832 | 91 | phy_rate_ack -> u_scheduler/u_page/col_hold_s0[125]$_DFFE_PN0P_/D (in2reg, 73 levels) |
+| `lmc_scheduler` | 64+64 | 4b4283c | 555,740 | -679 | 11 | +478 | 112 | cfg[682] -> sched_queue_pick[9] (in2out, 51 levels) |
+| `lmc_top` | 16+16 | 4b4283c | 589,948 | +200 | 0 | +200 | 86 | u_regs/u_config/active_timing_sel_q$_DFFE_PN0P_/QN -> u_axi_host/u_read_tags/head_q[45]$_DFFE_PN0P_/D (reg2reg, 62 levels) |
 <!-- synth table end -->
 
-`lmc_top` misses 3.0 ns at full size by 1,605 ps, and by 832 ps from register
+On commit 6dded72, `lmc_top` misses 3.0 ns at full size by 1,605 ps, and by 832 ps from register
 to register, on 2,465 endpoints. Every failing endpoint lies in the scheduler
 or the queue. The worst paths run from the bank readiness and the queue view
 into the scheduler's registers (73 and 66 levels), from the issue register
 into the queue's pin counts (67 levels), and from the PHY's `phy_rate_ack`
 input, which arrives with 40 % of the period already spent outside the block.
-The synthesis of `lmc_scheduler` alone at 64+64 entries was still
-in abc after two hours and has no row. `lmc_axi_host` and `lmc_slot_engine`
+`lmc_axi_host` and `lmc_slot_engine`
 miss in their own synthesis only on paths between their ports, which the
 budgets split. Within `lmc_top` the host port has +259 ps and the slot
 engine +1,147 ps, and the early completion from the PHY read pins to the R
@@ -505,19 +524,21 @@ timers of the bank engine) is covered only by the synthesis of the unit and of
 utilization, or larger where the ports need more edge than that gives (about
 0.1 um per port bit).
 
-`make pnr` gives these figures, with slack in ps. The rows of
-`lmc_refresh_power` and `lmc_apb_cdc` come from a merge of commits 32a62a1,
-ff2f82f, d7db6fc and f3ae0a6. Of the rows below, those of `lmc_apb_cdc`,
-`lmc_phy_if` and `lmc_scrub` match the files of the present tree.
+`make pnr` gives these figures, with slack in ps. The row of `lmc_apb_cdc`
+comes from a merge of commits 32a62a1, ff2f82f, d7db6fc and f3ae0a6. Of the
+rows below, those of `lmc_apb_cdc`, `lmc_phy_if` and `lmc_host_read_split`
+match the RTL of the present tree. `lmc_refresh_power` has changed since its
+row (the power-down flag now comes from the bank engine), and `lmc_scrub`
+has a tighter budget on its request into the address map since its row.
 
 <!-- pnr table begin -->
 | Unit | Parameters | Commit | Cells | Cell area (um^2) | Setup WC | Setup BC | Hold WC | Hold BC | Unrouted nets | DRC | Check |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `lmc_refresh_power` |  | 32a62a1+ff2f82f+d7db6fc+f3ae0a6 | 2,481 | 282 | +322 | +475 | +30 | +22 | 0 | 0 | passed |
+| `lmc_refresh_power` |  | d87dad6 | 2,621 | 296 | +120 | +220 | +24 | +21 | 0 | 0 | passed |
 | `lmc_apb_cdc` |  | 32a62a1+ff2f82f+d7db6fc+f3ae0a6 | 531 | 69 | +1,625 | +1,722 | +21 | +17 | 0 | 0 | passed |
 | `lmc_phy_if` |  | 6683d56 | 1,148 | 112 | +50 | +104 | +20 | +16 | 0 | 0 | passed |
 | `lmc_scrub` |  | 6dded72 | 4,595 | 577 | +114 | +215 | +41 | +24 | 0 | 0 | passed |
-| `lmc_host_read_split` |  | 6dded72 | 1,285 | 158 | +32 | +394 | +22 | +19 | 0 | 0 | passed |
+| `lmc_host_read_split` |  | d87dad6 | 1,369 | 174 | +49 | +213 | +21 | +18 | 0 | 0 | passed |
 <!-- pnr table end -->
 
 `lmc_phy_if` places each feedthrough input pin beside the output that it
@@ -535,10 +556,17 @@ These runs gave partial results, none of them a finished layout:
 | `lmc_regs` | 5364b5d | global route | +93 ps | +202 ps | +23, +17 ps | Detailed route was killed when the machine ran out of memory, at 5.4 GB, after showing 980 violations 40 % into its first pass |
 | `lmc_host_read_tags` | 09bfc02 | placement | +52 ps | +295 ps | | The worst path runs from `split_tags_id` to the head flags |
 | `lmc_host_read_data` | 09bfc02 | placement | +383 ps | +501 ps | | The bypass fire sets only valid flags, and the bypass flags arrive registered from the read tags. On 592605e, where the fire enabled the wide registers, it missed by 98 ps at WC |
-| `lmc_slot_write`, `lmc_slot_read`, `lmc_reconfig_seq`, `lmc_addr_map`, `lmc_host_write` | | not run | | | | |
+| `lmc_reconfig_seq` | 4b4283c | detailed route, stopped | +26.7 ps | +330 ps | +28.6, +19.6 ps | Global route figures. The first detailed-route pass ended with 3,341 violations at 6.2 GB, and the run was stopped 70 % into the first optimization pass (1,651 violations) after 2 h 13 min on a loaded machine. The later budget of 30 % for `seq_map_copy_req` asks 183 ps more of its copy-request path than this run had |
+| `lmc_addr_map` | 4b4283c | placement | -282 ps, 2,291 endpoints | | | With the default budget of 40 % on every input. Timed again with the present budgets (host accesses 10 %, scrub and copy requests 30 %, sparing-table read 10 % in and 80 % back), the same placement has +82 ps at WC. Not laid out since |
+| `lmc_slot_write`, `lmc_slot_read`, `lmc_host_write` | | not run | | | | |
 
-`lmc_refresh_power` and `lmc_host_read_split` have changed since their rows
-and have not been laid out again.
+The address-map budgets were set from that placement. The host-port
+accesses leave output registers of the host port, and the sparing-table
+index leaves a register of the register block, whose table entry goes
+straight into a register there. The scrub and copy requests pass about six
+levels of logic in their units before the address map, which needs about
+2,000 ps after them. If `lmc_reconfig_seq` cannot meet its 30 %, its copy
+request and the scrub's write-back request need output registers.
 
 ### Gate level
 
@@ -599,6 +627,9 @@ test fails at that read whatever the netlist does. With the RTL at 16+16
 entries, `ordering_read_after_b` reports that read as its only error. The
 testbench must take the expected depth from the design it runs.
 
+The RTL has changed since commit 4b4283c (the read return and the owner of
+the power state), so the present tree needs a new netlist for both checks.
+
 ## Known issues
 
 Each failing check below is listed in `dv/tests/known_failures.txt`.
@@ -606,15 +637,15 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
 - `lmc_top` has not been timed at full size on the rebuilt scheduler, so the
   requirement of 3.0 ns at full size is not shown. The last full-size figure
   (`make synth`, commit 6dded72, before the rebuild) is a worst slack of
-  -1,605 ps and -832 ps from register to register. The synthesis of
-  `lmc_scheduler` alone at 64+64 entries (commit 5364b5d) ran past its limit
-  of 5,400 s in abc, whose input held 719,012 gates. Of the scheduler's
-  727,214 generic cells before mapping, 413,627 are the bank policy of stage
-  1 (`lmc_sched_policy`), which sums hits, conflicts and four class
-  thresholds over every entry for each of the 128 banks. Its sequential
-  "two or more hits" chain is now a balanced tree, which fixes the depth but
-  not the size. Keeping the per-bank sums in the queue as entries arrive and
-  leave would remove most of it, and is not built.
+  -1,605 ps and -832 ps from register to register. On the rebuilt scheduler
+  (`make synth`, commit 4b4283c), `lmc_scheduler` alone at 64+64 entries has
+  +478 ps from register to register but misses by 679 ps on paths from its
+  input ports through stage 2 to `sched_queue_pick`, timed against the port
+  budgets, and took 112 minutes. The bank policy of stage 1
+  (`lmc_sched_policy`) is most of its 555,740 cells, because it sums hits,
+  conflicts and four class thresholds over every entry for each of the 128
+  banks. Keeping the per-bank sums in the queue as entries arrive and leave
+  would remove most of it, and is not built.
 - The wait bound of `AGE_CAP` + 64 (392 at the reset values) is missed in
   five tests on the rebuilt scheduler, several of them by far more than on
   the previous scheduler:
@@ -676,6 +707,57 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   been timed as a whole (see "Continuous integration").
 - Layout (see "Layout"): only the units in the layout table have been laid
   out on the present design.
+- `switch_pde_indep_8` does not produce its stimulus: after the switch to
+  half rate its prediction of the next PDE is early, and in 12 attempts the
+  GO write never completed exactly 8 cycles after PDE. Every switch in it
+  finished within its bound.
+- Power-down and self-refresh entry judge idleness from the scheduler's view
+  of the queues, which does not show a request in the host port or the
+  address map, or a write whose data is still arriving. With a short
+  `POWER.PD_IDLE` the channel can enter power-down with a request in the
+  request pipeline, against "Power-down and self-refresh" in the
+  specification. Data stays correct, and the request waits for tXP. Found by
+  reading, not yet shown by a test.
+- Training can be started while the stack is in power-down, because the
+  retrain quiesce waits for closed banks and no issued command but not for
+  an awake stack. A timing-set switch committed during training does not
+  wait for the training to end, as the specification requires, because the
+  sequencer has no signal for it. Both were found by reading.
+- The switch model finds that at the quarter refresh interval the refresh
+  and power unit's own self-refresh can leave a debt above 8, since it may
+  start at a debt of 4 to 5 and tXS spans more than four intervals. Not seen
+  in simulation.
+- A reading of the RTL found the following. None of them has been shown by a
+  test or a synthesis yet:
+  - The idle-page close in stage 2 (`lmc_sched_rows`) is a priority chain
+    over 128 entries. A one-hot lowest eligible bank per port, registered in
+    stage 1, would leave stage 2 only the issue-register mask.
+  - The write-after-read count of an arriving write is a 64-step ripple sum
+    in the enqueue path of `lmc_cmd_queue`, and the new entry's view bit
+    waits on it. The view bit can come from the set of conflicting reads
+    being non-empty, with the count in an adder tree.
+  - Several grants that are already one-hot go through priority chains and
+    then 64:1 lookups (`lmc_queue_forward`, `lmc_queue_fill`,
+    `lmc_host_read_tags`). AND-OR selection of the fields would be shorter.
+  - A polite refresh reads the live queue view (`ref_queued_s0`, an OR over
+    128 entries and the address-map request) in the cycle it is decided, so
+    this stage-2 input is not a flop.
+  - The per-bank class sums of `lmc_sched_policy` are 128-step OR chains,
+    where the same file uses a tree for the pair counts, and the fast path
+    looks up the bank state by bank over 128 entries in stage 2.
+  - The issue-register scope rules are written twice (`lmc_scheduler`,
+    `lmc_sched_mask`) and must stay equal. The burst span, the layer enable,
+    the read kind, the one-hot index, the free-entry search and the
+    due-cycle ring are each written in two or more units.
+  - `axi_rid`, `axi_rresp`, `axi_bid` and `axi_bresp` have no reset, so they
+    are unknown at the ports until the first response (always qualified by
+    their valids). The queue compares the scrub watch address, which has no
+    reset, before qualifying it with its valid.
+  - The pick and issue entry fields are six bits whatever `RD_ENTRIES` and
+    `WR_ENTRIES` are, and no elaboration check ties them together.
+  - Wide copies of configuration fields are loaded every cycle with no
+    enable (`lmc_bank_timing`, `lmc_cmd_queue`), and the stage suffixes
+    `_s0` and `_s1` do not tell the two scheduler stages apart.
 - A timing-set switch at the quarter refresh interval pulls each layer's
   per-bank refresh debt down to -4 before SRE, and the stack model then sees
   a highest debt of 8 in `switch_refresh_owed` and `switch_refresh_owed_drain`,
