@@ -175,11 +175,12 @@ the fault. ``make mutants`` applies each row to a copy of the design under
 ``build/mutants``, builds the testbench of that test in the copy and runs it.
 The product RTL is never changed.
 
-The copies are built with ``-fno-inline -fno-dfg --output-groups 0``, so every
-module keeps its own C++ files and no temporaries are numbered across modules.
-An unchanged copy of each testbench is built first and fills a ccache shared by
-all copies, and a faulted copy then recompiles only the files of its faulted
-module. The runner prints the hit rate at the end.
+The testbenches that a row runs are built with ``-fno-inline -fno-dfg
+--output-groups 0``, so every module keeps its own C++ files and no
+temporaries are numbered across modules. The test stage builds them with
+these flags and fills the ccache, which every copy shares, so a faulted copy
+recompiles only the files of its faulted module. The runner prints the hit
+rate at the end.
 
 A mutant counts as killed only when a test reports ``TEST FAILED`` (including
 the testbench's cycle watchdog) or an assertion fails. A build error, a crash
