@@ -124,31 +124,31 @@ ROWS="M47"`), and `python3 dv/mutants/draw.py --repoint` moves rows whose
 line has moved after an RTL change. Both are described in
 [doc/coverage.rst](doc/coverage.rst).
 
-The last full run of `.ci/run` on a clean clone with an empty `HOME` and
-nothing else running was made on commit d5fe041, before this layout. It took
-2,181 s (about 36 minutes) and ended with 269 passed and 0 failed. Its
-critical path was a second build of the top-level testbench with the mutant
-flags, made beside the tests in a copy of the tree. That build ran in the
-session of the CI script together with the other mutant builds, while every
-check of the other stages runs in a session of its own, and the kernel of the
-CI machine shares the cores between sessions first (autogroup scheduling). It
-got a small share of the cores and took 1,437 s, and the mutants and the
-proofs waited for it. The present layout has not been timed as a whole yet.
+The last `.ci/run`, on a clean clone of commit 092057a with an empty `HOME`
+and nothing else running, took 2,045 s (34 minutes) for its checks and
+ended with 321 passed and 0 failed. Its stages ran as below. The mutants end
+last, because each row waits for its own test, and the rows of the
+top-level tests start only once the top-level testbench is built and their
+test has passed. The compiler cache of the test builds served 93 % of the
+compiles of the mutant copies.
 
-| Stage (commit d5fe041) | Jobs on 8 cores | Start | Time |
+| Stage (commit 092057a) | Jobs on 8 cores | Start | Time |
 |---|---|---|---|
-| lint | 1 | +0 s | 146 s |
-| elab | 1 | +0 s | 126 s |
-| test | 4 | +0 s | 1,298 s |
-| coverage | 3 | +0 s | 1,190 s |
-| unchanged mutant testbenches | 4 | +0 s | 1,437 s |
-| formal | 2 | +1,437 s | 621 s |
-| mutants | 6 | +1,437 s | 744 s |
+| lint | 1 | +0 s | 166 s |
+| elab | 1 | +0 s | 138 s |
+| coverage | 3 | +0 s | 1,246 s |
+| test | 4 | +0 s | 1,581 s |
+| formal | 2 | +1,074 s | 676 s |
+| mutants | 8 | +0 s | 2,045 s |
 
-The pieces of the present layout were measured two at a time, with `JOBS=2`
-and `nice -n 5`, on the same machine while other work kept it loaded (load
-20 to 30). Wall times were therefore long, and only the CPU times compare
-(user plus system for the builds, user for the runs).
+The run before this layout (commit d5fe041) took 2,181 s. There a second
+build of the top-level testbench with the mutant flags ran beside the tests,
+in the session of the CI script, while every other check runs in a session
+of its own, and the kernel shares the cores between sessions first
+(autogroup scheduling). That build got a small share of the cores and took
+1,437 s, and the mutants and the proofs waited for it. The CPU times of the
+two kinds of build, measured on a loaded machine with `JOBS=2`, compare as
+follows (user plus system for the builds, user for the runs):
 
 | Piece | Grouped files | Mutant flags |
 |---|---|---|
@@ -156,9 +156,6 @@ and `nice -n 5`, on the same machine while other work kept it loaded (load
 | `make build/unit/cmd_queue/Vtb` | 301 s | 292 s |
 | `build/unit/scheduler/Vtb +verilator+seed+1` | 472 s | 441 s |
 | five top-level tests of `dv/tests/list.txt` | 60 s | 69 s |
-
-The mutant copies of M02 and M10, built on the cache of `make build/top/Vtb`,
-recompiled 4 files and took the other 848 from the cache.
 
 Tests whose names begin with `dual_` run on a second testbench, built as
 `build/dual/Vtb`, in which two controllers share one APB bus with a select
@@ -247,31 +244,29 @@ hand), and the test of each row was narrowed to the one that kills it.
 [doc/coverage.rst](doc/coverage.rst) gives the lines of the six rows and the
 history of the table.
 
-In the last `.ci/run`, on the 39 rows of that time, M05, M27 and M46 were
-proved equivalent with eqy, 31 rows were killed by their test, and M37
-survived. M03, M15, M23 and M24 were not killed by `random_indep4`, which
-their rows then named, and now name their unit tests, each of which killed its
-row when the four were run again alone. The six rows that came back were run
-alone with `python3 dv/mutants/run.py M01 M04 M13 M29 M32 M34`, which runs
-them as `make mutants` runs every row, and it ended with 6 passed and 0
-failed in 379 s. M01 and M34 were killed by `unit_scheduler`, M04
-by `unit_slot_engine`, M13 by `scrub_under_traffic` and M32 by
-`switch_full_traffic`. M29 survived
-`unit_slot_engine` and was then proved equivalent with eqy in 459 s, because
-the capture valid that it sets to one is reloaded at the first edge after
-reset, and its two readers are masked by registers that the same reset
-clears. Counting each row by the last run that settled it, the 45 rows stand
-as follows.
+Two rows carry text that is not the literal output of their operator. M34's
+line now compares a two-bit class code whole, so no invert is left to drop,
+and its new text has the effect of the dropped invert (the classes whose
+urgent bit is clear take the urgent candidates). M22's line reads the bank
+engine's self-refresh flag since the sequencer lost its own copy, and the
+row applies the same operator to the new operand.
+
+The last `.ci/run` (commit 092057a) ran all 45 rows, each against the one
+test it names, and printed this count:
 
 | Result | Rows | Count |
 |---|---|---|
 | Killed by its test | every other row | 40 |
 | Proved equivalent with eqy | M05, M27, M29, M46 | 4 |
 | Waived | M37 | 1 |
+| Failed | | 0 |
 
-M37 is waived with its reason in `dv/mutants/waivers.txt`, because it leaves
-RLAST high after the last R beat while RVALID is low, which no AXI master
-samples. The whole table of 45 rows has not yet been run by `.ci/run`.
+M29 is equivalent because the capture valid that it sets to one is reloaded
+at the first edge after reset, and its two readers are masked by registers
+that the same reset clears. M37 is waived with its reason in
+`dv/mutants/waivers.txt`, because it leaves RLAST high after the last R beat
+while RVALID is low, which no AXI master samples. It is the one waived row of
+the two that the rules allow.
 
 ## Formal verification
 
@@ -280,17 +275,18 @@ banks and prints one result line per run. A proof is an unbounded result of
 abc pdr or of k-induction with smtbmc. A bounded check starts from reset and
 holds only up to its depth. Each harness also has a cover run that must reach
 every cover point. A run that fails, ends undecided or passes the time limit
-(`FORMAL_TIMEOUT`, 600 s) counts as failed. The times below come from the formal stage of the last `.ci/run`, with two
-jobs beside the mutant stage. All 20 runs passed, in 420 s for the stage.
+(`FORMAL_TIMEOUT`, 600 s) counts as failed. The times below come from the formal stage of the last `.ci/run` (commit
+092057a), with two jobs beside the other stages. All 20 runs passed, in 676 s
+for the stage.
 
 | Property | Runs | Engine | Result | Time |
 |---|---|---|---|---|
-| Slot exclusivity: bursts admitted by the slot engine never share a lane, every beat lies in a slot of its own layer, and the direction gaps hold | `slot_exclusive`, `_half`, `_merged`, `_merged_half` | abc pdr | proved | 8 to 19 s each |
-| Column rule of the scheduler at 2+2 entries: a column command goes only to a layer that the slot engine admitted two cycles before, and back-to-back column commands keep their direction and change layer (merged, never back to back at half rate) | `sched_column_rule` | abc pdr | proved | 61 s |
-| The slot engine drives write lanes and expects read beats exactly where the reference placement puts them | `slot_placement`, `_half`, `_merged`, `_merged_half` | abc bmc3 | bounded, 72 cycles | 107 to 204 s each |
-| Queue conservation at 2+2 entries: every accepted read is in exactly one place until it issues or is forwarded, a write is never lost or issued twice, occupancy counts match | `queue_conservation` | smtbmc yices, k-induction over 8 cycles | proved | 27 s |
-| Commit point of the sequencer: an apply lasts one cycle, only while a commit is pending and only at the safe point of its groups | `commit` | abc pdr | proved | 3 s |
-| Shadow commit of the register block: the map, policy and select groups change only at the edge after an apply or `INIT.START`, each changed group takes its shadow there and the others keep their value, and a timing set changes only at `COMMIT.GO` while inactive | `commit_config` | smtbmc yices, k-induction | proved | 4 s |
+| Slot exclusivity: bursts admitted by the slot engine never share a lane, every beat lies in a slot of its own layer, and the direction gaps hold | `slot_exclusive`, `_half`, `_merged`, `_merged_half` | abc pdr | proved | 19 to 35 s each |
+| Column rule of the scheduler at 2+2 entries: a column command goes only to a layer that the slot engine admitted two cycles before, and back-to-back column commands keep their direction and change layer (merged, never back to back at half rate) | `sched_column_rule` | abc pdr | proved | 108 s |
+| The slot engine drives write lanes and expects read beats exactly where the reference placement puts them | `slot_placement`, `_half`, `_merged`, `_merged_half` | abc bmc3 | bounded, 72 cycles | 145 to 300 s each |
+| Queue conservation at 2+2 entries: every accepted read is in exactly one place until it issues or is forwarded, a write is never lost or issued twice, occupancy counts match | `queue_conservation` | smtbmc yices, k-induction over 8 cycles | proved | 50 s |
+| Commit point of the sequencer: an apply lasts one cycle, only while a commit is pending and only at the safe point of its groups. The sequencer never presents PDX, and presents SRE only after a cycle with the stack awake and the refresh and power unit idle | `commit` | abc pdr | proved | 6 s |
+| Shadow commit of the register block: the map, policy and select groups change only at the edge after an apply or `INIT.START`, each changed group takes its shadow there and the others keep their value, and a timing set changes only at `COMMIT.GO` while inactive | `commit_config` | smtbmc yices, k-induction | proved | 5 s |
 
 The slot harnesses take the scheduler's column rule as an assumption, and
 `sched_column_rule` proves that rule on `lmc_scheduler` with free queue,
@@ -702,9 +698,9 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   (20 levels), a path between its ports that passes within `lmc_top`.
 - `make gls`: the reset check passes, but the netlist test has not run and
   would fail at the boot check of the queue depth (see "Gate level").
-- The last full run of `.ci/run` took 2,181 s on eight cores with nothing
-  else running, over its limit of 35 minutes, and the present layout has not
-  been timed as a whole (see "Continuous integration").
+- `.ci/run` took 2,045 s on eight cores, 55 s inside its limit of 35
+  minutes, so a slower machine or a few more mutant rows can pass it (see
+  "Continuous integration").
 - Layout (see "Layout"): only the units in the layout table have been laid
   out on the present design.
 - `switch_pde_indep_8` does not produce its stimulus: after the switch to
