@@ -220,11 +220,12 @@ there.
 
 ## Coverage and mutants
 
-`make coverage` measures 99.1 % of the design's lines (of 3,932) and 98.3 %
-of its branches (of 10,301) over the unit tests and the top-level suite,
-against a target of 90 % for each. Checkers and cover modules are excluded,
-each with its reason in `dv/coverage/exclusions.vlt`. All 59 cover points of
-the test plan are hit. The points and the tests that hit them are listed in
+`make coverage` measured, in the last `.ci/run` (commit 092057a), 99.2 % of
+the design's lines (of 3,948) and 98.3 % of its branches (of 10,353) over the
+unit tests and the top-level suite, against a target of 90 % for each.
+Checkers and cover modules are excluded, each with its reason in
+`dv/coverage/exclusions.vlt`. All 59 cover points of the test plan are hit.
+The points and the tests that hit them are listed in
 [doc/coverage.rst](doc/coverage.rst).
 
 The rows of `dv/mutants/table.tsv` are deliberate test bugs, each applied by
