@@ -143,37 +143,45 @@ module lmc_host_read_tags
   // registered as it will be after this cycle's retire, so the read data sees
   // only flops. The repeated completion is the candidate whenever the early
   // one was not bypassed.
+  typedef struct packed {
+    logic [LMC_TAG_IDX_W-1:0]    tag;
+    logic                        head;
+    logic [LMC_AXI_ID_WIDTH-1:0] id;
+    logic [7:0]                  last_beat;
+    logic                        burst_end;
+  } bypass_cand_t;
+
   logic                        ahead_load;
-  logic                        ahead_head;
   logic                        early_valid_q;
-  logic [LMC_TAG_IDX_W-1:0]    early_tag_q;
-  logic                        early_head_q;
-  logic [LMC_AXI_ID_WIDTH-1:0] early_id_q;
-  logic [7:0]                  early_last_beat_q;
-  logic                        early_burst_end_q;
   logic                        repeat_valid_q;
-  logic [LMC_TAG_IDX_W-1:0]    repeat_tag_q;
-  logic                        repeat_head_q;
-  logic [LMC_AXI_ID_WIDTH-1:0] repeat_id_q;
-  logic [7:0]                  repeat_last_beat_q;
-  logic                        repeat_burst_end_q;
-  logic [LMC_TAG_IDX_W-1:0]    ahead_tag;
+  bypass_cand_t                ahead_cand;
+  bypass_cand_t                early_q;
+  bypass_cand_t                early_now;
+  bypass_cand_t                repeat_q;
+  bypass_cand_t                bypass_cand;
   logic                        ahead_promote;
   logic                        early_promote;
-  logic                        early_head_now;
 
-  assign ahead_tag  = slot_host_early_next_tag.index;
   assign ahead_load = slot_host_early_next_valid && (slot_host_early_next_tag.kind == LMC_RET_HOST);
 
   // Promote the two candidates by compares, without the 64-way decode
+  assign ahead_cand.tag = slot_host_early_next_tag.index;
   assign ahead_promote  = data_tags_bypass_fire
-                          ? (bypass_next_valid && (bypass_next_tag == ahead_tag))
-                          : (select_fire && pick_next_valid && (pick_next_tag == ahead_tag));
+                          ? (bypass_next_valid && (bypass_next_tag == ahead_cand.tag))
+                          : (select_fire && pick_next_valid && (pick_next_tag == ahead_cand.tag));
   assign early_promote  = data_tags_bypass_fire
-                          ? (bypass_next_valid && (bypass_next_tag == early_tag_q))
-                          : (select_fire && pick_next_valid && (pick_next_tag == early_tag_q));
-  assign ahead_head     = head_q[ahead_tag] || ahead_promote;
-  assign early_head_now = early_head_q || early_promote;
+                          ? (bypass_next_valid && (bypass_next_tag == early_q.tag))
+                          : (select_fire && pick_next_valid && (pick_next_tag == early_q.tag));
+
+  // Gather the candidate of the named tag, and the early one with its promotion
+  always_comb begin
+    ahead_cand.head      = head_q[ahead_cand.tag] || ahead_promote;
+    ahead_cand.id        = id_q[ahead_cand.tag];
+    ahead_cand.last_beat = last_beat_q[ahead_cand.tag];
+    ahead_cand.burst_end = burst_end_q[ahead_cand.tag];
+    early_now            = early_q;
+    early_now.head       = early_q.head || early_promote;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -187,29 +195,22 @@ module lmc_host_read_tags
 
   always_ff @(posedge clk) begin
     if (ahead_load) begin
-      early_tag_q       <= ahead_tag;
-      early_head_q      <= ahead_head;
-      early_id_q        <= id_q[ahead_tag];
-      early_last_beat_q <= last_beat_q[ahead_tag];
-      early_burst_end_q <= burst_end_q[ahead_tag];
+      early_q <= ahead_cand;
     end
   end
 
   always_ff @(posedge clk) begin
     if (early_valid_q) begin
-      repeat_tag_q       <= early_tag_q;
-      repeat_head_q      <= early_head_now;
-      repeat_id_q        <= early_id_q;
-      repeat_last_beat_q <= early_last_beat_q;
-      repeat_burst_end_q <= early_burst_end_q;
+      repeat_q <= early_now;
     end
   end
 
-  assign bypass_tag                 = repeat_valid_q ? repeat_tag_q : early_tag_q;
-  assign tags_data_bypass_head      = repeat_valid_q ? repeat_head_q : early_head_q;
-  assign tags_data_bypass_id        = repeat_valid_q ? repeat_id_q : early_id_q;
-  assign tags_data_bypass_last_beat = repeat_valid_q ? repeat_last_beat_q : early_last_beat_q;
-  assign tags_data_bypass_burst_end = repeat_valid_q ? repeat_burst_end_q : early_burst_end_q;
+  assign bypass_cand                = repeat_valid_q ? repeat_q : early_q;
+  assign bypass_tag                 = bypass_cand.tag;
+  assign tags_data_bypass_head      = bypass_cand.head;
+  assign tags_data_bypass_id        = bypass_cand.id;
+  assign tags_data_bypass_last_beat = bypass_cand.last_beat;
+  assign tags_data_bypass_burst_end = bypass_cand.burst_end;
 
   // Link a new tag behind the newest one of its ID, unless that one retires now
   // An ID has at most one tail, so whether the tail retires reduces to two
