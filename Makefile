@@ -50,18 +50,22 @@ elab:
 test:
 	@python3 dv/run_suite.py test
 
+# The unit and top-level testbenches carry line, branch and cover-point counters, so that
+# make coverage merges the data that the test runs leave instead of running them again
+COVFLAGS := --coverage-line --coverage-user dv/coverage/exclusions.vlt
+
 # Build one unit testbench
-$(BUILD)/unit/%/Vtb: $(RTL_F) rtl/*.sv dv/unit/%/* dv/tb/*
+$(BUILD)/unit/%/Vtb: $(RTL_F) rtl/*.sv dv/unit/%/* dv/tb/* dv/coverage/exclusions.vlt
 	@mkdir -p $(dir $@)
-	$(VERILATOR) --binary $(VFLAGS) $(UNIT_FLAGS) --top-module tb_$* -Mdir $(dir $@)obj \
+	$(VERILATOR) --binary $(VFLAGS) $(COVFLAGS) $(UNIT_FLAGS) --top-module tb_$* -Mdir $(dir $@)obj \
 	  -f dv/unit/$*/files.f -o ../Vtb --build-jobs 2 > $(dir $@)build.log 2>&1 \
 	  || (tail -40 $(dir $@)build.log; exit 1)
 
 # Build the top-level testbench
-$(BUILD)/top/Vtb: $(RTL_F) rtl/*.sv dv/tb/* dv/tests/*.sv sw/lmc_regs.h
+$(BUILD)/top/Vtb: $(RTL_F) rtl/*.sv rtl/lmc_cover.f dv/tb/* dv/tests/*.sv sw/lmc_regs.h dv/coverage/exclusions.vlt
 	@mkdir -p $(dir $@)
-	$(VERILATOR) --binary $(VFLAGS) $(TOP_FLAGS) --top-module tb_top -Mdir $(dir $@)obj \
-	  -f dv/tb/files.f -o ../Vtb --build-jobs $(JOBS) > $(dir $@)build.log 2>&1 \
+	$(VERILATOR) --binary $(VFLAGS) $(COVFLAGS) $(TOP_FLAGS) --top-module tb_top -Mdir $(dir $@)obj \
+	  -f dv/tb/files.f -f rtl/lmc_cover.f -o ../Vtb --build-jobs $(JOBS) > $(dir $@)build.log 2>&1 \
 	  || (tail -40 $(dir $@)build.log; exit 1)
 
 # Build the two-instance testbench
@@ -71,24 +75,10 @@ $(BUILD)/dual/Vtb: $(RTL_F) rtl/*.sv dv/tb/* dv/tests/*.sv
 	  -f dv/tb/dual.f -o ../Vtb --build-jobs $(JOBS) > $(dir $@)build.log 2>&1 \
 	  || (tail -40 $(dir $@)build.log; exit 1)
 
-# Coverage builds are separate binaries with line, branch and cover-point counters
-COVFLAGS := --coverage-line --coverage-user dv/coverage/exclusions.vlt
-
-$(BUILD)/cov/unit/%/Vtb: $(RTL_F) rtl/*.sv dv/unit/%/* dv/tb/* dv/coverage/exclusions.vlt
-	@mkdir -p $(dir $@)
-	$(VERILATOR) --binary $(VFLAGS) $(COVFLAGS) --top-module tb_$* -Mdir $(dir $@)obj \
-	  -f dv/unit/$*/files.f -o ../Vtb --build-jobs 2 > $(dir $@)build.log 2>&1 \
-	  || (tail -40 $(dir $@)build.log; exit 1)
-
-$(BUILD)/cov/top/Vtb: $(RTL_F) rtl/*.sv rtl/lmc_cover.f dv/tb/* dv/tests/*.sv dv/coverage/exclusions.vlt
-	@mkdir -p $(dir $@)
-	$(VERILATOR) --binary $(VFLAGS) $(COVFLAGS) --top-module tb_top -Mdir $(dir $@)obj \
-	  -f dv/tb/files.f -f rtl/lmc_cover.f -o ../Vtb --build-jobs $(JOBS) > $(dir $@)build.log 2>&1 \
-	  || (tail -40 $(dir $@)build.log; exit 1)
-
-# Line and branch coverage of the design and the test plan's cover points
+# Line and branch coverage of the design and the test plan's cover points, from the runs of
+# make test (COVERAGE_ARGS=--from-test takes those of a finished test stage of this build)
 coverage:
-	@python3 dv/run_suite.py coverage
+	@python3 dv/run_suite.py coverage $(COVERAGE_ARGS)
 
 # Ordering models, outside CI
 model:

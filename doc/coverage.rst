@@ -5,20 +5,24 @@ Coverage and mutants
 Code coverage
 =============
 
-``make coverage`` builds every unit testbench and the top-level testbench a
-second time with Verilator line, branch and cover-point counters, runs the unit
-tests and every test of ``dv/tests/list.txt`` on those builds with the seeds of
-``make test``, and merges the data files with ``verilator_coverage``. The lines
-and branches of ``rtl/`` are summarized by ``lcov``. Each figure must reach
-90 %, and the target fails when a figure is lower, when the summary lacks a
-section or cannot be read, or when a run leaves no data file.
+The unit and top-level testbenches of ``make test`` are built with Verilator
+line, branch and cover-point counters, and every unit test and every test of
+``dv/tests/list.txt`` except the two-instance test writes its data file to
+``build/cov/data``. ``make coverage`` runs those tests on those builds with
+the seeds of ``make test``, merges the data files with ``verilator_coverage``
+and summarizes the lines and branches of ``rtl/`` with ``lcov``. With
+``COVERAGE_ARGS=--from-test`` it takes the data and the results that a
+finished ``make test`` of the same build folder left instead, which is how CI
+runs it. Each figure must reach 90 %, and the target fails when a figure is
+lower, when the summary lacks a section or cannot be read, when a test run
+failed, or when a passing run left no data file.
 
 You find the merged data in ``build/cov/merged.info`` and the cover-point
 report in ``build/cov/points.txt``. To see the uncovered lines of one file, run
 ``genhtml`` on the merged file or read its ``DA`` records.
 
-The coverage builds are separate binaries under ``build/cov``. They never
-replace the binaries of ``make test``, and they use the same ccache directory.
+The two-instance testbench has no counters, because its logic is the same
+``lmc_top``.
 
 Exclusions
 ----------
@@ -47,7 +51,7 @@ Cover points
 
 The test plan's cover points are cover properties in ``rtl/lmc_cover_top.sv``,
 bound into ``lmc_top`` and listed in ``rtl/lmc_cover.f``, which only the
-coverage build reads. They watch the ports and the wires between units. The
+top-level testbench reads. They watch the ports and the wires between units. The
 two points that need queue internals take them from the bind statement at the
 end of the file, so a rename inside the queue changes one line there.
 
@@ -110,8 +114,8 @@ Results
 The table gives the figures that ``make coverage`` measured on the design as
 it stands, and for each group of cover points the number of top-level tests
 that hit it and some of them. No unit test can hit a cover point, because the
-points are bound into ``lmc_top``. The two-instance test has no coverage build
-and is left out.
+points are bound into ``lmc_top``. The two-instance test has no counters and
+is left out.
 
 .. list-table::
    :header-rows: 1

@@ -19,6 +19,10 @@ BUILD_JOBS = int(os.environ.get("BUILD_JOBS", JOBS))
 RESULTS = BUILD / "results"
 FORMAL_TIMEOUT = int(os.environ.get("FORMAL_TIMEOUT", 600))
 BUILD_REL = os.path.relpath(BUILD, ROOT)
+COVERAGE = BUILD / "cov"
+COVERAGE_DATA = COVERAGE / "data"
+COVERAGE_TARGET = 90.0
+EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.vlt"
 
 # Parameter sets of the shipped builds
 SHIPPED_BUILDS = {
@@ -149,31 +153,46 @@ def check_test():
     tool("verilator")
     checks = []
 
+    data_rel = os.path.relpath(COVERAGE_DATA, ROOT)
+
     # Build each unit testbench in the slot that then runs it
     for unit in unit_tests():
         binary = f"{BUILD_REL}/unit/{unit}/Vtb"
         checks.append((f"unit_{unit}",
-                       f"make -s BUILD={BUILD_REL} {binary} && {binary} +verilator+seed+1 +verilator+rand+reset+2",
+                       f"make -s BUILD={BUILD_REL} {binary} && {binary} +verilator+seed+1 +verilator+rand+reset+2"
+                       f" +verilator+coverage+file+{data_rel}/unit_{unit}.dat",
                        1500, "TEST PASSED", None))
 
     # Start every top-level test once its shared binary exists, built only when a test needs it
     tops = [(name, args) for name, args in top_tests() if selected(f"top_{name}")]
     if tops:
         binary = f"{BUILD_REL}/top/Vtb"
-        builder = concurrent.futures.ThreadPoolExecutor(max_workers=1)
+        builder = concurrent.futures.ThreadPoolExecutor(max_workers=2)
         built = builder.submit(build_top, binary, jobs=BUILD_JOBS)
 
-        # Tests named dual_ run on the two-instance testbench, built after the first one
+        # Tests named dual_ run on the two-instance testbench, built beside the first one. It
+        # has no counters, since its logic is the same top
         dual_binary = f"{BUILD_REL}/dual/Vtb"
         dual_built = None
         if any(name.startswith("dual_") for name, _ in tops):
             dual_built = builder.submit(build_top, dual_binary, "two-instance", "build_dual.log")
         for name, args in tops:
-            dual = name.startswith("dual_")
-            checks.append((f"top_{name}", [dual_binary if dual else binary, f"+test={name}",
-                                           "+verilator+rand+reset+2", *args],
-                           900, "TEST PASSED", dual_built if dual else built))
+            if name.startswith("dual_"):
+                checks.append((f"top_{name}", [dual_binary, f"+test={name}", "+verilator+rand+reset+2", *args],
+                               900, "TEST PASSED", dual_built))
+            else:
+                checks.append((f"top_{name}", [binary, f"+test={name}", "+verilator+rand+reset+2", *args,
+                                               f"+verilator+coverage+file+{data_rel}/top_{name}.dat"],
+                               900, "TEST PASSED", built))
     return checks
+
+
+def run_tests(checks):
+    # Clear the coverage data of the tests about to run, so that none is left from an older build
+    COVERAGE_DATA.mkdir(parents=True, exist_ok=True)
+    for name, *_ in checks:
+        (COVERAGE_DATA / f"{name}.dat").unlink(missing_ok=True)
+    return execute("test", checks)
 
 
 def formal_kind(sby):
@@ -203,44 +222,23 @@ def check_formal():
                        "DONE (PASS, rc=0)", None))
     return checks
 
-COVERAGE = BUILD / "cov"
-COVERAGE_DATA = COVERAGE / "data"
-COVERAGE_TARGET = 90.0
-EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.vlt"
 
-
-def check_coverage():
-    tool("verilator")
+def check_coverage(from_test):
+    # Take the figures from the data that the test runs leave, running them first unless a
+    # finished test stage of this build is named
     tool("verilator_coverage")
     tool("lcov")
-    if COVERAGE_DATA.exists():
-        shutil.rmtree(COVERAGE_DATA)
-    COVERAGE_DATA.mkdir(parents=True)
-    cov_rel = os.path.relpath(COVERAGE, ROOT)
-    data_rel = os.path.relpath(COVERAGE_DATA, ROOT)
-    checks = []
-
-    # Run every unit and top-level test on its coverage build, one data file each
-    for unit in unit_tests():
-        binary = f"{cov_rel}/unit/{unit}/Vtb"
-        checks.append((f"cov_unit_{unit}",
-                       f"make -s BUILD={BUILD_REL} {binary} && {binary} +verilator+seed+1 +verilator+rand+reset+2"
-                       f" +verilator+coverage+file+{data_rel}/unit_{unit}.dat",
-                       1500, "TEST PASSED", None))
-    tops = [(name, args) for name, args in top_tests() if selected(f"cov_top_{name}")]
-    if tops:
-        binary = f"{cov_rel}/top/Vtb"
-        builder = concurrent.futures.ThreadPoolExecutor(max_workers=1)
-        built = builder.submit(build_top, binary, "coverage", "build_top.log", "coverage")
-        # The two-instance test has no coverage build, and its logic is the same top
-        for name, args in tops:
-            if name.startswith("dual_"):
-                log(f"cov_top_{name}: not run, no coverage build of the two-instance testbench")
-                continue
-            checks.append((f"cov_top_{name}", [binary, f"+test={name}", "+verilator+rand+reset+2", *args,
-                                               f"+verilator+coverage+file+{data_rel}/top_{name}.dat"],
-                           900, "TEST PASSED", built))
-    return checks
+    if not from_test:
+        shutil.rmtree(COVERAGE_DATA, ignore_errors=True)
+        code = run_tests(check_test())
+        log(f"coverage: the test runs ended with {'failures' if code else 'no failure'}")
+    record = RESULTS / "test.json"
+    if not record.exists():
+        raise SystemExit("no test results to take coverage from")
+    runs = json.loads(record.read_text())
+    if not any(r["name"].startswith(("unit_", "top_")) for r in runs):
+        raise SystemExit("the test results hold no test run")
+    return runs
 
 
 def coverage_exclusions():
@@ -281,13 +279,18 @@ def coverage_figures(runs):
     ok, note = coverage_exclusions()
     results.append(("coverage_exclusions", ok, note))
 
-    # Every passing run must leave a data file. A known failure may stop
-    # before it writes one, and its data is merged when it does.
-    files = sorted(COVERAGE_DATA.glob("*.dat"))
+    # Every passing run must leave a data file, except the two-instance test, which has no
+    # counters. A known failure may stop before it writes one, and its data is merged when it does.
+    runs = [r for r in runs if r["name"].startswith(("unit_", "top_")) and not r["name"].startswith("top_dual_")]
+    names = {r["name"] for r in runs}
+    files = sorted(path for path in COVERAGE_DATA.glob("*.dat") if path.stem in names) if COVERAGE_DATA.exists() else []
     present = {path.stem for path in files}
-    passing = [r["name"].removeprefix("cov_") for r in runs if r["state"] in ("PASS", "XPASS")]
+    passing = [r["name"] for r in runs if r["state"] in ("PASS", "XPASS")]
     missing = [name for name in passing if name not in present]
     failed_runs = len(runs) - len(passing)
+    broken = [r["name"] for r in runs if r["state"] == "FAIL"]
+    results.append(("coverage_runs", bool(runs) and not broken,
+                    f"{len(runs)} test runs" + (f", failed: {', '.join(broken)}" if broken else "")))
     log(f"merging {len(files)} coverage data files of {len(runs)} runs, {failed_runs} of which did not pass")
     results.append(("coverage_data", not missing and len(passing) > 0,
                     f"{len(files)} data files" + (f", none from {', '.join(missing)}" if missing else "")))
@@ -457,12 +460,21 @@ def main():
     group = sys.argv[1] if len(sys.argv) > 1 else "test"
     if group == "summary":
         sys.exit(1 if summary(sys.argv[2:] or ["lint", "test", "elab", "coverage", "mutants", "formal"]) else 0)
+    if group == "coverage":
+        try:
+            runs = check_coverage("--from-test" in sys.argv[2:])
+        except SystemExit as reason:
+            RESULTS.mkdir(parents=True, exist_ok=True)
+            (RESULTS / "coverage.json").write_text(json.dumps([{"name": "coverage", "state": "FAIL"}]))
+            log(f"FAIL   coverage: {reason}")
+            log("coverage: 0 passed, 1 failed")
+            sys.exit(1)
+        sys.exit(1 if execute("coverage", [], lambda records: coverage_figures(runs)) else 0)
     makers = {
         "lint": check_lint,
         "elab": check_elab,
         "test": check_test,
         "formal": check_formal,
-        "coverage": check_coverage,
         "mutants": check_mutants,
     }
     try:
@@ -489,8 +501,7 @@ def main():
         (RESULTS / f"{group}.json").write_text(json.dumps([{"name": group, "state": "FAIL"}]))
         log(f"FAIL   {group}: nothing to run")
         sys.exit(1)
-    after = coverage_figures if group == "coverage" else None
-    sys.exit(1 if execute(group, checks, after) else 0)
+    sys.exit(1 if (run_tests(checks) if group == "test" else execute(group, checks)) else 0)
 
 
 if __name__ == "__main__":

@@ -83,7 +83,7 @@ It calls these targets, which you can also run alone:
 | `make lint` | Verilator `-Wall` and slang on the full-size and reduced builds, once on the design and once with its bound checkers (implicit nets are errors) |
 | `make test` | unit testbenches of the scheduler, queue, slot engine, sequencer and the other units that have one, and the top-level tests of `dv/tests/list.txt` |
 | `make elab` | Yosys elaboration of the whole design, rejecting latches, loops and bad drivers |
-| `make coverage` | separate coverage builds of every testbench, line and branch figures of `rtl/` and the test plan's cover points |
+| `make coverage` | the tests of `make test` on their builds, which carry coverage counters, then the line and branch figures of `rtl/` and the test plan's cover points |
 | `make mutants` | each deliberate test bug of `dv/mutants/table.tsv` against the one test that must catch it |
 | `make formal` | the SymbiYosys proofs, bounded checks and cover runs of `formal/` |
 
