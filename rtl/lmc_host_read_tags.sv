@@ -152,6 +152,7 @@ module lmc_host_read_tags
   } bypass_cand_t;
 
   logic                        ahead_load;
+  logic [LMC_TAG_IDX_W-1:0]    ahead_tag;
   logic                        early_valid_q;
   logic                        repeat_valid_q;
   bypass_cand_t                ahead_cand;
@@ -165,20 +166,21 @@ module lmc_host_read_tags
   assign ahead_load = slot_host_early_next_valid && (slot_host_early_next_tag.kind == LMC_RET_HOST);
 
   // Promote the two candidates by compares, without the 64-way decode
-  assign ahead_cand.tag = slot_host_early_next_tag.index;
-  assign ahead_promote  = data_tags_bypass_fire
-                          ? (bypass_next_valid && (bypass_next_tag == ahead_cand.tag))
-                          : (select_fire && pick_next_valid && (pick_next_tag == ahead_cand.tag));
-  assign early_promote  = data_tags_bypass_fire
-                          ? (bypass_next_valid && (bypass_next_tag == early_q.tag))
-                          : (select_fire && pick_next_valid && (pick_next_tag == early_q.tag));
+  assign ahead_tag     = slot_host_early_next_tag.index;
+  assign ahead_promote = data_tags_bypass_fire
+                         ? (bypass_next_valid && (bypass_next_tag == ahead_tag))
+                         : (select_fire && pick_next_valid && (pick_next_tag == ahead_tag));
+  assign early_promote = data_tags_bypass_fire
+                         ? (bypass_next_valid && (bypass_next_tag == early_q.tag))
+                         : (select_fire && pick_next_valid && (pick_next_tag == early_q.tag));
 
   // Gather the candidate of the named tag, and the early one with its promotion
   always_comb begin
-    ahead_cand.head      = head_q[ahead_cand.tag] || ahead_promote;
-    ahead_cand.id        = id_q[ahead_cand.tag];
-    ahead_cand.last_beat = last_beat_q[ahead_cand.tag];
-    ahead_cand.burst_end = burst_end_q[ahead_cand.tag];
+    ahead_cand.tag       = ahead_tag;
+    ahead_cand.head      = head_q[ahead_tag] || ahead_promote;
+    ahead_cand.id        = id_q[ahead_tag];
+    ahead_cand.last_beat = last_beat_q[ahead_tag];
+    ahead_cand.burst_end = burst_end_q[ahead_tag];
     early_now            = early_q;
     early_now.head       = early_q.head || early_promote;
   end
