@@ -107,6 +107,21 @@ package lmc_tb_pkg;
   bit              catching;
   int unsigned     caught_count;
 
+  // Take the queue depth of a netlist synthesized at other entry counts from the command line
+  function automatic logic [7:0] queue_entries(input string name);
+    int unsigned entries;
+    if (!$value$plusargs({name, "=%d"}, entries)) begin
+      entries = 64;
+    end
+    return entries[7:0];
+  endfunction
+
+  // Tell the two benches of the testbench which one runs, from the test named on the command line
+  function automatic bit dual_test_named();
+    string name;
+    return $value$plusargs("test=%s", name) && name.len() > 5 && name.substr(0, 4) == "dual_";
+  endfunction
+
   // While a test plants faults on purpose, errors are counted as caught instead
   function automatic void report_error(input string message);
     if (catching) begin
@@ -1916,7 +1931,8 @@ package lmc_tb_pkg;
 
       configure_stack();
       apb.expect_read(REG_PARAMS, 32'h0020_1008, 32'h00FF_FFFF);
-      apb.expect_read(REG_QUEUES, 32'h0000_4040, 32'h0000_FFFF);
+      apb.expect_read(REG_QUEUES, {16'h0, queue_entries("wr_entries"), queue_entries("rd_entries")},
+                      32'h0000_FFFF);
       apb.expect_read(REG_STATUS, 32'h0, 32'h3FF);
       program_registers();
       boot_start();
