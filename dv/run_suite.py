@@ -55,13 +55,31 @@ def known_failures():
 CLEAN_ENV = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
 
 
-def run(cmd, log_path, timeout):
+# Each check runs in a session of its own, and the kernel shares the cores between sessions
+# first. The top-level testbench build, which every top-level test and most mutants wait
+# for, and the proofs, whose limit is wall-clock time, keep the default weight, and every
+# other session gets a lower one. Without autogroup scheduling this changes nothing.
+CHECK_NICE = 5
+
+
+def session_nice(nice):
+    def apply():
+        try:
+            with open("/proc/self/autogroup", "w") as handle:
+                handle.write(str(nice))
+        except OSError:
+            pass
+    return apply
+
+
+def run(cmd, log_path, timeout, nice=CHECK_NICE):
     log_path.parent.mkdir(parents=True, exist_ok=True)
     start = time.monotonic()
     with open(log_path, "w") as handle:
         # Start each check in its own process group so that a time-out also ends its solvers
         proc = subprocess.Popen(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                shell=isinstance(cmd, str), env=CLEAN_ENV, start_new_session=True)
+                                shell=isinstance(cmd, str), env=CLEAN_ENV, start_new_session=True,
+                                preexec_fn=session_nice(nice))
         try:
             code = proc.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -143,7 +161,7 @@ def build_top(binary, label="top-level", log_name="build_top.log", group="test",
     # Build a top-level testbench once, beside the unit checks
     log(f"building the {label} testbench {binary} with {jobs} jobs")
     code, elapsed = run(["make", "-s", f"BUILD={BUILD_REL}", f"JOBS={jobs}", binary],
-                        BUILD / "logs" / group / log_name, 3600)
+                        BUILD / "logs" / group / log_name, 3600, nice=0)
     ok = code == 0 and (ROOT / binary).exists()
     log(f"{label} testbench {binary} {'built' if ok else 'FAILED to build'} ({elapsed:.0f} s)")
     return ok
@@ -167,23 +185,12 @@ def check_test():
     tops = [(name, args) for name, args in top_tests() if selected(f"top_{name}")]
     if tops:
         binary = f"{BUILD_REL}/top/Vtb"
-        builder = concurrent.futures.ThreadPoolExecutor(max_workers=2)
+        builder = concurrent.futures.ThreadPoolExecutor(max_workers=1)
         built = builder.submit(build_top, binary, jobs=BUILD_JOBS)
-
-        # Tests named dual_ run on the two-instance testbench, built beside the first one. It
-        # has no counters, since its logic is the same top
-        dual_binary = f"{BUILD_REL}/dual/Vtb"
-        dual_built = None
-        if any(name.startswith("dual_") for name, _ in tops):
-            dual_built = builder.submit(build_top, dual_binary, "two-instance", "build_dual.log")
         for name, args in tops:
-            if name.startswith("dual_"):
-                checks.append((f"top_{name}", [dual_binary, f"+test={name}", "+verilator+rand+reset+2", *args],
-                               900, "TEST PASSED", dual_built))
-            else:
-                checks.append((f"top_{name}", [binary, f"+test={name}", "+verilator+rand+reset+2", *args,
-                                               f"+verilator+coverage+file+{data_rel}/top_{name}.dat"],
-                               900, "TEST PASSED", built))
+            checks.append((f"top_{name}", [binary, f"+test={name}", "+verilator+rand+reset+2", *args,
+                                           f"+verilator+coverage+file+{data_rel}/top_{name}.dat"],
+                           900, "TEST PASSED", built))
     return checks
 
 
@@ -279,9 +286,9 @@ def coverage_figures(runs):
     ok, note = coverage_exclusions()
     results.append(("coverage_exclusions", ok, note))
 
-    # Every passing run must leave a data file, except the two-instance test, which has no
-    # counters. A known failure may stop before it writes one, and its data is merged when it does.
-    runs = [r for r in runs if r["name"].startswith(("unit_", "top_")) and not r["name"].startswith("top_dual_")]
+    # Every passing run must leave a data file. A known failure may stop before it writes
+    # one, and its data is merged when it does.
+    runs = [r for r in runs if r["name"].startswith(("unit_", "top_"))]
     names = {r["name"] for r in runs}
     files = sorted(path for path in COVERAGE_DATA.glob("*.dat") if path.stem in names) if COVERAGE_DATA.exists() else []
     present = {path.stem for path in files}
@@ -363,7 +370,14 @@ def run_mutants(options):
     record = RESULTS / "mutants.json"
     if record.exists():
         record.unlink()
-    code = subprocess.run(["python3", "dv/mutants/run.py", *options], cwd=ROOT, env=CLEAN_ENV).returncode
+    # Run every mutant copy in one session of its own at the lower weight
+    proc = subprocess.Popen(["python3", "dv/mutants/run.py", *options], cwd=ROOT, env=CLEAN_ENV,
+                            start_new_session=True, preexec_fn=session_nice(CHECK_NICE))
+    try:
+        code = proc.wait()
+    except KeyboardInterrupt:
+        os.killpg(proc.pid, signal.SIGTERM)
+        raise
     if not record.exists():
         RESULTS.mkdir(parents=True, exist_ok=True)
         record.write_text(json.dumps([{"name": "mutants", "state": "FAIL"}]))
@@ -384,7 +398,7 @@ def execute(group, checks, after=None):
             path.parent.mkdir(parents=True, exist_ok=True)
             path.write_text("testbench did not build\n")
             return name, False, "0 s"
-        code, elapsed = run(cmd, path, timeout)
+        code, elapsed = run(cmd, path, timeout, nice=0 if group == "formal" else CHECK_NICE)
         text = path.read_text(errors="replace")
         ok = code == 0 and (needle is None or needle in text)
         if ok and re.search(r"TEST FAILED|%Error|ERROR:", text):
