@@ -59,7 +59,7 @@ CLEAN_ENV = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLA
 # first. The top-level testbench build, which every top-level test and most mutants wait
 # for, and the proofs, whose limit is wall-clock time, keep the default weight, and every
 # other session gets a lower one. Without autogroup scheduling this changes nothing.
-CHECK_NICE = 5
+CHECK_NICE = 10
 
 
 def session_nice(nice):
