@@ -19,6 +19,10 @@ BUILD_JOBS = int(os.environ.get("BUILD_JOBS", JOBS))
 RESULTS = BUILD / "results"
 FORMAL_TIMEOUT = int(os.environ.get("FORMAL_TIMEOUT", 600))
 BUILD_REL = os.path.relpath(BUILD, ROOT)
+COVERAGE = BUILD / "cov"
+COVERAGE_DATA = COVERAGE / "data"
+COVERAGE_TARGET = 90.0
+EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.vlt"
 
 # Parameter sets of the shipped builds
 SHIPPED_BUILDS = {
@@ -51,13 +55,31 @@ def known_failures():
 CLEAN_ENV = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
 
 
-def run(cmd, log_path, timeout):
+# Each check runs in a session of its own, and the kernel shares the cores between sessions
+# first. The top-level testbench build, which every top-level test and most mutants wait
+# for, and the proofs, whose limit is wall-clock time, keep the default weight, and every
+# other session gets a lower one. Without autogroup scheduling this changes nothing.
+CHECK_NICE = 10
+
+
+def session_nice(nice):
+    def apply():
+        try:
+            with open("/proc/self/autogroup", "w") as handle:
+                handle.write(str(nice))
+        except OSError:
+            pass
+    return apply
+
+
+def run(cmd, log_path, timeout, nice=CHECK_NICE):
     log_path.parent.mkdir(parents=True, exist_ok=True)
     start = time.monotonic()
     with open(log_path, "w") as handle:
         # Start each check in its own process group so that a time-out also ends its solvers
         proc = subprocess.Popen(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                shell=isinstance(cmd, str), env=CLEAN_ENV, start_new_session=True)
+                                shell=isinstance(cmd, str), env=CLEAN_ENV, start_new_session=True,
+                                preexec_fn=session_nice(nice))
         try:
             code = proc.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -139,7 +161,7 @@ def build_top(binary, label="top-level", log_name="build_top.log", group="test",
     # Build a top-level testbench once, beside the unit checks
     log(f"building the {label} testbench {binary} with {jobs} jobs")
     code, elapsed = run(["make", "-s", f"BUILD={BUILD_REL}", f"JOBS={jobs}", binary],
-                        BUILD / "logs" / group / log_name, 3600)
+                        BUILD / "logs" / group / log_name, 3600, nice=0)
     ok = code == 0 and (ROOT / binary).exists()
     log(f"{label} testbench {binary} {'built' if ok else 'FAILED to build'} ({elapsed:.0f} s)")
     return ok
@@ -149,11 +171,14 @@ def check_test():
     tool("verilator")
     checks = []
 
+    data_rel = os.path.relpath(COVERAGE_DATA, ROOT)
+
     # Build each unit testbench in the slot that then runs it
     for unit in unit_tests():
         binary = f"{BUILD_REL}/unit/{unit}/Vtb"
         checks.append((f"unit_{unit}",
-                       f"make -s BUILD={BUILD_REL} {binary} && {binary} +verilator+seed+1 +verilator+rand+reset+2",
+                       f"make -s BUILD={BUILD_REL} {binary} && {binary} +verilator+seed+1 +verilator+rand+reset+2"
+                       f" +verilator+coverage+file+{data_rel}/unit_{unit}.dat",
                        1500, "TEST PASSED", None))
 
     # Start every top-level test once its shared binary exists, built only when a test needs it
@@ -162,18 +187,19 @@ def check_test():
         binary = f"{BUILD_REL}/top/Vtb"
         builder = concurrent.futures.ThreadPoolExecutor(max_workers=1)
         built = builder.submit(build_top, binary, jobs=BUILD_JOBS)
-
-        # Tests named dual_ run on the two-instance testbench, built after the first one
-        dual_binary = f"{BUILD_REL}/dual/Vtb"
-        dual_built = None
-        if any(name.startswith("dual_") for name, _ in tops):
-            dual_built = builder.submit(build_top, dual_binary, "two-instance", "build_dual.log")
         for name, args in tops:
-            dual = name.startswith("dual_")
-            checks.append((f"top_{name}", [dual_binary if dual else binary, f"+test={name}",
-                                           "+verilator+rand+reset+2", *args],
-                           900, "TEST PASSED", dual_built if dual else built))
+            checks.append((f"top_{name}", [binary, f"+test={name}", "+verilator+rand+reset+2", *args,
+                                           f"+verilator+coverage+file+{data_rel}/top_{name}.dat"],
+                           900, "TEST PASSED", built))
     return checks
+
+
+def run_tests(checks):
+    # Clear the coverage data of the tests about to run, so that none is left from an older build
+    COVERAGE_DATA.mkdir(parents=True, exist_ok=True)
+    for name, *_ in checks:
+        (COVERAGE_DATA / f"{name}.dat").unlink(missing_ok=True)
+    return execute("test", checks)
 
 
 def formal_kind(sby):
@@ -203,44 +229,23 @@ def check_formal():
                        "DONE (PASS, rc=0)", None))
     return checks
 
-COVERAGE = BUILD / "cov"
-COVERAGE_DATA = COVERAGE / "data"
-COVERAGE_TARGET = 90.0
-EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.vlt"
 
-
-def check_coverage():
-    tool("verilator")
+def check_coverage(from_test):
+    # Take the figures from the data that the test runs leave, running them first unless a
+    # finished test stage of this build is named
     tool("verilator_coverage")
     tool("lcov")
-    if COVERAGE_DATA.exists():
-        shutil.rmtree(COVERAGE_DATA)
-    COVERAGE_DATA.mkdir(parents=True)
-    cov_rel = os.path.relpath(COVERAGE, ROOT)
-    data_rel = os.path.relpath(COVERAGE_DATA, ROOT)
-    checks = []
-
-    # Run every unit and top-level test on its coverage build, one data file each
-    for unit in unit_tests():
-        binary = f"{cov_rel}/unit/{unit}/Vtb"
-        checks.append((f"cov_unit_{unit}",
-                       f"make -s BUILD={BUILD_REL} {binary} && {binary} +verilator+seed+1 +verilator+rand+reset+2"
-                       f" +verilator+coverage+file+{data_rel}/unit_{unit}.dat",
-                       1500, "TEST PASSED", None))
-    tops = [(name, args) for name, args in top_tests() if selected(f"cov_top_{name}")]
-    if tops:
-        binary = f"{cov_rel}/top/Vtb"
-        builder = concurrent.futures.ThreadPoolExecutor(max_workers=1)
-        built = builder.submit(build_top, binary, "coverage", "build_top.log", "coverage")
-        # The two-instance test has no coverage build, and its logic is the same top
-        for name, args in tops:
-            if name.startswith("dual_"):
-                log(f"cov_top_{name}: not run, no coverage build of the two-instance testbench")
-                continue
-            checks.append((f"cov_top_{name}", [binary, f"+test={name}", "+verilator+rand+reset+2", *args,
-                                               f"+verilator+coverage+file+{data_rel}/top_{name}.dat"],
-                           900, "TEST PASSED", built))
-    return checks
+    if not from_test:
+        shutil.rmtree(COVERAGE_DATA, ignore_errors=True)
+        code = run_tests(check_test())
+        log(f"coverage: the test runs ended with {'failures' if code else 'no failure'}")
+    record = RESULTS / "test.json"
+    if not record.exists():
+        raise SystemExit("no test results to take coverage from")
+    runs = json.loads(record.read_text())
+    if not any(r["name"].startswith(("unit_", "top_")) for r in runs):
+        raise SystemExit("the test results hold no test run")
+    return runs
 
 
 def coverage_exclusions():
@@ -281,13 +286,18 @@ def coverage_figures(runs):
     ok, note = coverage_exclusions()
     results.append(("coverage_exclusions", ok, note))
 
-    # Every passing run must leave a data file. A known failure may stop
-    # before it writes one, and its data is merged when it does.
-    files = sorted(COVERAGE_DATA.glob("*.dat"))
+    # Every passing run must leave a data file. A known failure may stop before it writes
+    # one, and its data is merged when it does.
+    runs = [r for r in runs if r["name"].startswith(("unit_", "top_"))]
+    names = {r["name"] for r in runs}
+    files = sorted(path for path in COVERAGE_DATA.glob("*.dat") if path.stem in names) if COVERAGE_DATA.exists() else []
     present = {path.stem for path in files}
-    passing = [r["name"].removeprefix("cov_") for r in runs if r["state"] in ("PASS", "XPASS")]
+    passing = [r["name"] for r in runs if r["state"] in ("PASS", "XPASS")]
     missing = [name for name in passing if name not in present]
     failed_runs = len(runs) - len(passing)
+    broken = [r["name"] for r in runs if r["state"] == "FAIL"]
+    results.append(("coverage_runs", bool(runs) and not broken,
+                    f"{len(runs)} test runs" + (f", failed: {', '.join(broken)}" if broken else "")))
     log(f"merging {len(files)} coverage data files of {len(runs)} runs, {failed_runs} of which did not pass")
     results.append(("coverage_data", not missing and len(passing) > 0,
                     f"{len(files)} data files" + (f", none from {', '.join(missing)}" if missing else "")))
@@ -360,7 +370,14 @@ def run_mutants(options):
     record = RESULTS / "mutants.json"
     if record.exists():
         record.unlink()
-    code = subprocess.run(["python3", "dv/mutants/run.py", *options], cwd=ROOT, env=CLEAN_ENV).returncode
+    # Run every mutant copy in one session of its own at the lower weight
+    proc = subprocess.Popen(["python3", "dv/mutants/run.py", *options], cwd=ROOT, env=CLEAN_ENV,
+                            start_new_session=True, preexec_fn=session_nice(CHECK_NICE))
+    try:
+        code = proc.wait()
+    except KeyboardInterrupt:
+        os.killpg(proc.pid, signal.SIGTERM)
+        raise
     if not record.exists():
         RESULTS.mkdir(parents=True, exist_ok=True)
         record.write_text(json.dumps([{"name": "mutants", "state": "FAIL"}]))
@@ -381,7 +398,7 @@ def execute(group, checks, after=None):
             path.parent.mkdir(parents=True, exist_ok=True)
             path.write_text("testbench did not build\n")
             return name, False, "0 s"
-        code, elapsed = run(cmd, path, timeout)
+        code, elapsed = run(cmd, path, timeout, nice=0 if group == "formal" else CHECK_NICE)
         text = path.read_text(errors="replace")
         ok = code == 0 and (needle is None or needle in text)
         if ok and re.search(r"TEST FAILED|%Error|ERROR:", text):
@@ -457,12 +474,21 @@ def main():
     group = sys.argv[1] if len(sys.argv) > 1 else "test"
     if group == "summary":
         sys.exit(1 if summary(sys.argv[2:] or ["lint", "test", "elab", "coverage", "mutants", "formal"]) else 0)
+    if group == "coverage":
+        try:
+            runs = check_coverage("--from-test" in sys.argv[2:])
+        except SystemExit as reason:
+            RESULTS.mkdir(parents=True, exist_ok=True)
+            (RESULTS / "coverage.json").write_text(json.dumps([{"name": "coverage", "state": "FAIL"}]))
+            log(f"FAIL   coverage: {reason}")
+            log("coverage: 0 passed, 1 failed")
+            sys.exit(1)
+        sys.exit(1 if execute("coverage", [], lambda records: coverage_figures(runs)) else 0)
     makers = {
         "lint": check_lint,
         "elab": check_elab,
         "test": check_test,
         "formal": check_formal,
-        "coverage": check_coverage,
         "mutants": check_mutants,
     }
     try:
@@ -489,8 +515,7 @@ def main():
         (RESULTS / f"{group}.json").write_text(json.dumps([{"name": group, "state": "FAIL"}]))
         log(f"FAIL   {group}: nothing to run")
         sys.exit(1)
-    after = coverage_figures if group == "coverage" else None
-    sys.exit(1 if execute(group, checks, after) else 0)
+    sys.exit(1 if (run_tests(checks) if group == "test" else execute(group, checks)) else 0)
 
 
 if __name__ == "__main__":
