@@ -296,6 +296,7 @@ module tb_slot_engine;
   int              init_start_cycle;
   int              total_cycles;
   int              errors;
+  longint          checks;
 
   // Traffic knobs
   int              issue_percent;
@@ -466,6 +467,7 @@ module tb_slot_engine;
       end
       beat_cycle = model.cycle_of(slot[beat]);
       lane       = int'(slot[beat] % model.beats);
+      checks++;
       if (expected_write.exists(4 * beat_cycle + lane)) begin
         fail($sformatf("model booked write slot %0d twice", slot[beat]));
       end
@@ -582,6 +584,7 @@ module tb_slot_engine;
     end
 
     done_cycle = model.cycle_of(slot[3]) + 1;
+    checks++;
     if (expected_done.exists(done_cycle)) begin
       fail("model expects two completions in one cycle");
     end
@@ -690,9 +693,11 @@ module tb_slot_engine;
 
   // Compare one completed line with the model
   task automatic check_line(input lmc_rd_cpl_t cpl, input expected_cpl_t expected, input string what);
+    checks++;
     if (cpl.tag !== expected.tag) begin
       fail($sformatf("%s completion tag %h, expected %h", what, cpl.tag, expected.tag));
     end
+    checks++;
     if (cpl.corrected !== expected.corrected
         || cpl.uncorrectable !== expected.uncorrectable
         || cpl.poisoned !== expected.poisoned
@@ -702,6 +707,7 @@ module tb_slot_engine;
                      cpl.uncorrectable, expected.uncorrectable, cpl.phy_error, expected.phy_error));
     end
     for (int word = 0; word < 8; word++) begin
+      checks++;
       if (expected.data_known[word] && cpl.data[64*word+:64] !== expected.data[64*word+:64]) begin
         fail($sformatf("%s read %0d word %0d data differs", what, expected.issue, word));
       end
@@ -710,6 +716,7 @@ module tb_slot_engine;
 
   task automatic check_outputs();
     // Frame marker
+    checks++;
     if (slot_phy_frame_start !== (cycle >= model.origin && model.frame_start(cycle))) begin
       fail($sformatf("frame start %b in frame cycle %0d", slot_phy_frame_start,
                      cycle - model.origin));
@@ -719,11 +726,13 @@ module tb_slot_engine;
     for (int lane = 0; lane < 4; lane++) begin
       expected_beat_t expected = '{default: '0};
       if (expected_write.exists(4 * cycle + lane)) expected = expected_write[4 * cycle + lane];
+      checks++;
       if (slot_phy_wr_beat[lane].valid !== expected.valid) begin
         fail($sformatf("write lane %0d valid %b, model %b", lane, slot_phy_wr_beat[lane].valid,
                        expected.valid));
       end else if (expected.valid) begin
         stat_write_beats++;
+        checks++;
         if (slot_phy_wr_beat[lane].data !== expected.data
             || slot_phy_wr_beat[lane].check !== expected.check
             || slot_phy_wr_beat[lane].mask !== expected.mask) begin
@@ -737,6 +746,7 @@ module tb_slot_engine;
     for (int lane = 0; lane < 4; lane++) expected_write.delete(4 * cycle + lane);
 
     // Read completions, early at the last beat and on the completion bus a cycle later
+    checks++;
     if (expected_done.exists(cycle + 1)) begin
       if (!slot_host_early_cpl.valid) begin
         fail($sformatf("read issued in cycle %0d had no early completion", expected_done[cycle + 1].issue));
@@ -749,6 +759,7 @@ module tb_slot_engine;
     end
 
     // Tag of the next cycle's early completion
+    checks++;
     if (expected_done.exists(cycle + 2)) begin
       if (!slot_host_early_next_valid) begin
         fail($sformatf("read issued in cycle %0d was not named a cycle ahead", expected_done[cycle + 2].issue));
@@ -760,6 +771,7 @@ module tb_slot_engine;
     end else if (slot_host_early_next_valid) begin
       fail("tag named ahead with no read due");
     end
+    checks++;
     if (expected_done.exists(cycle)) begin
       expected_cpl_t expected = expected_done[cycle];
       if (!slot_all_cpl.valid) begin
@@ -767,6 +779,7 @@ module tb_slot_engine;
       end else begin
         stat_completions++;
         check_line(slot_all_cpl, expected, "bus");
+        checks++;
         if (slot_scrub_addr !== expected.addr) begin
           fail($sformatf("read %0d completed with address %h, expected %h", expected.issue, slot_scrub_addr,
                          expected.addr));
@@ -786,6 +799,7 @@ module tb_slot_engine;
       foreach (expected_events[index]) begin
         if (found < 0 && expected_events[index].event_value == slot_regs_err) found = index;
       end
+      checks++;
       if (found < 0) begin
         fail($sformatf("unexpected error event kind %0d words %b layer %0d row %h", slot_regs_err.kind,
                        slot_regs_err.words, slot_regs_err.addr.layer, slot_regs_err.addr.row));
@@ -795,6 +809,7 @@ module tb_slot_engine;
       end
     end
     foreach (expected_events[index]) begin
+      checks++;
       if (expected_events[index].deadline < cycle) begin
         fail($sformatf("error event kind %0d layer %0d never came",
                        expected_events[index].event_value.kind,
@@ -820,11 +835,13 @@ module tb_slot_engine;
       end
       for (int layer = 0; layer < 8; layer++) begin
         int expected = expected_slots[layer];
+        checks++;
         if (int'(slot_regs_data_slots[layer]) != expected) begin
           fail($sformatf("layer %0d data slots %0d, model %0d", layer, slot_regs_data_slots[layer],
                          expected));
         end
       end
+      checks++;
       if (int'(slot_regs_total_slots) != ((cycle - 2 >= model.origin) ? model.beats : 0)) begin
         fail($sformatf("total slots %0d in frame cycle %0d", slot_regs_total_slots,
                        cycle - 2 - model.origin));
@@ -842,6 +859,7 @@ module tb_slot_engine;
     int in_flight = 0;
     if (rule_settle > 0) return;
     if (cycle < model.origin) begin
+      checks++;
       if (slot_sched_rd_ok != 0 || slot_sched_wr_ok != 0) fail("readiness before the frames run");
       return;
     end
@@ -855,11 +873,13 @@ module tb_slot_engine;
         bit legal;
         bit rule;
         if (index >= model.indices()) begin
+          checks++;
           if (ok) fail($sformatf("%s ok for index %0d outside the stack", write ? "write" : "read", index));
           continue;
         end
         legal = model.legal(cycle + 2, write, index);
         rule  = model.rule(cycle + 2, write, index) && (write || in_flight <= READ_TRACK - 2);
+        checks++;
         if (ok && !legal) begin
           fail($sformatf("%s ok for index %0d where the slots are not free or a gap breaks",
                          write ? "write" : "read", index));
@@ -870,6 +890,7 @@ module tb_slot_engine;
         end
         if (check_rule) begin
           stat_rule_checks++;
+          checks++;
           if (ok != rule) begin
             fail($sformatf("%s ok %b for index %0d, admission rule says %b", write ? "write" : "read",
                            ok, index, rule));
@@ -887,6 +908,7 @@ module tb_slot_engine;
       slots_t         slot;
       int             index = model.merged ? int'(col.layer_group) : int'(col.layer);
       lmc_dram_addr_t addr;
+      checks++;
       if (!model.place(cycle, col.write, index, slot)) begin
         fail("issued command has no slot");
       end
@@ -994,6 +1016,7 @@ module tb_slot_engine;
   task automatic drain();
     traffic_on = 0;
     run_cycles(model.rl + model.wl + 40 + EVENT_DEADLINE);
+    checks++;
     if (expected_done.size() != 0 || expected_events.size() != 0 || expected_write.size() != 0) begin
       fail($sformatf("%0d completions, %0d events and %0d write cycles left after draining",
                      expected_done.size(), expected_events.size(), expected_write.size()));
@@ -1074,15 +1097,18 @@ module tb_slot_engine;
 
     issue_forced(write_first, last_index, 64, first_issue);
     first_slot = booked_slot;
+    checks++;
     if (first_issue < 0 || model.owner(first_slot[3]) != layers - 1) begin
       fail("first burst did not end in the last slot of a turn");
     end
     issue_forced(!write_first, 0, 200, second_issue);
+    checks++;
     if (second_issue < 0) begin
       fail($sformatf("%s after %s in the last slot was never admitted",
                      write_first ? "read" : "write", write_first ? "write" : "read"));
     end else begin
       // A read after a write lands after it, where the rule is exact
+      checks++;
       if (write_first && second_issue != forced_legal + 1) begin
         fail($sformatf("read admitted in cycle %0d, first legal issue cycle %0d", second_issue,
                        forced_legal + 1));
@@ -1118,6 +1144,7 @@ module tb_slot_engine;
     run_cycles(2);
     drain();
     report_run("spurious beat before a burst");
+    checks++;
     if (stat_spurious < 10) fail($sformatf("only %0d spurious beats placed", stat_spurious));
   endtask
 
@@ -1138,6 +1165,7 @@ module tb_slot_engine;
     end
     drain();
     report_run("missing beat");
+    checks++;
     if (stat_missing != 4) fail($sformatf("%0d missing beats placed, 4 wanted", stat_missing));
   endtask
 
@@ -1178,10 +1206,12 @@ module tb_slot_engine;
     #1;
     rst_n = 1'b0;
     #1;
+    checks++;
     if (slot_sched_rd_ok != 0 || slot_sched_wr_ok != 0 || slot_all_cpl.valid || slot_regs_err.valid) begin
       fail("outputs active during reset");
     end
     for (int lane = 0; lane < 4; lane++) begin
+      checks++;
       if (slot_phy_wr_beat[lane].valid) fail("write lane valid during reset");
     end
     repeat (2) @(posedge clk);
@@ -1199,6 +1229,7 @@ module tb_slot_engine;
   initial begin
     total_cycles = 0;
     errors       = 0;
+    checks       = 0;
     cfg          = '0;
     regs_init_start       = 1'b0;
     sched_all_cmd         = '0;
@@ -1267,6 +1298,7 @@ module tb_slot_engine;
     random_run(8, 0, 0, 12, 6, 2, 2, 150000);
 
     $display("[tb_slot_engine] %0d cycles, %0d errors", total_cycles, errors);
+    $display("[tb_slot_engine] %0d checks performed", checks);
     if (errors != 0) begin
       $display("TEST FAILED: %0d mismatches", errors);
       $fatal(1, "mismatches");
