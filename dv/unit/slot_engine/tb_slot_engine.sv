@@ -989,8 +989,15 @@ module tb_slot_engine;
     end
   endtask
 
-  task automatic run_cycles(int count);
-    repeat (count) begin
+  // Cycles the test sequence has asked for and that have not run yet
+  int cycles_pending = 0;
+
+  // Run every requested cycle in this one process. Verilator expands a task
+  // with timing controls at each call site, so the per-cycle work is kept out
+  // of the tasks that the test sequence calls.
+  initial begin
+    forever begin
+      wait (cycles_pending > 0);
       @(posedge clk);
       #1;
       rst_n = 1'b1;
@@ -1009,7 +1016,14 @@ module tb_slot_engine;
         $display("TEST FAILED: watchdog expired");
         $fatal(1, "watchdog");
       end
+      cycles_pending--;
     end
+  end
+
+  // Hand cycles to the cycle process and wait until the last one is checked
+  task automatic run_cycles(int count);
+    cycles_pending = count;
+    wait (cycles_pending <= 0);
   endtask
 
   // Stop issuing and let every burst and event finish
