@@ -11,6 +11,10 @@ package tb_sched_ref_pkg;
   localparam int ROW_ENTRY = 4;
   localparam int ROW_IDLE = 5;
 
+  // Per-entry state is held in plain arrays indexed by key(), read entries first
+  localparam int KEY_WQ = 256;
+  localparam int KEYS = 2 * KEY_WQ;
+
   // What the scheduler sees of one entry in one cycle
   typedef struct {
     bit             valid;
@@ -114,21 +118,21 @@ package tb_sched_ref_pkg;
     bit             pwr_idle;
 
     // Entries valid in the previous cycle, by queue and entry
-    bit             was_valid      [int];
-    bit             next_valid     [int];
+    bit             was_valid      [KEYS];
+    bit             next_valid     [KEYS];
     bit             cand_row       [    $];
     bit             cand_col       [    $];
     longint         fast_picks;
-    ref_stage_t     stage          [int];
-    ref_stage_t     stage_next     [int];
+    ref_stage_t     stage          [KEYS];
+    ref_stage_t     stage_next     [KEYS];
     bit             stage_mode;
     bit             stage_mode_next;
     bit             stage_any;
     bit             stage_any_next;
     ref_fast_t      fast_q;
     ref_fast_t      fast_next;
-    bit             snap_q         [int];
-    bit             snap_next      [int];
+    bit             snap_q         [KEYS];
+    bit             snap_next      [KEYS];
     bit             forced_q       [    8];
     bit             join_q         [    8];
     bit             join_next      [    8];
@@ -194,13 +198,16 @@ package tb_sched_ref_pkg;
       end
       inflight = 0;
       pwr_idle = 0;
-      was_valid.delete();
       fast_picks   = 0;
-      stage.delete();
+      foreach (stage[k]) begin
+        was_valid[k] = 0;
+        stage[k]     = '{default: 0};
+        snap_q[k]    = 0;
+        snap_next[k] = 0;
+      end
       stage_mode = 0;
       stage_any  = 0;
       fast_q     = '{default: 0};
-      snap_q.delete();
       foreach (forced_q[l]) begin
         close_q[l]      = 0;
         ref_req_q[l]    = '0;
@@ -213,7 +220,8 @@ package tb_sched_ref_pkg;
     endfunction
 
     function int key(ref_entry_t e);
-      return (e.wq ? 4096 : 0) + e.index;
+      if (e.index >= KEY_WQ) $fatal(1, "queue entry %0d beyond the reference model's key range", e.index);
+      return (e.wq ? KEY_WQ : 0) + e.index;
     endfunction
 
     function int layer_of(int b);
@@ -246,7 +254,7 @@ package tb_sched_ref_pkg;
       int l;
       l = layer_of(e.bank);
       if (!(targeted(e) && forced[l])) return 0;
-      return rise[l] || (snap_q.exists(key(e)) && snap_q[key(e)]);
+      return rise[l] || snap_q[key(e)];
     endfunction
 
     function bit urgent(ref_entry_t e);
@@ -254,7 +262,7 @@ package tb_sched_ref_pkg;
     endfunction
 
     function int stage_rank(ref_entry_t e);
-      return stage.exists(key(e)) ? stage[key(e)].rank : 0;
+      return stage[key(e)].rank;
     endfunction
 
     // Scopes in which the command in the issue register starts a rule, as {row, column} blocks
@@ -465,15 +473,17 @@ package tb_sched_ref_pkg;
       cand_row.delete();
       cand_col.delete();
       cand_head.delete();
-      next_valid.delete();
-      stage_next.delete();
+      foreach (stage_next[k]) begin
+        next_valid[k] = 0;
+        stage_next[k] = '{default: 0};
+      end
       stage_any_next = 0;
       foreach (ent[i]) begin
         ref_stage_t st;
         ref_stage_t nx;
         bit         entry_live;
         bit [1:0]   block;
-        st = stage.exists(key(ent[i])) ? stage[key(ent[i])] : '{default: 0};
+        st = stage[key(ent[i])];
         entry_live = ent[i].valid &&
                !(in.cmd.col.valid && (in.cmd.col_src != LMC_SRC_READ) == ent[i].wq && in.cmd.col_entry == ent[i].index);
         block = issue_mask(st.bank, st.act);
@@ -517,7 +527,7 @@ package tb_sched_ref_pkg;
       lmc_row_cmd_t r;
       r            = '0;
       r.valid      = 1;
-      r.op         = (stage.exists(key(ent[i])) && stage[key(ent[i])].act) ? LMC_ROW_ACT : LMC_ROW_PRE;
+      r.op         = stage[key(ent[i])].act ? LMC_ROW_ACT : LMC_ROW_PRE;
       r.all_layers = merged;
       r.layer      = layer_of(stage[key(ent[i])].bank);
       r.bank       = stage[key(ent[i])].bank % 16;
@@ -641,7 +651,7 @@ package tb_sched_ref_pkg;
         foreach (ent[i]) begin
           bit was;
           bit join_here;
-          was = was_valid.exists(key(ent[i])) ? was_valid[key(ent[i])] : 0;
+          was = was_valid[key(ent[i])];
           join_here = targeted(ent[i]) && forced[layer_of(ent[i].bank)] && ent[i].valid && !was &&
                       join_q[layer_of(ent[i].bank)];
           if (layer_of(ent[i].bank) == l) begin
@@ -1009,7 +1019,7 @@ package tb_sched_ref_pkg;
       stage_any  = stage_any_next;
       fast_q     = fast_next;
       snap_q     = snap_next;
-      snap_next.delete();
+      foreach (snap_next[k]) snap_next[k] = 0;
       for (int l = 0; l < 8; l++) begin
         forced_q[l]        = forced[l];
         join_q[l]          = join_next[l];

@@ -916,8 +916,7 @@ module tb_scheduler #(
                    u_dut.wr_stage_q[i].qos);
       end
       foreach (ref_model.cand_col[i]) begin
-        if (ref_model.cand_col[i] || (ref_model.stage.exists(ref_model.key(ref_model.ent[i])) &&
-                                      ref_model.stage[ref_model.key(ref_model.ent[i])].col))
+        if (ref_model.cand_col[i] || ref_model.stage[ref_model.key(ref_model.ent[i])].col)
           $display("  ref %s %0d bank %0d: stage col %0d cand %0d", ref_model.ent[i].wq ? "wr" : "rd",
                    ref_model.ent[i].index, ref_model.ent[i].bank,
                    ref_model.stage[ref_model.key(ref_model.ent[i])].col, ref_model.cand_col[i]);
