@@ -461,42 +461,63 @@ module tb_scheduler #(
 
   // Queue view for this cycle
   function automatic void drive_view();
-    int margin;
+    int     margin;
+    bit     rd_alloc[RD_ENTRIES];
+    longint rd_seq  [RD_ENTRIES];
+    bit     wr_alloc[WR_ENTRIES];
+    longint wr_seq  [WR_ENTRIES];
+    logic [RD_ENTRIES-1:0] older_rd;
+    logic [WR_ENTRIES-1:0] older_wr;
+    lmc_sched_ent_t        view;
     margin = refresh_margin();
+
+    // Copy the ages once, since the older matrices read every pair of entries
+    for (int j = 0; j < RD_ENTRIES; j++) begin
+      rd_alloc[j] = queue.rd[j].alloc;
+      rd_seq[j]   = queue.rd[j].seq;
+    end
+    for (int j = 0; j < WR_ENTRIES; j++) begin
+      wr_alloc[j] = queue.wr[j].alloc;
+      wr_seq[j]   = queue.wr[j].seq;
+    end
     for (int i = 0; i < RD_ENTRIES; i++) begin
       tb_entry_t e;
       e = queue.rd[i];
-      rd_ent[i] = '0;
-      rd_ent[i].valid = e.valid;
-      rd_ent[i].bank = e.bank[6:0];
-      rd_ent[i].row = e.row[15:0];
-      rd_ent[i].col = e.col[5:0];
-      rd_ent[i].qos_high = e.qos;
-      rd_ent[i].past_cap = e.alloc && (now - e.enq >= ph.age_cap);
-      rd_ent[i].row_state = !bank.open[e.bank] ? LMC_ROWST_CLOSED :
-                            (bank.open_row[e.bank] == e.row) ? LMC_ROWST_HIT : LMC_ROWST_CONFLICT;
+      view = '0;
+      view.valid = e.valid;
+      view.bank = e.bank[6:0];
+      view.row = e.row[15:0];
+      view.col = e.col[5:0];
+      view.qos_high = e.qos;
+      view.past_cap = e.alloc && (now - e.enq >= ph.age_cap);
+      view.row_state = !bank.open[e.bank] ? LMC_ROWST_CLOSED :
+                       (bank.open_row[e.bank] == e.row) ? LMC_ROWST_HIT : LMC_ROWST_CONFLICT;
+      rd_ent[i] = view;
       rd_due[i] = e.alloc && (now - e.enq + margin >= ph.age_cap);
       for (int j = 0; j < RD_ENTRIES; j++) begin
-        rd_older[i][j] = e.alloc && queue.rd[j].alloc && queue.rd[j].seq < e.seq;
+        older_rd[j] = e.alloc && rd_alloc[j] && rd_seq[j] < e.seq;
       end
+      rd_older[i] = older_rd;
     end
     for (int i = 0; i < WR_ENTRIES; i++) begin
       tb_entry_t e;
       e = queue.wr[i];
-      wr_ent[i] = '0;
-      wr_ent[i].valid = e.valid;
-      wr_ent[i].fill = e.fill;
-      wr_ent[i].bank = e.bank[6:0];
-      wr_ent[i].row = e.row[15:0];
-      wr_ent[i].col = e.col[5:0];
-      wr_ent[i].qos_high = e.qos;
-      wr_ent[i].past_cap = e.alloc && (now - e.enq >= ph.age_cap);
-      wr_ent[i].row_state = !bank.open[e.bank] ? LMC_ROWST_CLOSED :
-                            (bank.open_row[e.bank] == e.row) ? LMC_ROWST_HIT : LMC_ROWST_CONFLICT;
+      view = '0;
+      view.valid = e.valid;
+      view.fill = e.fill;
+      view.bank = e.bank[6:0];
+      view.row = e.row[15:0];
+      view.col = e.col[5:0];
+      view.qos_high = e.qos;
+      view.past_cap = e.alloc && (now - e.enq >= ph.age_cap);
+      view.row_state = !bank.open[e.bank] ? LMC_ROWST_CLOSED :
+                       (bank.open_row[e.bank] == e.row) ? LMC_ROWST_HIT : LMC_ROWST_CONFLICT;
+      wr_ent[i] = view;
       wr_due[i] = e.alloc && (now - e.enq + margin >= ph.age_cap);
       for (int j = 0; j < WR_ENTRIES; j++) begin
-        wr_older[i][j] = e.alloc && queue.wr[j].alloc && queue.wr[j].seq < e.seq;
+        older_wr[j] = e.alloc && wr_alloc[j] && wr_seq[j] < e.seq;
       end
+      wr_older[i] = older_wr;
     end
     wr_count = 7'(queue.wr_count());
     rd_count = 7'(queue.rd_count());
