@@ -8,7 +8,8 @@ module lmc_sched_mask
     parameter int unsigned WR_ENTRIES = 64
 ) (
     input  logic                                        merged,
-    input  lmc_timing_t                                 timing,
+    input  logic                                        col_all_s1,
+    input  logic                                        col_group_s1,
     input  lmc_cmd_issue_t                              cmd_s1,
     input  logic                                        mode_write_s1,
     input  logic                                        mode_write_s0,
@@ -61,9 +62,8 @@ module lmc_sched_mask
       end
     end
     cmd_col_bank  = {merged ? 3'b000 : cmd_s1.col.layer, cmd_s1.col.bank};
-    cmd_col_all   = cmd_s1.col.valid &&
-                    ((cmd_s1.col.write != mode_write_s1) || (merged && (timing.half_rate || (timing.t_ccd_s > 8'd1))));
-    cmd_col_group = cmd_s1.col.valid && merged && (timing.t_ccd_l > 8'd1);
+    cmd_col_all   = cmd_s1.col.valid && ((cmd_s1.col.write != mode_write_s1) || col_all_s1);
+    cmd_col_group = cmd_s1.col.valid && col_group_s1;
   end
 
   // Mask one entry against the issue register, as {row, column}

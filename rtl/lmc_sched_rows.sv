@@ -48,7 +48,7 @@ module lmc_sched_rows
     output logic                                              sched_init_ready,
     output logic                                              sched_seq_ready,
     output logic                                              sched_pwr_ready,
-    output logic                                              chan_excl_s0,
+    input  logic                                              col_issue_s0,
     output lmc_row_cmd_t     [               1:0]             row_issue_s0
 );
 
@@ -70,7 +70,6 @@ module lmc_sched_rows
   logic pwr_pdx_s0;
 
   assign pdx_pending_s1 = cmd_s1.row[0].valid && (cmd_s1.row[0].op == LMC_ROW_PDX);
-  assign pdx_take_s0    = bank_sched_powerdown && host_sched_wake && chan_ok_s1[LMC_ROW_PDX] && !pdx_pending_s1;
   assign pwr_pdx_s0     = pwr_sched_cmd.valid && (pwr_sched_cmd.op == LMC_ROW_PDX);
 
   // Maintenance commands
@@ -89,12 +88,24 @@ module lmc_sched_rows
     end
   end
 
+  // Apply the host wake last, since it arrives late in the cycle
+  logic maint_ready_s0;
+  logic pdx_ready_s0;
+  logic pwr_turn_s0;
+
   assign maint_pending_s0 = init_sched_cmd.valid || seq_sched_cmd.valid || pwr_sched_cmd.valid;
-  assign maint_accept_s0  = !pdx_take_s0 && maint_pending_s0 && cmd_empty_s1 && chan_ok_s1[maint_cmd_s0.op];
-  assign sched_init_ready = maint_accept_s0 && init_sched_cmd.valid;
-  assign sched_seq_ready  = maint_accept_s0 && !init_sched_cmd.valid && seq_sched_cmd.valid;
-  assign sched_pwr_ready  = !init_sched_cmd.valid && !seq_sched_cmd.valid &&
-                            (maint_accept_s0 || (pdx_take_s0 && pwr_pdx_s0));
+  assign maint_ready_s0   = maint_pending_s0 && cmd_empty_s1 && chan_ok_s1[maint_cmd_s0.op];
+  assign pdx_ready_s0     = bank_sched_powerdown && chan_ok_s1[LMC_ROW_PDX] && !pdx_pending_s1;
+  assign pdx_take_s0      = pdx_ready_s0 && host_sched_wake;
+  assign maint_accept_s0  = maint_ready_s0 && !pdx_take_s0;
+  assign pwr_turn_s0      = !init_sched_cmd.valid && !seq_sched_cmd.valid;
+  assign sched_init_ready = host_sched_wake ? (maint_ready_s0 && !pdx_ready_s0 && init_sched_cmd.valid) :
+                                              (maint_ready_s0 && init_sched_cmd.valid);
+  assign sched_seq_ready  = host_sched_wake ? (maint_ready_s0 && !pdx_ready_s0 && !init_sched_cmd.valid &&
+                                               seq_sched_cmd.valid) :
+                                              (maint_ready_s0 && !init_sched_cmd.valid && seq_sched_cmd.valid);
+  assign sched_pwr_ready  = host_sched_wake ? (pwr_turn_s0 && (pdx_ready_s0 ? pwr_pdx_s0 : maint_ready_s0)) :
+                                              (pwr_turn_s0 && maint_ready_s0);
 
   // Precharge all under quiesce even while a maintenance command waits, since that command may need closed banks
   assign prea_go_s0 = quiesce_s0 && cmd_empty_s1 && (|bank_all_open) && chan_ok_s1[LMC_ROW_PREA];
@@ -250,7 +261,11 @@ module lmc_sched_rows
     end
   end
 
-  assign chan_excl_s0 = row_chan_s0[0];
+  // Hold a channel refresh behind a column command. The column slot does not wait for the row ports, and a
+  // refresh of the whole rank needs closed banks, so the two do not meet in practice.
+  logic ref_yield_s0;
+
+  assign ref_yield_s0 = (row_kind_s0[0] == ROW_REFRESH) && row_chan_s0[0] && col_issue_s0;
 
   // Keep refresh and idle precharges off the bank of a fast-path read, which stage 1 has not seen
   always_comb begin
@@ -260,7 +275,7 @@ module lmc_sched_rows
                         ((row_kind_s0[p] == ROW_IDLE) || (row_kind_s0[p] == ROW_REFRESH)) &&
                         ({merged ? 3'b000 : row_sel_s0[p].layer, row_sel_s0[p].bank} == fast_bank_s0);
       row_issue_s0[p] = row_sel_s0[p];
-      if (fast_bank_hit || ((p == 1) && chan_excl_s0)) begin
+      if (fast_bank_hit || ((p == 0) && ref_yield_s0) || ((p == 1) && row_chan_s0[0])) begin
         row_issue_s0[p].valid = 1'b0;
       end
     end

@@ -67,16 +67,41 @@ module lmc_scheduler
   logic        [LMC_LAYERS_MAX-1:0] layer_active;
   logic                             in_order;
 
-  assign timing       = cfg.timing[cfg.timing_sel];
-  assign merged       = cfg.boot.merged;
-  assign eight_layers = cfg.boot.layers_log2 == 2'd3;
-  assign in_order     = cfg.sched.in_order;
+  assign timing   = cfg.timing[cfg.timing_sel];
+  assign in_order = cfg.sched.in_order;
+
+  // Register the organization and the column-rule scopes of the active timing set for stage 2. The boot fields
+  // are static from INIT.START and the timing-set select changes only in self-refresh, so a copy one cycle late
+  // never meets a command.
+  typedef struct packed {
+    logic                      merged;
+    logic                      eight_layers;
+    logic [LMC_LAYERS_MAX-1:0] layer_active;
+    logic                      col_all;
+    logic                      col_group;
+  } sched_static_t;
+
+  sched_static_t static_d;
+  sched_static_t static_q;
 
   always_comb begin
+    static_d.merged       = cfg.boot.merged;
+    static_d.eight_layers = cfg.boot.layers_log2 == 2'd3;
     for (int l = 0; l < LMC_LAYERS_MAX; l++) begin
-      layer_active[l] = merged ? (l == 0) : (l < (1 << cfg.boot.layers_log2));
+      static_d.layer_active[l] = cfg.boot.merged ? (l == 0) : (l < (1 << cfg.boot.layers_log2));
     end
+    static_d.col_all   = cfg.boot.merged && (timing.half_rate || (timing.t_ccd_s > 8'd1));
+    static_d.col_group = cfg.boot.merged && (timing.t_ccd_l > 8'd1);
   end
+
+  // Load the copy in reset as well, so that it matches the configuration from the first cycle after reset
+  always_ff @(posedge clk) begin
+    static_q <= static_d;
+  end
+
+  assign merged       = static_q.merged;
+  assign eight_layers = static_q.eight_layers;
+  assign layer_active = static_q.layer_active;
 
   // Issue register
   lmc_cmd_issue_t cmd_s1;
@@ -126,9 +151,12 @@ module lmc_scheduler
   logic [BANKS-1:0] act_block_s0;
   logic [BANKS-1:0] pre_block_s0;
 
+  logic [BANKS-1:0] open_change_s0;
+
   always_comb begin
-    act_block_s0 = '0;
-    pre_block_s0 = '0;
+    act_block_s0   = '0;
+    pre_block_s0   = '0;
+    open_change_s0 = '0;
     for (int b = 0; b < BANKS; b++) begin
       logic [IDX_W-1:0] bank_idx;
       logic             col_hit;
@@ -145,18 +173,22 @@ module lmc_scheduler
             LMC_ROW_ACT, LMC_ROW_REFPB: begin
               act_block_s0[b] |= layer_hit;
               pre_block_s0[b] |= bank_hit;
+              open_change_s0[b] |= bank_hit;
             end
             LMC_ROW_PRE: begin
               act_block_s0[b] |= bank_hit;
               pre_block_s0[b] |= bank_hit;
+              open_change_s0[b] |= bank_hit;
             end
             LMC_ROW_REFAB: begin
               act_block_s0[b] |= layer_hit;
               pre_block_s0[b] |= layer_hit;
+              open_change_s0[b] |= layer_hit;
             end
             default: begin
               act_block_s0[b] = 1'b1;
               pre_block_s0[b] = 1'b1;
+              open_change_s0[b] |= layer_hit && (cmd_s1.row[p].op == LMC_ROW_PREA);
             end
           endcase
         end
@@ -167,6 +199,7 @@ module lmc_scheduler
       if (cmd_s1.col.valid) begin
         act_block_s0[b] |= col_hit;
         pre_block_s0[b] |= col_hit;
+        open_change_s0[b] |= col_hit && cmd_s1.col.auto_pre;
       end
     end
   end
@@ -537,14 +570,27 @@ module lmc_scheduler
   assign fast_is_read = (map_queue_req.kind == LMC_REQ_HOST_RD) || (map_queue_req.kind == LMC_REQ_SCRUB_RD) ||
                         (map_queue_req.kind == LMC_REQ_COPY_RD);
 
+  // Register the open rows for the fast path, and drop every bank that the issue register changes meanwhile
+  logic [BANKS-1:0]                fast_open_q;
+  logic [BANKS-1:0][LMC_ROW_W-1:0] fast_open_row_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fast_open_q     <= '0;
+      fast_open_row_q <= '0;
+    end else begin
+      fast_open_q     <= bank_all_open & ~open_change_s0;
+      fast_open_row_q <= bank_all_open_row;
+    end
+  end
+
   always_comb begin
     fast_new_s0.bank  = lmc_bank_index(merged ? '0 : map_queue_req.addr.layer,
                                        {map_queue_req.addr.bank_group, map_queue_req.addr.bank});
     fast_new_s0.col   = map_queue_req.addr.col;
     fast_new_s0.entry = LMC_WR_IDX_W'(queue_sched_rd_free);
-    fast_new_s0.valid = map_queue_valid && queue_map_rd_ready && fast_is_read &&
-                        bank_all_open[fast_new_s0.bank] &&
-                        (bank_all_open_row[fast_new_s0.bank] == map_queue_req.addr.row) &&
+    fast_new_s0.valid = map_queue_valid && queue_map_rd_ready && fast_is_read && fast_open_q[fast_new_s0.bank] &&
+                        (fast_open_row_q[fast_new_s0.bank] == map_queue_req.addr.row) &&
                         (queue_sched_rd_count == '0) && (queue_sched_wr_count == '0) && !stage_any_q &&
                         !fast_q.valid;
     fast_s0 = fast_q.valid ? fast_q : fast_new_s0;
@@ -587,7 +633,8 @@ module lmc_scheduler
       .WR_ENTRIES(WR_ENTRIES)
   ) u_mask (
       .merged            (merged),
-      .timing            (timing),
+      .col_all_s1        (static_q.col_all),
+      .col_group_s1      (static_q.col_group),
       .cmd_s1            (cmd_s1),
       .mode_write_s1     (mode_write_q),
       .mode_write_s0     (mode_write_s0),
@@ -664,9 +711,22 @@ module lmc_scheduler
   assign col_wr_sel  = col_take_wr ? col_wr_grant_s0 : '0;
   assign head_found  = col_rd_found || col_wr_found;
 
+  // Find the oldest head of each queue beside the pick, so the in-order column enable does not wait for the grant
+  logic [RD_ENTRIES-1:0] rd_head_first;
+  logic [WR_ENTRIES-1:0] wr_head_first;
+
+  always_comb begin
+    for (int i = 0; i < RD_ENTRIES; i++) begin
+      rd_head_first[i] = rd_head[i] && !(|(rd_head & queue_sched_rd_older[i]));
+    end
+    for (int i = 0; i < WR_ENTRIES; i++) begin
+      wr_head_first[i] = wr_head[i] && !(|(wr_head & queue_sched_wr_older[i]));
+    end
+  end
+
   // Select the registered fields of the grant
   always_comb begin
-    head_col_ready = |(col_rd_sel & rd_col_cand) || |(col_wr_sel & wr_col_cand);
+    head_col_ready = col_take_wr ? |(wr_head_first & wr_col_cand) : |(rd_head_first & rd_col_cand);
     head_row_ready = |(col_rd_sel & rd_row_cand) || |(col_wr_sel & wr_row_cand);
     head_odd       = |(col_rd_sel & rd_odd_q) || |(col_wr_sel & wr_odd_q);
     head_field     = '0;
@@ -691,15 +751,15 @@ module lmc_scheduler
     end
   end
 
-  // Offer the fast read only when stage 1 holds no column candidate
+  // Offer the fast read only when stage 1 holds no column candidate. Power-down stops the column slot from its
+  // registered flag, and the quiesce and maintenance holds stop it through entry_hold_s0.
   logic                              col_issue_s0;
   logic             [   IDX_W-1:0] col_bank_s0;
   logic             [LMC_COL_W-1:0] col_col_s0;
-  logic                              chan_excl_s0;
 
   assign head_fast    = fast_hit && !head_found;
   assign col_issue_s0 = (((in_order ? (head_found && head_col_ready) : head_found) && !entry_hold_s0) || head_fast) &&
-                        !chan_excl_s0;
+                        !bank_sched_powerdown;
   assign fast_take_s0 = head_fast && col_issue_s0;
   assign col_bank_s0  = head_fast ? fast_s0.bank : head_field.bank;
   assign col_col_s0   = head_fast ? fast_s0.col : head_field.col;
@@ -794,7 +854,7 @@ module lmc_scheduler
       .sched_init_ready    (sched_init_ready),
       .sched_seq_ready     (sched_seq_ready),
       .sched_pwr_ready     (sched_pwr_ready),
-      .chan_excl_s0        (chan_excl_s0),
+      .col_issue_s0        (col_issue_s0),
       .row_issue_s0        (row_issue_s0)
   );
 
