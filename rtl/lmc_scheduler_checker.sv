@@ -13,6 +13,12 @@ module lmc_scheduler_checker
     input lmc_sched_ent_t [   WR_ENTRIES-1:0]                     queue_sched_wr_ent,
     input lmc_pick_t                                              sched_queue_pick,
     input logic           [LMC_BANKS_MAX-1:0]                     bank_all_open,
+    input logic           [LMC_BANKS_MAX-1:0][      LMC_ROW_W-1:0] bank_all_open_row,
+    input logic                                                   bank_sched_powerdown,
+    input logic           [LMC_BANK_IDX_W-1:0]                    fast_new_bank,
+    input logic           [     LMC_ROW_W-1:0]                    fast_new_row,
+    input logic                                                   static_stale,
+    input lmc_cmd_issue_t                                         cmd_next,
     input logic                                                   seq_sched_quiesce,
     input logic                                                   init_sched_quiesce,
     input logic                                                   pwr_sched_quiesce,
@@ -197,6 +203,32 @@ module lmc_scheduler_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     sched_queue_pick.valid && sched_queue_pick.fast |-> sched_queue_pick.src == LMC_SRC_READ);
 
+  // A new fast pick hits the row that is open now, although it was decided from a registered copy
+  a_fast_open_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_queue_pick.valid && sched_queue_pick.fast |->
+      bank_all_open[fast_new_bank] && (bank_all_open_row[fast_new_bank] == fast_new_row));
+
+  // No column command is picked in power-down
+  a_col_powerdown :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_sched_powerdown |-> !sched_queue_pick.valid);
+
+  // The registered configuration copy never differs from the active one when an entry or refresh command is picked
+  logic static_cmd;
+
+  always_comb begin
+    static_cmd = cmd_next.col.valid;
+    for (int p = 0; p < 2; p++) begin
+      if (cmd_next.row[p].valid &&
+          (cmd_next.row[p].op inside {LMC_ROW_ACT, LMC_ROW_PRE, LMC_ROW_REFPB, LMC_ROW_REFAB})) begin
+        static_cmd = 1'b1;
+      end
+    end
+  end
+
+  a_static_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) static_cmd |-> !static_stale);
+
   // Row ports
   a_row_layers_differ :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -288,6 +320,12 @@ bind lmc_scheduler lmc_scheduler_checker #(
     .queue_sched_wr_ent(queue_sched_wr_ent),
     .sched_queue_pick  (sched_queue_pick),
     .bank_all_open     (bank_all_open),
+    .bank_all_open_row (bank_all_open_row),
+    .bank_sched_powerdown(bank_sched_powerdown),
+    .fast_new_bank     (fast_new_s0.bank),
+    .fast_new_row      (map_queue_req.addr.row),
+    .static_stale      (static_q != static_d),
+    .cmd_next          (cmd_d),
     .seq_sched_quiesce (seq_sched_quiesce),
     .init_sched_quiesce(init_sched_quiesce),
     .pwr_sched_quiesce (pwr_sched_quiesce),
