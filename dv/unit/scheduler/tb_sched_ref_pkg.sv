@@ -127,6 +127,8 @@ package tb_sched_ref_pkg;
     bit             stage_any_next;
     ref_fast_t      fast_q;
     ref_fast_t      fast_next;
+    bit             open_seen      [BANKS];
+    int unsigned    open_row_seen  [BANKS];
     bit             snap_q         [int];
     bit             snap_next      [int];
     bit             forced_q       [    8];
@@ -182,10 +184,12 @@ package tb_sched_ref_pkg;
       count      = 0;
       owed.delete();
       foreach (served[b]) begin
-        served[b]     = 0;
-        hit_any_q[b]  = 0;
-        idle_count[b] = 0;
-        idle_seen[b]  = 0;
+        served[b]        = 0;
+        hit_any_q[b]     = 0;
+        idle_count[b]    = 0;
+        idle_seen[b]     = 0;
+        open_seen[b]     = 0;
+        open_row_seen[b] = 0;
       end
       r19_drops    = 0;
       limit_blocks = 0;
@@ -258,6 +262,21 @@ package tb_sched_ref_pkg;
     endfunction
 
     // Scopes in which the command in the issue register starts a rule, as {row, column} blocks
+    // Whether the command in the issue register opens, closes or refreshes bank b; power and mode commands do not
+    function bit open_changed(int b);
+      for (int p = 0; p < 2; p++) begin
+        lmc_row_cmd_t r;
+        r = in.cmd.row[p];
+        if (!r.valid) continue;
+        if (r.op == LMC_ROW_PREA) return 1;
+        if (!(r.op inside {LMC_ROW_ACT, LMC_ROW_PRE, LMC_ROW_REFPB, LMC_ROW_REFAB})) continue;
+        if (r.all_layers || merged || r.layer == layer_of(b)) begin
+          if (r.op == LMC_ROW_REFAB || r.bank == b % 16) return 1;
+        end
+      end
+      return in.cmd.col.valid && in.cmd.col.auto_pre && col_bank() == b;
+    endfunction
+
     function bit [1:0] issue_mask(int b, bit act);
       bit row_block;
       bit col_block;
@@ -806,8 +825,8 @@ package tb_sched_ref_pkg;
         fast_next.bank  = in.map_bank;
         fast_next.col   = in.map_col;
         fast_next.entry = in.rd_free;
-        fast_next.valid = in.map_valid && in.map_rd_ready && in.map_read && in.open[in.map_bank] &&
-                          in.open_row[in.map_bank] == in.map_row && in.rd_count == 0 && in.wr_count == 0 &&
+        fast_next.valid = in.map_valid && in.map_rd_ready && in.map_read && open_seen[in.map_bank] &&
+                          open_row_seen[in.map_bank] == in.map_row && in.rd_count == 0 && in.wr_count == 0 &&
                           !stage_any && !fast_q.valid;
         f = fast_q.valid ? fast_q : fast_next;
         if (fast_q.valid) begin
@@ -829,10 +848,16 @@ package tb_sched_ref_pkg;
         end
       end
 
-      // A channel-wide command on port 0 issues alone
-      if (row_chan[0]) begin
+      // Power-down stops the column slot; a channel refresh on port 0 waits for a column command
+      if (in.powerdown) begin
         col_issue  = 0;
         fast_issue = 0;
+      end
+      if (row_chan[0] && (col_issue || fast_issue)) begin
+        if (row_kind[0] != ROW_REFRESH) begin
+          col_issue  = 0;
+          fast_issue = 0;
+        end
       end
       if (fast_issue) begin
         fast_picks++;
@@ -879,6 +904,7 @@ package tb_sched_ref_pkg;
           r19_drops++;
         end
         if (p == 1 && row_chan[0]) drop = 1;
+        if (p == 0 && row_chan[0] && row_kind[0] == ROW_REFRESH && exp_pick.valid) drop = 1;
         exp_cmd.row[p] = row_cmd[p];
         if (drop) begin
           exp_cmd.row[p].valid = 0;
@@ -1002,6 +1028,12 @@ package tb_sched_ref_pkg;
       end
       pwr_idle = !any_valid && !exp_cmd.col.valid && inflight == 0;
       was_valid = next_valid;
+
+      // Open rows for the fast path of the next cycle
+      foreach (open_seen[b]) begin
+        open_seen[b]     = in.open[b] && !open_changed(b);
+        open_row_seen[b] = in.open_row[b];
+      end
 
       // Stage-1 register, fast-path retry and refresh snapshot
       stage      = stage_next;

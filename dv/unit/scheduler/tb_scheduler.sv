@@ -1331,6 +1331,20 @@ module tb_scheduler #(
     p.layers_log2 = 3;
     phases.push_back(p);
 
+    // Idle reads while refreshes close and refresh their banks, per bank and across the merged rank
+    p                  = base_phase("idle-refresh-indep4", 2, 0);
+    p.kind             = PHASE_IDLE;
+    p.page_idle        = 255;
+    p.refresh_permille = 30;
+    p.throttle_pct     = 0;
+    p.cycles           = 4000;
+    phases.push_back(p);
+    p.name             = "idle-refresh-merged4";
+    p.merged           = 1;
+    p.all_bank         = 1;
+    p.refresh_permille = 10;
+    phases.push_back(p);
+
     // R19: idle reads presented around the cycle their bank's idle timer expires
     p                  = base_phase("idle-close-r19", 2, 0);
     p.kind             = PHASE_IDLE;
