@@ -1230,7 +1230,8 @@ cycle ``h+5`` at the earliest, whatever the DRAM timing allows. A read to an
 open row that arrives while both queues are empty and stage 1 holds no
 candidate is offered to stage 2 straight from the address-map output register
 (the idle fast path), so its RD can issue in cycle ``h+3``, or in the first
-later cycle that the DRAM timing and its layer's slot allow.
+later cycle that the DRAM timing and its layer's slot allow. A row that an ACT
+issued in cycle ``h+1`` opened does not count as open for this path.
 
 Priority
 --------

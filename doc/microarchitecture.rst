@@ -83,8 +83,9 @@ Stage 2 contains only these steps, in this order:
    (``lmc_sched_rows``).
 #. An AND-OR of the one-hot grant with the registered fields of the entry
    (bank index, row, column, fill, ACT or PRE, auto-precharge).
-#. A final enable from holds that stop a whole port or the channel: quiesce, a
-   maintenance command waiting, and a channel-wide command on port 0.
+#. A final enable from registered holds that stop a whole port or the
+   channel: quiesce, a maintenance command waiting, and the power-down flag
+   of the bank engine.
 
 Nothing in stage 2 compares the picked entry with other entries. Every policy
 that removes an entry from candidacy is decided in stage 1
@@ -111,11 +112,28 @@ decision. The idle fast path bypasses stage 1, so stage 2 drops an idle or
 refresh precharge to the bank of a valid fast-path read by one compare of bank
 indices.
 
+The column slot never waits for the row ports. A maintenance command or a
+precharge-all on port 0 comes with the maintenance or quiesce hold, and PDX
+with the power-down flag, so the final enable already keeps the column slot
+empty. A refresh of the whole merged rank is the one channel-wide command
+without such a hold, and it yields port 0 to a column command of the same
+cycle. It needs every bank closed while a column command needs an open bank,
+so the two do not meet in legal traffic, and the checker asserts that a
+channel-wide command issues alone (``a_chan_alone``).
+
 Every signal that stage 2 or the final enable reads from another unit is a
 flop output in that unit, except the power-down exit. PDX is loaded into row
 port 0 from ``host_sched_wake`` (the AXI address valids) and
 ``bank_sched_powerdown`` (the bank engine's power-down flop), because a registered wake
-would add a cycle to the idle read latency.
+would add a cycle to the idle read latency. The wake reaches only row port 0
+and the maintenance ready outputs, never the column slot or
+``sched_queue_pick``.
+
+Stage 2 reads the organization and the column-rule scopes of the active
+timing set (the merged rank's tCCD_S, tCCD_L and half rate) from a copy that
+the scheduler registers every cycle. The boot fields are static from
+``INIT.START`` and ``TIMING_SEL`` changes only while the stack is in
+self-refresh, so the copy, which is one cycle late, never meets a command.
 
 The readiness vectors of the bank engine (``bank_sched_*_ok``) and the slot
 engine (``slot_sched_rd_ok``, ``slot_sched_wr_ok``) look one cycle ahead. The
@@ -207,7 +225,15 @@ scheduler offers a read in the address-map output register to stage 2
 directly, in the cycle the read is enqueued, on readiness registered from the
 previous cycle and masked like any other stage-2 candidate. A pick made this
 way sets ``fast`` and names ``queue_sched_rd_free``. Only a read that hits
-the open row of its bank is offered. If the read does not issue, the fast
+the open row of its bank is offered. The open rows come from a copy of
+``bank_all_open`` and ``bank_all_open_row`` registered in the previous cycle,
+without every bank that the command then in the issue register opened, closed
+or refreshed (ACT, PRE, PREA, REFPB, REFAB, or a column command with
+auto-precharge), so no bank-engine output reaches ``sched_queue_pick`` in the
+same cycle. Power-down and mode-register commands leave the copy as it is, so
+a read that wakes the stack still takes the fast path. A row opened by the ACT
+of the previous cycle does not count, which costs nothing, because that ACT
+came from a queued request and the fast path is off while one is queued. If the read does not issue, the fast
 path offers the same entry again each cycle until it issues or stage 1 holds
 it, which is from the second cycle after the enqueue. An idle read therefore issues in the cycle after the map
 stage, or in the first cycle that tXP and its layer's slot allow.
