@@ -97,25 +97,31 @@ by default).
 ### Continuous integration
 
 `.ci/run` runs the stages side by side and gives each its own share of the
-cores that `nproc` reports. The tests (half of the cores, and every core for
-the compile of the top-level testbench), the mutants (a job per core), the
-coverage builds and runs (the rest less one), lint and elaboration (one job
-each) start together. The mutant copies run in the session of the script,
-while every other check runs in a session of its own, so they take a small
-share of the cores until the other stages end and then every core. The proofs (a quarter) start once the top-level
-testbench is built, because their limit is wall-clock time and that build is
-the busiest part of the run. Every line of a stage carries its name in
-brackets, and each stage prints its start, its own time and its end as
+cores that `nproc` reports. The tests (every core but one, and every core for
+the compile of the top-level testbench), the mutants (a job per core), lint
+and elaboration (one job each) start together. Coverage follows the test
+stage and merges the data its runs left. The proofs (a quarter of the cores)
+start once the top-level testbench is built. Every line of a stage carries its
+name in brackets, and each stage prints its start, its own time and its end as
 offsets from the start of the checks.
+
+Each check runs in a session of its own, and the kernel shares the cores
+between sessions first (autogroup scheduling), so a build with eight compile
+jobs gets no more than a one-job test. The top-level testbench build, which
+every top-level test and most mutant rows wait for, and the proofs, whose
+limit is wall-clock time, therefore keep the default weight, while every
+other check and the one session that holds all mutant copies run at the
+weight of nice 10. Once the build has ended, the other sessions share the
+machine equally.
 
 The testbenches that a mutant row runs (the top-level testbench and the unit
 testbenches named in the table) are built with `-fno-inline -fno-dfg
 --output-groups 0`, so each module keeps its own C++ files and no
 temporaries are numbered across modules. The test stage builds each of them
 once, and the mutant copies use the same flags and the same ccache, so a copy
-recompiles only the files of its faulted module. The other testbenches keep
-Verilator's grouped files, with which the top-level testbench compiles in half
-the CPU time (see the table below). The test stage records each
+recompiles only the files of its faulted module. The other unit testbenches
+keep Verilator's grouped files. Every testbench carries the coverage
+counters, so each test runs once in CI. The test stage records each
 result as it ends, and a mutant row starts as soon as its own test has passed
 on the product. A row whose test fails, or has no result when the test stage
 ends, fails without being run. Each row runs only the test that it names. The
