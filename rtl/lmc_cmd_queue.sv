@@ -49,6 +49,7 @@ module lmc_cmd_queue
   localparam int unsigned FILL_LINES = 4;
   localparam int unsigned HOLD_W = $clog2(FILL_LINES);
   localparam int unsigned BYTES_PER_WORD = LMC_AXI_STRB_WIDTH / LMC_WORDS;
+  localparam int unsigned WAR_LEAVES = 1 << RD_IDX_W;
 
   // Enqueue stage
   logic                                                            rd_ready_q;
@@ -146,6 +147,8 @@ module lmc_cmd_queue
   logic                                                            wr_alloc_valid;
   logic                                                            wr_alloc_waw;
   logic           [           COUNT_W-1:0]                         wr_alloc_war_count;
+  logic                                                            wr_alloc_war_any;
+  logic           [    2*WAR_LEAVES-2:0][           COUNT_W-1:0] war_sum;
   logic           [        WR_ENTRIES-1:0]                         pin_claim;
   logic           [        WR_ENTRIES-1:0]                         wr_supersede;
   logic           [LMC_AXI_STRB_WIDTH-1:0]                         merge_keep;
@@ -313,12 +316,20 @@ module lmc_cmd_queue
   assign wr_supersede = wr_alloc_valid ? wr_match : '0;
   assign war_set = wr_alloc_valid ? (rd_match & ~rd_war) : '0;
 
+  // Sum the reads a new write waits for in a tree. Only the view bit is
+  // needed in the enqueue cycle, and it takes the OR of the set instead.
   always_comb begin
-    wr_alloc_war_count = '0;
+    war_sum = '0;
     for (int entry = 0; entry < RD_ENTRIES; entry++) begin
-      wr_alloc_war_count = wr_alloc_war_count + COUNT_W'(war_set[entry]);
+      war_sum[WAR_LEAVES-1+entry] = COUNT_W'(war_set[entry]);
+    end
+    for (int node = WAR_LEAVES - 2; node >= 0; node--) begin
+      war_sum[node] = war_sum[2*node+1] + war_sum[2*node+2];
     end
   end
+
+  assign wr_alloc_war_count = war_sum[0];
+  assign wr_alloc_war_any   = ((rd_match & ~rd_war) != '0);
 
   // Words of a merge that keep stored bytes need the stored word first
   always_comb begin
@@ -556,6 +567,7 @@ module lmc_cmd_queue
       .alloc_waw_index     (wr_newest_index),
       .alloc_waw_ready     (wr_newest_complete),
       .alloc_war_count     (wr_alloc_war_count),
+      .alloc_war_any       (wr_alloc_war_any),
       .alloc_supersede     (wr_supersede),
       .wr_first_free       (wr_first_free),
       .wr_first_free_index (wr_first_free_index),

@@ -30,6 +30,7 @@ module lmc_queue_wr_entries
     input  logic           [          WR_IDX_W-1:0] alloc_waw_index,
     input  logic                                    alloc_waw_ready,
     input  logic           [           COUNT_W-1:0] alloc_war_count,
+    input  logic                                    alloc_war_any,
     input  logic           [        WR_ENTRIES-1:0] alloc_supersede,
     output logic           [        WR_ENTRIES-1:0] wr_first_free,
     output logic           [          WR_IDX_W-1:0] wr_first_free_index,
@@ -229,7 +230,7 @@ module lmc_queue_wr_entries
     for (int entry = 0; entry < WR_ENTRIES; entry++) begin
       if (wr_load[entry]) begin
         wr_age_next[entry]        = alloc_age;
-        wr_view_valid_next[entry] = !alloc_waw && !alloc_partial && (alloc_war_count == '0);
+        wr_view_valid_next[entry] = !alloc_waw && !alloc_partial && !alloc_war_any;
       end else begin
         wr_age_next[entry]        = (wr_age[entry] != '0) ? wr_age[entry] - 12'd1 : '0;
         wr_view_valid_next[entry] = wr_schedulable[entry] && !wr_pick_onehot[entry] &&
