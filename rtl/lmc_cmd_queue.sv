@@ -387,7 +387,8 @@ module lmc_cmd_queue
         watch_dirty_q <= 1'b0;
       end else if (enq_valid && enq_is_scrub_wb) begin
         watch_valid_q <= 1'b0;
-      end else if (enq_valid && enq_is_write && (enq_req.addr == watch_addr_q)) begin
+      end else if (enq_valid && enq_is_write && watch_valid_q &&
+                   (enq_req.addr == watch_addr_q)) begin
         watch_dirty_q <= 1'b1;
       end
     end
