@@ -463,12 +463,16 @@ module lmc_cmd_queue
   // The window covers the longer refresh and a margin for the pick pipeline, so
   // the scheduler serves such requests before it starts a refresh of their bank.
   logic [11:0] due_window_q;
+  logic [11:0] due_window_next;
 
+  assign due_window_next = 12'(cfg.timing[cfg.timing_sel].t_rfcab) + 12'd16;
+
+  // Load the copies only when the configuration changes, which is at a commit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       due_window_q <= '0;
-    end else begin
-      due_window_q <= 12'(cfg.timing[cfg.timing_sel].t_rfcab) + 12'd16;
+    end else if (due_window_next != due_window_q) begin
+      due_window_q <= due_window_next;
     end
   end
 
@@ -477,7 +481,7 @@ module lmc_cmd_queue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       age_cap_q <= '0;
-    end else begin
+    end else if (cfg.sched.age_cap != age_cap_q) begin
       age_cap_q <= cfg.sched.age_cap;
     end
   end
