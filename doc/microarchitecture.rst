@@ -171,6 +171,13 @@ queue (``map_queue_valid`` and ``queue_map_rd_ready`` high with a read kind)
 and both counts are zero. The queue then allocates ``queue_sched_rd_free``
 already selected, and the entry never appears in the view.
 
+The entry fields of ``sched_queue_pick`` and ``sched_all_cmd`` are
+``LMC_WR_IDX_W`` bits wide for both queues, and the occupancy counts are seven
+bits. The queue stops elaboration with an error when ``RD_ENTRIES`` or
+``WR_ENTRIES`` needs a wider index or count, and its checker asserts that every
+valid pick and issue names an entry below the size of its queue
+(``a_pick_entry_range``, ``a_issue_entry_range``).
+
 Request path
 ============
 

@@ -228,6 +228,15 @@ module lmc_cmd_queue
   logic                                                            wr_late_free;
   logic                                                            empty_next;
 
+  // Check the shared entry and count fields against the queue sizes
+  if ((RD_IDX_W > $bits(sched_queue_pick.entry)) || (WR_IDX_W > $bits(sched_queue_pick.entry)) ||
+      (RD_IDX_W > $bits(sched_all_cmd.col_entry)) || (WR_IDX_W > $bits(sched_all_cmd.col_entry)) ||
+      (COUNT_W > $bits(queue_sched_rd_count)) || ($clog2(WR_ENTRIES + 1) > $bits(queue_sched_wr_count)))
+  begin : g_field_check
+    $error("lmc_cmd_queue: %0d read and %0d write entries do not fit the %0d-bit entry fields",
+           RD_ENTRIES, WR_ENTRIES, $bits(sched_queue_pick.entry));
+  end
+
   // Take the mirror half ahead of new requests, once a write entry is free
   assign req_is_read = (map_queue_req.kind == LMC_REQ_HOST_RD) ||
                        (map_queue_req.kind == LMC_REQ_SCRUB_RD) ||

@@ -459,6 +459,17 @@ module lmc_cmd_queue_checker
       sched_queue_pick.entry
   ) == sched_all_cmd.col_entry));
 
+  // Entry fields name an existing entry of their queue
+  a_pick_entry_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_queue_pick.valid |-> (32'(sched_queue_pick.entry) <
+                                ((sched_queue_pick.src == LMC_SRC_READ) ? RD_ENTRIES : WR_ENTRIES)));
+
+  a_issue_entry_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_all_cmd.col.valid |-> (32'(sched_all_cmd.col_entry) <
+                                 ((sched_all_cmd.col_src == LMC_SRC_READ) ? RD_ENTRIES : WR_ENTRIES)));
+
   a_issue_write_live :
   assert property (@(posedge clk) disable iff (!rst_n)
     issue_wr |-> wr_live[issue_index] && !wr_needs_fill[issue_index]);
