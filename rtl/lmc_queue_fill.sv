@@ -87,6 +87,9 @@ module lmc_queue_fill
   logic        [FILL_LINES-1:0]                    copy_candidate;
   logic        [    HOLD_W-1:0]                    copy_line;
   logic        [FILL_LINES-1:0]                    merge_candidate;
+  logic        [FILL_LINES-1:0]                    copy_first;
+  logic        [FILL_LINES-1:0]                    merge_first;
+  logic        [  WR_IDX_W-1:0]                    merge_owner;
   logic        [    HOLD_W-1:0]                    merge_line;
   logic        [    HOLD_W-1:0]                    copy_line_m1;
   logic        [ LMC_WORDS-1:0]                    copy_bad_m1;
@@ -131,12 +134,11 @@ module lmc_queue_fill
       .grant_valid(reserve_any)
   );
 
+  // Encode the one-hot grant and the lowest free line by AND-OR
   always_comb begin
     reserve_entry = '0;
     for (int entry = 0; entry < WR_ENTRIES; entry++) begin
-      if (reserve_grant[entry]) begin
-        reserve_entry = WR_IDX_W'(entry);
-      end
+      reserve_entry |= reserve_grant[entry] ? WR_IDX_W'(entry) : '0;
     end
     for (int line = 0; line < FILL_LINES; line++) begin
       line_free[line] = (hold_state[line] == HOLD_FREE);
@@ -144,9 +146,7 @@ module lmc_queue_fill
     line_first_free = line_free & ~(line_free - FILL_LINES'(1));
     line_free_index = '0;
     for (int line = 0; line < FILL_LINES; line++) begin
-      if (line_first_free[line]) begin
-        line_free_index = HOLD_W'(line);
-      end
+      line_free_index |= line_first_free[line] ? HOLD_W'(line) : '0;
     end
   end
 
@@ -154,27 +154,26 @@ module lmc_queue_fill
 
   // Choose a copy and a merge, lowest line first
   always_comb begin
-    copy_candidate  = '0;
-    merge_candidate = '0;
-    copy_line       = '0;
-    merge_line      = '0;
     for (int line = 0; line < FILL_LINES; line++) begin
       copy_candidate[line]  = (hold_state[line] == HOLD_RESV) && wr_waw[hold_owner[line]] &&
                               wr_needs_fill[hold_owner[line]];
       merge_candidate[line] = (hold_state[line] == HOLD_DATA);
     end
-    for (int line = FILL_LINES - 1; line >= 0; line--) begin
-      if (copy_candidate[line]) begin
-        copy_line = HOLD_W'(line);
-      end
-      if (merge_candidate[line]) begin
-        merge_line = HOLD_W'(line);
-      end
+    copy_first  = copy_candidate & ~(copy_candidate - FILL_LINES'(1));
+    merge_first = merge_candidate & ~(merge_candidate - FILL_LINES'(1));
+    copy_line   = '0;
+    merge_line  = '0;
+    copy_owner  = '0;
+    merge_owner = '0;
+    for (int line = 0; line < FILL_LINES; line++) begin
+      copy_line   |= copy_first[line] ? HOLD_W'(line) : '0;
+      merge_line  |= merge_first[line] ? HOLD_W'(line) : '0;
+      copy_owner  |= copy_first[line] ? hold_owner[line] : '0;
+      merge_owner |= merge_first[line] ? hold_owner[line] : '0;
     end
   end
 
   assign copy_request     = (copy_candidate != '0);
-  assign copy_owner       = hold_owner[copy_line];
   assign copy_source      = wr_waw_index[copy_owner];
   assign merge_request    = (merge_candidate != '0);
 
@@ -260,7 +259,7 @@ module lmc_queue_fill
   // Merge the line under the entry's own strobes
   always_comb begin
     logic [WR_IDX_W-1:0] owner;
-    owner            = hold_owner[merge_line];
+    owner            = merge_owner;
     fill_write_valid = merge_grant;
     fill_write_line  = owner;
     fill_write_keep  = wr_strb[owner];
@@ -269,7 +268,11 @@ module lmc_queue_fill
     end
     fill_done_valid = merge_grant;
     fill_done_index = owner;
-    fill_done_bad   = hold_bad[merge_line] & ~wr_full[owner];
+    fill_done_bad   = '0;
+    for (int line = 0; line < FILL_LINES; line++) begin
+      fill_done_bad |= merge_first[line] ? hold_bad[line] : '0;
+    end
+    fill_done_bad &= ~wr_full[owner];
   end
 
   always_ff @(posedge clk) begin

@@ -52,6 +52,8 @@ module lmc_queue_forward
   logic                          grant_any;
   logic         [  RD_IDX_W-1:0] grant_index;
   logic                          grant_drop;
+  logic         [  WR_IDX_W-1:0] grant_link;
+  lmc_ret_tag_t                  grant_tag;
   logic                          credit;
   logic                          start;
   logic                          poison_host;
@@ -81,29 +83,32 @@ module lmc_queue_forward
       .grant_valid(grant_any)
   );
 
+  // Select the fields of the one-hot grant by AND-OR
   always_comb begin
     grant_index = '0;
+    grant_drop  = 1'b0;
+    grant_link  = '0;
+    grant_tag   = '0;
     for (int entry = 0; entry < RD_ENTRIES; entry++) begin
-      if (grant[entry]) begin
-        grant_index = RD_IDX_W'(entry);
-      end
+      grant_index |= grant[entry] ? RD_IDX_W'(entry) : '0;
+      grant_drop  |= grant[entry] && rd_drop[entry];
+      grant_link  |= grant[entry] ? rd_link[entry] : '0;
+      grant_tag   |= grant[entry] ? rd_tag[entry] : '0;
     end
   end
-
-  assign grant_drop    = rd_drop[grant_index];
 
   // Keep at most two lines between the read and the output
   assign fifo_count    = 2'(fifo_valid[0]) + 2'(fifo_valid[1]) + 2'(stage_valid_m1);
   assign credit        = (fifo_count < 2'(DEPTH));
   assign portb_request = grant_any && credit && !grant_drop;
-  assign portb_line    = rd_link[grant_index];
+  assign portb_line    = grant_link;
   assign start         = grant_any && credit && (grant_drop || portb_grant);
   assign fwd_denied    = portb_request && !portb_grant;
 
   assign retire_valid  = start;
   assign retire_index  = grant_index;
   assign unpin_valid   = start && !grant_drop;
-  assign unpin_index   = rd_link[grant_index];
+  assign unpin_index   = grant_link;
 
   // Report poison on host forwards only
   //
@@ -111,7 +116,7 @@ module lmc_queue_forward
   // neither logs anything here.
   assign poison_line   = unpin_index;
   assign poison_words  = wr_poison[poison_line];
-  assign poison_host   = (rd_tag[grant_index].kind == LMC_RET_HOST) && (poison_words != '0);
+  assign poison_host   = (grant_tag.kind == LMC_RET_HOST) && (poison_words != '0);
   assign poison_valid  = start && !grant_drop && poison_host;
 
   // Read stage
@@ -126,7 +131,7 @@ module lmc_queue_forward
   always_ff @(posedge clk) begin
     if (start) begin
       stage_drop_m1 <= grant_drop;
-      stage_tag_m1 <= rd_tag[grant_index];
+      stage_tag_m1 <= grant_tag;
       stage_poison_m1 <= grant_drop ? '0 : poison_words;
     end
   end
