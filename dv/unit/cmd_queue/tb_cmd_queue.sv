@@ -1621,6 +1621,43 @@ module tb_cmd_queue;
     end
   endtask
 
+  // A write behind several queued reads of its line waits for all of them
+  task automatic case_war_many_reads();
+    lmc_dram_addr_t addr;
+    int unsigned    waits;
+    int             counted;
+    case_begin("war_many_reads");
+    addr       = fixed_addr(0, 11, 3);
+    allow_read = 1'b0;
+    waits      = cover_war_wait;
+    for (int index = 0; index < 5; index++) begin
+      send(read_request(LMC_REQ_HOST_RD, addr));
+    end
+    send(write_request(LMC_REQ_HOST_WR, addr, '1));
+    send(read_request(LMC_REQ_HOST_RD, addr));
+    wait_sent();
+    run_cycles(40);
+    expect_count("war_many_reads", waits, cover_war_wait, 1);
+    counted = 0;
+    for (int entry = 0; entry < WR_ENTRIES; entry++) begin
+      if (u_dut.wr_alloc[entry] && (u_dut.wr_addr[entry] == addr)) begin
+        counted = int'(u_dut.wr_war_count[entry]);
+      end
+    end
+    $display("[%0d] war_many_reads: the write waits for %0d reads", cycle, counted);
+    if (counted != 5) begin
+      fail("war_many_reads: the write does not wait for exactly its five older reads");
+    end
+    if (last_wline_mask.exists(int'(addr))) begin
+      fail("war_many_reads: the write issued before its older reads");
+    end
+    allow_read = 1'b1;
+    drain("war_many_reads");
+    if (!last_wline_mask.exists(int'(addr))) begin
+      fail("war_many_reads: the write never issued");
+    end
+  endtask
+
   task automatic run_directed_cases();
     case_merge_one_word();
     case_merge_at_issue();
@@ -1643,6 +1680,7 @@ module tb_cmd_queue;
       case_two_frees();
       case_scrub_write_back_once();
       case_age_from_waited();
+      case_war_many_reads();
     end else begin
       $display("[%0d] cases that hold writes back are skipped below 8 entries", cycle);
     end
