@@ -729,13 +729,9 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   - The idle-page close in stage 2 (`lmc_sched_rows`) is a priority chain
     over 128 entries. A one-hot lowest eligible bank per port, registered in
     stage 1, would leave stage 2 only the issue-register mask.
-  - The write-after-read count of an arriving write is a 64-step ripple sum
-    in the enqueue path of `lmc_cmd_queue`, and the new entry's view bit
-    waits on it. The view bit can come from the set of conflicting reads
-    being non-empty, with the count in an adder tree.
-  - Several grants that are already one-hot go through priority chains and
-    then 64:1 lookups (`lmc_queue_forward`, `lmc_queue_fill`,
-    `lmc_host_read_tags`). AND-OR selection of the fields would be shorter.
+  - A grant of `lmc_host_read_tags` that is already one-hot goes through a
+    priority chain and then 64:1 lookups. AND-OR selection of the fields
+    would be shorter.
   - A polite refresh reads the live queue view (`ref_queued_s0`, an OR over
     128 entries and the address-map request) in the cycle it is decided, so
     this stage-2 input is not a flop.
@@ -748,12 +744,9 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
     due-cycle ring are each written in two or more units.
   - `axi_rid`, `axi_rresp`, `axi_bid` and `axi_bresp` have no reset, so they
     are unknown at the ports until the first response (always qualified by
-    their valids). The queue compares the scrub watch address, which has no
-    reset, before qualifying it with its valid.
-  - The pick and issue entry fields are six bits whatever `RD_ENTRIES` and
-    `WR_ENTRIES` are, and no elaboration check ties them together.
+    their valids).
   - Wide copies of configuration fields are loaded every cycle with no
-    enable (`lmc_bank_timing`, `lmc_cmd_queue`), and the stage suffixes
+    enable (`lmc_bank_timing`), and the stage suffixes
     `_s0` and `_s1` do not tell the two scheduler stages apart.
 - A timing-set switch at the quarter refresh interval pulls each layer's
   per-bank refresh debt down to -4 before SRE, and the stack model then sees
