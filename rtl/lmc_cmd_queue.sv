@@ -49,6 +49,7 @@ module lmc_cmd_queue
   localparam int unsigned FILL_LINES = 4;
   localparam int unsigned HOLD_W = $clog2(FILL_LINES);
   localparam int unsigned BYTES_PER_WORD = LMC_AXI_STRB_WIDTH / LMC_WORDS;
+  localparam int unsigned WAR_LEAVES = 1 << RD_IDX_W;
 
   // Enqueue stage
   logic                                                            rd_ready_q;
@@ -146,6 +147,8 @@ module lmc_cmd_queue
   logic                                                            wr_alloc_valid;
   logic                                                            wr_alloc_waw;
   logic           [           COUNT_W-1:0]                         wr_alloc_war_count;
+  logic                                                            wr_alloc_war_any;
+  logic           [    2*WAR_LEAVES-2:0][           COUNT_W-1:0] war_sum;
   logic           [        WR_ENTRIES-1:0]                         pin_claim;
   logic           [        WR_ENTRIES-1:0]                         wr_supersede;
   logic           [LMC_AXI_STRB_WIDTH-1:0]                         merge_keep;
@@ -224,6 +227,15 @@ module lmc_cmd_queue
   logic                                                            wr_issue_free;
   logic                                                            wr_late_free;
   logic                                                            empty_next;
+
+  // Check the shared entry and count fields against the queue sizes
+  if ((RD_IDX_W > $bits(sched_queue_pick.entry)) || (WR_IDX_W > $bits(sched_queue_pick.entry)) ||
+      (RD_IDX_W > $bits(sched_all_cmd.col_entry)) || (WR_IDX_W > $bits(sched_all_cmd.col_entry)) ||
+      (COUNT_W > $bits(queue_sched_rd_count)) || ($clog2(WR_ENTRIES + 1) > $bits(queue_sched_wr_count)))
+  begin : g_field_check
+    $error("lmc_cmd_queue: %0d read and %0d write entries do not fit the %0d-bit entry fields",
+           RD_ENTRIES, WR_ENTRIES, $bits(sched_queue_pick.entry));
+  end
 
   // Take the mirror half ahead of new requests, once a write entry is free
   assign req_is_read = (map_queue_req.kind == LMC_REQ_HOST_RD) ||
@@ -313,12 +325,20 @@ module lmc_cmd_queue
   assign wr_supersede = wr_alloc_valid ? wr_match : '0;
   assign war_set = wr_alloc_valid ? (rd_match & ~rd_war) : '0;
 
+  // Sum the reads a new write waits for in a tree. Only the view bit is
+  // needed in the enqueue cycle, and it takes the OR of the set instead.
   always_comb begin
-    wr_alloc_war_count = '0;
+    war_sum = '0;
     for (int entry = 0; entry < RD_ENTRIES; entry++) begin
-      wr_alloc_war_count = wr_alloc_war_count + COUNT_W'(war_set[entry]);
+      war_sum[WAR_LEAVES-1+entry] = COUNT_W'(war_set[entry]);
+    end
+    for (int node = WAR_LEAVES - 2; node >= 0; node--) begin
+      war_sum[node] = war_sum[2*node+1] + war_sum[2*node+2];
     end
   end
+
+  assign wr_alloc_war_count = war_sum[0];
+  assign wr_alloc_war_any   = ((rd_match & ~rd_war) != '0);
 
   // Words of a merge that keep stored bytes need the stored word first
   always_comb begin
@@ -376,7 +396,8 @@ module lmc_cmd_queue
         watch_dirty_q <= 1'b0;
       end else if (enq_valid && enq_is_scrub_wb) begin
         watch_valid_q <= 1'b0;
-      end else if (enq_valid && enq_is_write && (enq_req.addr == watch_addr_q)) begin
+      end else if (enq_valid && enq_is_write && watch_valid_q &&
+                   (enq_req.addr == watch_addr_q)) begin
         watch_dirty_q <= 1'b1;
       end
     end
@@ -451,12 +472,16 @@ module lmc_cmd_queue
   // The window covers the longer refresh and a margin for the pick pipeline, so
   // the scheduler serves such requests before it starts a refresh of their bank.
   logic [11:0] due_window_q;
+  logic [11:0] due_window_next;
 
+  assign due_window_next = 12'(cfg.timing[cfg.timing_sel].t_rfcab) + 12'd16;
+
+  // Load the copies only when the configuration changes, which is at a commit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       due_window_q <= '0;
-    end else begin
-      due_window_q <= 12'(cfg.timing[cfg.timing_sel].t_rfcab) + 12'd16;
+    end else if (due_window_next != due_window_q) begin
+      due_window_q <= due_window_next;
     end
   end
 
@@ -465,7 +490,7 @@ module lmc_cmd_queue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       age_cap_q <= '0;
-    end else begin
+    end else if (cfg.sched.age_cap != age_cap_q) begin
       age_cap_q <= cfg.sched.age_cap;
     end
   end
@@ -556,6 +581,7 @@ module lmc_cmd_queue
       .alloc_waw_index     (wr_newest_index),
       .alloc_waw_ready     (wr_newest_complete),
       .alloc_war_count     (wr_alloc_war_count),
+      .alloc_war_any       (wr_alloc_war_any),
       .alloc_supersede     (wr_supersede),
       .wr_first_free       (wr_first_free),
       .wr_first_free_index (wr_first_free_index),
