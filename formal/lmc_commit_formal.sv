@@ -19,6 +19,7 @@ module lmc_commit_formal
   input logic                 bank_pwr_powerdown,
   input logic                 bank_pwr_selfrefresh,
   input logic                 pwr_seq_active,
+  input logic                 init_seq_training,
   input logic                 phy_seq_rate_ack,
   input logic                 map_seq_copy_ready,
   input logic                 map_seq_copy_restart,
@@ -34,6 +35,7 @@ module lmc_commit_formal
   logic             seq_sched_quiesce;
   lmc_row_cmd_t     seq_sched_cmd;
   logic             seq_pwr_block;
+  logic             seq_init_switch;
   logic             phy_rate_req;
   logic             phy_rate_half;
   lmc_int_req_t     seq_map_copy_req;
@@ -65,6 +67,8 @@ module lmc_commit_formal
     .bank_pwr_selfrefresh  (bank_pwr_selfrefresh),
     .pwr_seq_active        (pwr_seq_active),
     .seq_pwr_block         (seq_pwr_block),
+    .init_seq_training     (init_seq_training),
+    .seq_init_switch       (seq_init_switch),
     .phy_rate_req          (phy_rate_req),
     .phy_rate_half         (phy_rate_half),
     .phy_seq_rate_ack      (phy_seq_rate_ack),
@@ -87,6 +91,8 @@ module lmc_commit_formal
   logic [1:0]      half_rate_q;
   logic            switch_running_q;
   logic            sre_allowed_q;
+  logic            training_q;
+  logic            switch_q;
 
   always_ff @(posedge clk) begin
     first_q     <= 1'b0;
@@ -96,6 +102,8 @@ module lmc_commit_formal
     half_rate_q <= {cfg.timing[1].half_rate, cfg.timing[0].half_rate};
     switch_running_q <= rst_n && (regs_seq_commit.valid ? regs_seq_commit.switch_set
                         : (switch_running_q && seq_regs_busy));
+    training_q    <= init_seq_training;
+    switch_q      <= seq_init_switch;
     sre_allowed_q <= (!bank_pwr_powerdown && !bank_pwr_selfrefresh && pwr_seq_active)
                      || (seq_sched_cmd.valid && seq_sched_cmd.op == LMC_ROW_SRE);
   end
@@ -158,10 +166,16 @@ module lmc_commit_formal
       assert (!(seq_sched_cmd.valid && seq_sched_cmd.op == LMC_ROW_SRE) || sre_allowed_q);
       assert (!seq_host_hold || seq_regs_busy);
 
+      // A switch is taken up only after a cycle without training, and stays flagged to its end
+      assert (!(seq_init_switch && !switch_q && training_q));
+      assert (!seq_sched_quiesce || seq_init_switch);
+
       // Each kind of commit point is reachable
       cover (seq_regs_commit_apply && regs_seq_commit.switch_set && phy_rate_half != half_rate_q[0]);
       cover (seq_regs_commit_apply && regs_seq_commit.switch_set && regs_seq_commit.map_change);
       cover (seq_regs_commit_apply && regs_seq_commit.map_change && !regs_seq_commit.switch_set);
+      cover (regs_seq_commit.valid && regs_seq_commit.switch_set && init_all_done && !seq_regs_busy
+             && training_q && !cfg.power.sr_request);
     end
   end
 

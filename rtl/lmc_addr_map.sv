@@ -34,7 +34,8 @@ module lmc_addr_map
   output logic                      map_queue_valid,
   input logic                       queue_map_rd_ready,
   input logic                       queue_map_wr_ready,
-  output logic                      map_seq_idle
+  output logic                      map_seq_idle,
+  output logic                      map_pwr_idle
 );
 
   // Grant cycles a waiting scrub request gives up to host traffic
@@ -419,7 +420,9 @@ module lmc_addr_map
     end
   end
 
-  // Register the head, the passing request, the offer and the idle flag
+  // Register the head, the passing request, the offer and the idle flags
+  // The power flag stays low for a cycle after the head leaves, because the
+  // scheduler's own idle flag sees a new queue entry a cycle late.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_valid_q    <= 1'b0;
@@ -431,6 +434,7 @@ module lmc_addr_map
       offer_pass_q    <= 1'b0;
       offer_is_read_q <= 1'b0;
       map_seq_idle    <= 1'b1;
+      map_pwr_idle    <= 1'b1;
     end else begin
       head_valid_q    <= head_valid_next;
       head_is_read_q  <= head_is_read_next;
@@ -441,6 +445,7 @@ module lmc_addr_map
       offer_pass_q    <= offer_pass_next;
       offer_is_read_q <= offer_pass_next ? pass_is_read_next : head_is_read_next;
       map_seq_idle    <= !head_valid_next;
+      map_pwr_idle    <= !head_valid_next && !head_valid_q;
     end
   end
 

@@ -20,6 +20,7 @@ module lmc_addr_map_checker
   input logic             queue_map_rd_ready,
   input logic             queue_map_wr_ready,
   input logic             map_seq_idle,
+  input logic             map_pwr_idle,
   input logic             write_hold_s0,
   input lmc_req_t         head_req_q,
   input logic             head_valid_q,
@@ -169,6 +170,10 @@ module lmc_addr_map_checker
   a_idle_empty : assert property (@(posedge clk) disable iff (!rst_n)
     map_seq_idle == !(head_valid_q || pass_valid_q));
 
+  // The power flag also covers the cycle after a request leaves for its queue
+  a_power_idle_empty : assert property (@(posedge clk) disable iff (!rst_n)
+    map_pwr_idle |-> !map_queue_valid && !$past(map_queue_valid));
+
   // Count grants a scrub request loses to host traffic
   int unsigned scrub_lost;
 
@@ -206,6 +211,7 @@ bind lmc_addr_map lmc_addr_map_checker u_checker (
   .queue_map_rd_ready   (queue_map_rd_ready),
   .queue_map_wr_ready   (queue_map_wr_ready),
   .map_seq_idle         (map_seq_idle),
+  .map_pwr_idle         (map_pwr_idle),
   .write_hold_s0        (write_hold_s0),
   .head_req_q           (head_req_q),
   .head_valid_q         (head_valid_q),

@@ -70,6 +70,7 @@ module lmc_axi_host
   input logic                           slot_host_early_next_valid,
   input lmc_ret_tag_t                   slot_host_early_next_tag,
   output logic                          host_pwr_wake,
+  output logic                          host_pwr_idle,
   output logic                          host_seq_idle,
   output logic                          host_regs_decerr
 );
@@ -254,6 +255,9 @@ module lmc_axi_host
       host_seq_idle <= read_idle_next && write_idle_next;
     end
   end
+
+  // Share the idle flag with the power unit
+  assign host_pwr_idle = host_seq_idle;
 
   // Pulse once per out-of-range access, carrying over when a read and a write meet
   localparam int unsigned DECERR_PENDING_W   = 6;

@@ -16,6 +16,11 @@ module lmc_phy_if
   input logic                                      sched_all_quiesced,
   input logic                                      pwr_init_debt_clear,
   output logic                                     init_pwr_training,
+  input logic                                      bank_pwr_powerdown,
+  input logic                                      bank_pwr_selfrefresh,
+  input logic                                      pwr_init_active,
+  input logic                                      seq_init_switch,
+  output logic                                     init_seq_training,
   input lmc_cmd_issue_t                            sched_all_cmd,
   input lmc_beat_t [LMC_LANES-1:0]                 slot_phy_wr_beat,
   output lmc_beat_t [LMC_LANES-1:0]                phy_slot_rd_beat,
@@ -94,6 +99,12 @@ module lmc_phy_if
   logic                            quiesce_q;
   logic                            mrw_enable;
   logic                            mrw_last;
+  logic                            training_q;
+  logic                            retrain_go;
+  logic [9:0]                      wake_count_q;
+  logic                            wake_count_en;
+  logic [9:0]                      wake_count_d;
+  logic                            stack_ready;
 
   // Register every PHY status input before any logic reads it
   typedef struct packed {
@@ -128,6 +139,15 @@ module lmc_phy_if
   // Mode-register table of the active set
   assign mrw_enable = cfg.mrw[cfg.timing_sel][mrw_index_q].enable;
   assign mrw_last   = (mrw_index_q == MRW_LAST);
+
+  // Take a retrain request only once the sequencer has seen the training flag for a
+  // cycle with no switch running. A commit seen in the same cycle as the request then
+  // wins, and the request waits for its switch to end.
+  assign retrain_go = status_q.retrain_req && training_q && !seq_init_switch;
+
+  // Hand the stack over awake, with no power command pending and its exit time passed
+  assign stack_ready = !bank_pwr_powerdown && !bank_pwr_selfrefresh && pwr_init_active
+                       && (wake_count_q == '0);
 
   // Initialization sequence
   always_comb begin
@@ -171,12 +191,13 @@ module lmc_phy_if
         end
       end
       INIT_DONE: begin
-        if (status_q.retrain_req) begin
+        if (retrain_go) begin
           init_state_d = INIT_RT_QUIESCE;
         end
       end
       INIT_RT_QUIESCE: begin
-        if (settle_count_q == QUIESCE_SETTLE[1:0] && sched_all_quiesced && pwr_init_debt_clear) begin
+        if (settle_count_q == QUIESCE_SETTLE[1:0] && sched_all_quiesced && pwr_init_debt_clear
+            && stack_ready) begin
           init_state_d = INIT_RT_ACTIVE;
         end
       end
@@ -258,6 +279,47 @@ module lmc_phy_if
       settle_count_q <= settle_count_d;
     end
   end
+
+  // Count tXP after PDX and tXS after SRX
+  logic chan_pdx;
+  logic chan_srx;
+
+  assign chan_pdx = sched_all_cmd.row[0].valid && (sched_all_cmd.row[0].op == LMC_ROW_PDX);
+  assign chan_srx = sched_all_cmd.row[0].valid && (sched_all_cmd.row[0].op == LMC_ROW_SRX);
+
+  always_comb begin
+    wake_count_en = 1'b1;
+    if (chan_srx) begin
+      wake_count_d = cfg.timing[cfg.timing_sel].t_xs;
+    end else if (chan_pdx) begin
+      wake_count_d = 10'(cfg.timing[cfg.timing_sel].t_xp);
+    end else if (wake_count_q != '0) begin
+      wake_count_d = wake_count_q - 10'd1;
+    end else begin
+      wake_count_en = 1'b0;
+      wake_count_d  = wake_count_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wake_count_q <= '0;
+    end else if (wake_count_en) begin
+      wake_count_q <= wake_count_d;
+    end
+  end
+
+  // Flag training to the sequencer from the request until the acknowledge falls
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      training_q <= 1'b0;
+    end else begin
+      training_q <= ((init_state_q == INIT_DONE) && status_q.retrain_req)
+                    || (init_state_d == INIT_RT_QUIESCE) || (init_state_d == INIT_RT_ACTIVE);
+    end
+  end
+
+  assign init_seq_training = training_q;
 
   // Register the handshake and status outputs
   always_ff @(posedge clk or negedge rst_n) begin

@@ -20,6 +20,9 @@ module lmc_phy_if_checker
   input logic                                     sched_init_ready,
   input logic                                     init_sched_quiesce,
   input logic                                     init_all_done,
+  input logic                                     bank_pwr_powerdown,
+  input logic                                     bank_pwr_selfrefresh,
+  input logic                                     seq_init_switch,
   input logic                                     init_host_open,
   input logic                                     phy_train_req,
   input logic                                     phy_train_done,
@@ -78,6 +81,10 @@ module lmc_phy_if_checker
   // No command while the PHY retrains
   a_retrain_quiesced: assert property (phy_retrain_ack |-> init_sched_quiesce);
   a_retrain_quiet: assert property (phy_retrain_ack |-> phy_row_valid == '0 && !phy_col_valid);
+
+  // The stack is handed over awake and never during a timing-set switch
+  a_retrain_awake: assert property (phy_retrain_ack |-> !bank_pwr_powerdown && !bank_pwr_selfrefresh);
+  a_retrain_no_switch: assert property (phy_retrain_ack |-> !seq_init_switch);
 
   // Read lanes pass unchanged once initialization has started
   for (genvar lane = 0; lane < LMC_LANES; lane++) begin : g_lane

@@ -26,6 +26,8 @@ module lmc_reconfig_seq
   input logic                 bank_pwr_selfrefresh,
   input logic                 pwr_seq_active,
   output logic                seq_pwr_block,
+  input logic                 init_seq_training,
+  output logic                seq_init_switch,
   output logic                phy_rate_req,
   output logic                phy_rate_half,
   input logic                 phy_seq_rate_ack,
@@ -83,6 +85,8 @@ module lmc_reconfig_seq
   logic                       quiesce_q;
   logic                       stack_free;
   logic                       switch_go;
+  logic                       training_clear;
+  logic                       switch_q;
   logic                       rate_req_q;
   logic                       rate_half_q;
   logic                       rate_start;
@@ -141,6 +145,11 @@ module lmc_reconfig_seq
   // Start a switch only after initialization and outside software self-refresh
   assign switch_go = init_all_done && !cfg.power.sr_request;
 
+  // Take up a switch commit only outside training. The PHY interface starts training
+  // only while no switch is flagged, so the two never overlap. A switch with a map
+  // change is flagged from its hold, and enters the hold only once it could start.
+  assign training_clear = !init_seq_training;
+
   // Commit sequence
   always_comb begin
     state_d      = state_q;
@@ -154,9 +163,9 @@ module lmc_reconfig_seq
         if (regs_seq_commit.valid) begin
           commit_latch = 1'b1;
           if (regs_seq_commit.map_change) begin
-            state_d = SEQ_HOLD;
+            state_d = (regs_seq_commit.switch_set && !(switch_go && training_clear)) ? SEQ_IDLE : SEQ_HOLD;
           end else if (regs_seq_commit.switch_set) begin
-            state_d = switch_go ? SEQ_QUIESCE : SEQ_IDLE;
+            state_d = (switch_go && training_clear) ? SEQ_QUIESCE : SEQ_IDLE;
           end else begin
             apply   = 1'b1;
             state_d = SEQ_END;
@@ -370,12 +379,18 @@ module lmc_reconfig_seq
     end
   end
 
-  // Hold, quiesce and power block
+  // Hold, quiesce, power block and switch flag
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_q    <= 1'b0;
       quiesce_q <= 1'b0;
+      switch_q  <= 1'b0;
     end else begin
+      if ((state_d == SEQ_HOLD && regs_seq_commit.switch_set) || state_d == SEQ_QUIESCE) begin
+        switch_q <= 1'b1;
+      end else if (state_d == SEQ_END || state_d == SEQ_IDLE) begin
+        switch_q <= 1'b0;
+      end
       if (state_d == SEQ_HOLD) begin
         hold_q <= 1'b1;
       end else if (state_d == SEQ_END || state_d == SEQ_IDLE) begin
@@ -455,6 +470,7 @@ module lmc_reconfig_seq
   assign seq_host_hold         = hold_q;
   assign seq_sched_quiesce     = quiesce_q;
   assign seq_pwr_block         = quiesce_q;
+  assign seq_init_switch       = switch_q;
   assign phy_rate_req          = rate_req_q;
   assign phy_rate_half         = rate_half_q;
 

@@ -23,6 +23,8 @@ module lmc_reconfig_seq_checker
   input logic                                  bank_pwr_powerdown,
   input logic                                  bank_pwr_selfrefresh,
   input logic                                  seq_pwr_block,
+  input logic                                  init_seq_training,
+  input logic                                  seq_init_switch,
   input logic                                  phy_rate_req,
   input logic                                  phy_rate_half,
   input logic                                  phy_seq_rate_ack,
@@ -56,6 +58,9 @@ module lmc_reconfig_seq_checker
                                        && phy_rate_half == cfg.timing[regs_seq_commit.new_set].half_rate);
   a_apply_plain: assert property (regs_seq_commit.valid && !seq_regs_busy && !regs_seq_commit.map_change
                                   && !regs_seq_commit.switch_set |-> seq_regs_commit_apply);
+  // A switch is taken up only in a cycle after one with no training flagged, and stays flagged to its end
+  a_switch_after_training: assert property ($rose(seq_init_switch) |-> !$past(init_seq_training));
+  a_switch_flag: assert property (seq_sched_quiesce |-> seq_init_switch);
   a_busy: assert property (seq_host_hold || seq_sched_quiesce |-> seq_regs_busy);
 
   // Maintenance commands and the rate handshake

@@ -15,6 +15,8 @@ module lmc_refresh_power
   input logic                               init_all_done,
   input logic [1:0]                         phy_pwr_temp_rate,
   input logic                               host_pwr_wake,
+  input logic                               host_pwr_idle,
+  input logic                               map_pwr_idle,
   input logic                               sched_pwr_idle,
   // verilator lint_off UNUSEDSIGNAL
   // Only refresh commands are counted
@@ -32,6 +34,7 @@ module lmc_refresh_power
   input logic                               sched_pwr_ready,
   output logic                              pwr_sched_quiesce,
   output logic                              pwr_seq_active,
+  output logic                              pwr_init_active,
   output logic [LMC_LAYERS_MAX-1:0][4:0]    pwr_regs_debt,
   output logic [1:0]                        pwr_regs_state
 );
@@ -142,7 +145,8 @@ module lmc_refresh_power
   logic [LAYERS_MAX-1:0]                 layer_clear;
   logic [LAYERS_MAX-1:0][DEBT_W-1:0]     debt_q;
 
-  assign idle_now = sched_pwr_idle && !host_pwr_wake;
+  // Judge idleness over every place a request can be, from the AXI ports to the queues
+  assign idle_now = sched_pwr_idle && host_pwr_idle && map_pwr_idle && !host_pwr_wake;
 
   for (genvar l = 0; l < LAYERS_MAX; l++) begin : g_layer
     logic signed [SUM_W-1:0] debt_wide;
@@ -460,6 +464,7 @@ module lmc_refresh_power
   assign pwr_sched_cmd     = pwr_cmd_q;
   assign pwr_sched_quiesce = quiesce_q;
   assign pwr_seq_active    = active_q;
+  assign pwr_init_active   = active_q;
 
   // Report the power state
   assign pwr_regs_state = bank_pwr_selfrefresh ? 2'd2 : bank_pwr_powerdown ? 2'd1 : 2'd0;

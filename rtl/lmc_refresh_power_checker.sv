@@ -10,6 +10,10 @@ module lmc_refresh_power_checker
   // verilator lint_off UNUSEDSIGNAL
   // The checker reads only the fields its properties need
   input lmc_cfg_t                          cfg,
+  input logic                              host_pwr_wake,
+  input logic                              host_pwr_idle,
+  input logic                              map_pwr_idle,
+  input logic                              sched_pwr_idle,
   input logic                              bank_pwr_powerdown,
   input logic                              bank_pwr_selfrefresh,
   input logic                              seq_pwr_block,
@@ -80,6 +84,20 @@ module lmc_refresh_power_checker
         && pwr_sched_cmd.all_layers
   ) else $error("unexpected power command %0d", pwr_sched_cmd.op);
 
+  // An idle entry is presented only after a cycle with nothing from the AXI ports to the queues
+  logic pipeline_idle;
+
+  assign pipeline_idle = host_pwr_idle && map_pwr_idle && sched_pwr_idle && !host_pwr_wake;
+
+  a_pde_idle : assert property (
+    pwr_sched_cmd.valid && (pwr_sched_cmd.op == LMC_ROW_PDE) |-> $past(pipeline_idle)
+  ) else $error("PDE presented with a request between the AXI ports and the queues");
+
+  a_sre_idle : assert property (
+    pwr_sched_cmd.valid && (pwr_sched_cmd.op == LMC_ROW_SRE) && !$past(cfg.power.sr_request)
+    |-> $past(pipeline_idle)
+  ) else $error("idle SRE presented with a request between the AXI ports and the queues");
+
   a_no_entry_when_blocked : assert property ((block_q && seq_pwr_block) |-> !entry_request)
     else $error("power-state entry requested while the sequencer owns the stack");
 
@@ -107,6 +125,10 @@ bind lmc_refresh_power lmc_refresh_power_checker #(
   .clk                  (clk),
   .rst_n                (rst_n),
   .cfg                  (cfg),
+  .host_pwr_wake        (host_pwr_wake),
+  .host_pwr_idle        (host_pwr_idle),
+  .map_pwr_idle         (map_pwr_idle),
+  .sched_pwr_idle       (sched_pwr_idle),
   .bank_pwr_powerdown   (bank_pwr_powerdown),
   .bank_pwr_selfrefresh (bank_pwr_selfrefresh),
   .seq_pwr_block        (seq_pwr_block),

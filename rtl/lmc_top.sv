@@ -176,6 +176,7 @@ module lmc_top
   logic              host_map_wr_valid;
   logic              map_host_wr_ready;
   logic              host_pwr_wake;
+  logic              host_pwr_idle;
   logic              host_seq_idle;
   logic              host_regs_decerr;
   logic              init_host_open;
@@ -193,6 +194,7 @@ module lmc_top
   logic              map_seq_copy_restart;
   logic [LMC_COL_W-1:0] map_seq_restart_col;
   logic              map_seq_idle;
+  logic              map_pwr_idle;
 
   // Request pipeline to queues
   lmc_req_t          map_queue_req;
@@ -238,8 +240,11 @@ module lmc_top
   logic              init_sched_quiesce;
   logic              pwr_sched_quiesce;
   logic              pwr_seq_active;
+  logic              pwr_init_active;
   logic              pwr_init_debt_clear;
   logic              init_pwr_training;
+  logic              init_seq_training;
+  logic              seq_init_switch;
   logic              phy_seq_rate_ack;
 
   // Refresh requests
@@ -412,6 +417,7 @@ module lmc_top
     .slot_host_early_next_valid (slot_host_early_next_valid),
     .slot_host_early_next_tag   (slot_host_early_next_tag),
     .host_pwr_wake              (host_pwr_wake),
+    .host_pwr_idle              (host_pwr_idle),
     .host_seq_idle              (host_seq_idle),
     .host_regs_decerr           (host_regs_decerr)
   );
@@ -446,7 +452,8 @@ module lmc_top
     .map_queue_valid      (map_queue_valid),
     .queue_map_rd_ready   (queue_map_rd_ready),
     .queue_map_wr_ready   (queue_map_wr_ready),
-    .map_seq_idle         (map_seq_idle)
+    .map_seq_idle         (map_seq_idle),
+    .map_pwr_idle         (map_pwr_idle)
   );
 
   // Command queues and write data buffer
@@ -599,6 +606,8 @@ module lmc_top
     .init_all_done        (init_all_done),
     .phy_pwr_temp_rate    (phy_pwr_temp_rate),
     .host_pwr_wake        (host_pwr_wake),
+    .host_pwr_idle        (host_pwr_idle),
+    .map_pwr_idle         (map_pwr_idle),
     .sched_pwr_idle       (sched_pwr_idle),
     .sched_all_cmd        (sched_all_cmd),
     .bank_pwr_powerdown   (bank_pwr_powerdown),
@@ -613,6 +622,7 @@ module lmc_top
     .sched_pwr_ready      (sched_pwr_ready),
     .pwr_sched_quiesce    (pwr_sched_quiesce),
     .pwr_seq_active       (pwr_seq_active),
+    .pwr_init_active      (pwr_init_active),
     .pwr_regs_debt        (pwr_regs_debt),
     .pwr_regs_state       (pwr_regs_state)
   );
@@ -658,6 +668,8 @@ module lmc_top
     .bank_pwr_selfrefresh  (bank_pwr_selfrefresh),
     .pwr_seq_active        (pwr_seq_active),
     .seq_pwr_block         (seq_pwr_block),
+    .init_seq_training     (init_seq_training),
+    .seq_init_switch       (seq_init_switch),
     .phy_rate_req          (phy_rate_req),
     .phy_rate_half         (phy_rate_half),
     .phy_seq_rate_ack      (phy_seq_rate_ack),
@@ -687,6 +699,11 @@ module lmc_top
     .sched_all_quiesced    (sched_all_quiesced),
     .pwr_init_debt_clear  (pwr_init_debt_clear),
     .init_pwr_training    (init_pwr_training),
+    .bank_pwr_powerdown   (bank_pwr_powerdown),
+    .bank_pwr_selfrefresh (bank_pwr_selfrefresh),
+    .pwr_init_active      (pwr_init_active),
+    .seq_init_switch      (seq_init_switch),
+    .init_seq_training    (init_seq_training),
     .sched_all_cmd        (sched_all_cmd),
     .slot_phy_wr_beat     (slot_phy_wr_beat),
     .phy_slot_rd_beat     (phy_slot_rd_beat),

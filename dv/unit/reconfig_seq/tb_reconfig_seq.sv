@@ -68,6 +68,8 @@ module tb_reconfig_seq;
   logic                 bank_pwr_selfrefresh;
   logic                 pwr_seq_active;
   logic                 seq_pwr_block;
+  logic                 init_seq_training;
+  logic                 seq_init_switch;
   logic                 phy_rate_req;
   logic                 phy_rate_half;
   logic                 phy_rate_ack;
@@ -106,6 +108,8 @@ module tb_reconfig_seq;
     .bank_pwr_selfrefresh  (bank_pwr_selfrefresh),
     .pwr_seq_active        (pwr_seq_active),
     .seq_pwr_block         (seq_pwr_block),
+    .init_seq_training     (init_seq_training),
+    .seq_init_switch       (seq_init_switch),
     .phy_rate_req          (phy_rate_req),
     .phy_rate_half         (phy_rate_half),
     .phy_seq_rate_ack      (phy_seq_rate_ack),
@@ -311,6 +315,51 @@ module tb_reconfig_seq;
     sched_all_cmd.row[0] = issue_q;
   end
 
+  // PHY interface model of retraining. As in the PHY interface, the training flag
+  // rises in the cycle after the request is seen, and training takes the stack only
+  // once the flag has been up for a cycle with no switch running.
+  int     knob_train_rate;    // per mille chance of a retrain request per cycle
+  int     knob_train_max;     // cycles a training lasts, at most
+  bit     train_request;
+  bit     train_flag_q;
+  bit     train_active;
+  bit     train_deferred;
+  int     train_left;
+  int     trainings_done = 0;
+  int     trainings_deferred = 0;
+  int     switches_deferred = 0;
+
+  assign init_seq_training = train_flag_q;
+
+  task automatic step_training();
+    if (train_active) begin
+      check(!seq_sched_quiesce && !seq_sched_cmd.valid && !phy_rate_req,
+            "training overlaps a timing-set switch");
+      if (regs_seq_commit.valid && regs_seq_commit.switch_set) begin
+        switches_deferred += (train_left == 0);
+      end
+      if (train_left == 0) begin
+        train_active  = 1'b0;
+        train_request = 1'b0;
+        trainings_done++;
+      end else begin
+        train_left--;
+      end
+    end else if (train_request && train_flag_q) begin
+      if (!seq_init_switch) begin
+        train_active       = 1'b1;
+        train_left         = 1 + $urandom_range(knob_train_max);
+        trainings_deferred += train_deferred;
+        train_deferred     = 1'b0;
+      end else begin
+        train_deferred = 1'b1;
+      end
+    end else if (!train_request && chance_mille(knob_train_rate)) begin
+      train_request = 1'b1;
+    end
+    train_flag_q <= train_request;
+  endtask
+
   // Host, request pipeline and queue model
   int     host_pending_q;
   bit     hold_seen_q;
@@ -468,6 +517,11 @@ module tb_reconfig_seq;
     spare_start_raise   = 1'b0;
     pending_seen        = 1'b0;
     hold_seen_q         <= 1'b0;
+    train_request       = 1'b0;
+    train_flag_q        <= 1'b0;
+    train_active        = 1'b0;
+    train_deferred      = 1'b0;
+    train_left          = 0;
     swap_seen_q         = 1'b0;
     rate_time           = 0;
     for (int col = 0; col < COLUMNS; col++) begin
@@ -976,8 +1030,9 @@ module tb_reconfig_seq;
   // Switch monitor: order of the steps, mode-register writes and the budget
   task automatic step_monitor();
     lmc_timing_t timing;
+    // A switch held back by training is timed from the end of the training
     if (!mon_switch && regs_seq_commit.valid && regs_seq_commit.switch_set && init_all_done
-        && !seq_regs_busy) begin
+        && !seq_regs_busy && !train_flag_q) begin
       mon_switch          = 1'b1;
       mon_applied         = 1'b0;
       mon_srx_after_apply = 1'b0;
@@ -1091,6 +1146,7 @@ module tb_reconfig_seq;
       step_phy();
       step_sched();
       step_power();
+      step_training();
       step_pipeline();
       step_copy();
     end
@@ -1440,6 +1496,79 @@ module tb_reconfig_seq;
              cycle, last_offset - first_offset + 1, first_offset, last_offset);
   endtask
 
+  // Retrain requests from a few cycles before to a few cycles after a switch commit.
+  // Whichever is seen first runs first, and the other waits for it to end. Training
+  // must never overlap the switch's quiesce, and a commit seen in the same cycle as
+  // the request wins.
+  task automatic test_training_race(input bit map_change, input int first_offset, input int last_offset);
+    int applied_before;
+    int trainings_before;
+    int deferred_before;
+    int switch_waits_before;
+    string kind;
+    set_traffic(20, 0, 0);
+    knob_drain_max      = 5;
+    knob_ready_stall    = 0;
+    knob_train_max      = 40;
+    applied_before      = commits_applied;
+    trainings_before    = trainings_done;
+    deferred_before     = trainings_deferred;
+    switch_waits_before = switches_deferred;
+    for (int offset = first_offset; offset <= last_offset; offset++) begin
+      wait_idle(20000);
+      while (train_request) @(posedge clk);
+      wait_cycles(10);
+      randomize_tables();
+      fork
+        begin
+          wait_cycles(offset < 0 ? 0 : offset);
+          commit(map_change, 1'b1);
+        end
+        begin
+          wait_cycles(offset < 0 ? -offset : 0);
+          train_request = 1'b1;
+        end
+      join
+      wait_cycles(2);
+      wait_idle(20000);
+      while (train_request) @(posedge clk);
+    end
+    check(commits_applied - applied_before == last_offset - first_offset + 1,
+          $sformatf("training race: %0d of %0d switches applied", commits_applied - applied_before,
+                    last_offset - first_offset + 1));
+    check(trainings_done - trainings_before == last_offset - first_offset + 1, "training race: training lost");
+    check(trainings_deferred > deferred_before, "training race: no training waited for a switch");
+    check(switches_deferred > switch_waits_before, "training race: no switch waited for a training");
+    kind = map_change ? "training race with address map" : "training race";
+    $display("[%0d] %s: %0d switches committed %0d to %0d cycles after the retrain request, %0d %s, %0d %s",
+             cycle, kind, last_offset - first_offset + 1, first_offset,
+             last_offset, trainings_deferred - deferred_before, "trainings waited for a switch",
+             switches_deferred - switch_waits_before, "switches waited for a training");
+  endtask
+
+  // A switch committed during a long training stays pending, with no quiesce, until it ends
+  task automatic test_training_hold();
+    int applied_before;
+    set_traffic(20, 0, 0);
+    knob_train_max = 0;
+    wait_idle(20000);
+    while (train_request) @(posedge clk);
+    applied_before = commits_applied;
+    train_request  = 1'b1;
+    while (!train_active) @(posedge clk);
+    train_left = 400;
+    wait_cycles(20);
+    commit(1'b0, 1'b1);
+    while (train_active) begin
+      check(regs_seq_commit.valid && !seq_sched_quiesce && !seq_pwr_block && !seq_sched_cmd.valid,
+            "switch started during training");
+      @(posedge clk);
+    end
+    wait_idle(5000);
+    check(commits_applied == applied_before + 1, "switch held by training was not applied");
+    $display("[%0d] switch committed during a training of 400 cycles held until it ended, then applied", cycle);
+  endtask
+
   // Measure the switch overhead
   task automatic measure_switch(input string name, input bit rate_change, input int drain, input int rate_delay,
                                 input bit tables);
@@ -1480,6 +1609,8 @@ module tb_reconfig_seq;
     knob_storm           = 1'b0;
     knob_exit_reforce    = 1'b0;
     knob_power_hold      = 1'b0;
+    knob_train_rate      = 0;
+    knob_train_max       = 40;
     init_all_done        = 1'b0;
     set_traffic(0, 0, 0);
     rst_n = 1'b0;
@@ -1527,6 +1658,21 @@ module tb_reconfig_seq;
     run_commits("switch with address map", 20, 1'b1, 1'b1, 40000);
     $display("[%0d] %0d switches, %0d exits from self-refresh without a change", cycle, switches_done,
              switch_aborts);
+
+    // Retraining requested around switch commits, then at random beside them
+    test_training_hold();
+    test_training_race(1'b0, -6, 6);
+    test_training_race(1'b1, -6, 6);
+    knob_train_rate  = 4;
+    knob_train_max   = 60;
+    knob_ready_stall = 20;
+    knob_drain_max   = 20;
+    set_traffic(30, 10, 20);
+    run_commits("switch with retraining", 20, 1'b0, 1'b1, 40000);
+    run_commits("switch and address map with retraining", 10, 1'b1, 1'b1, 40000);
+    knob_train_rate = 0;
+    while (train_request) @(posedge clk);
+    $display("[%0d] %0d trainings so far, none overlapping a switch", cycle, trainings_done);
 
     // Forced refreshes that never leave every bank idle
     test_refresh_storm(8);

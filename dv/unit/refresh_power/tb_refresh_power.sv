@@ -46,6 +46,8 @@ module tb_refresh_power;
   logic [1:0]                        phy_temp_rate;
   logic [1:0]                        phy_pwr_temp_rate;
   logic                              host_pwr_wake;
+  logic                              host_pwr_idle;
+  logic                              map_pwr_idle;
   logic                              sched_pwr_idle;
   lmc_cmd_issue_t                    sched_all_cmd;
   logic                              bank_pwr_powerdown;
@@ -73,6 +75,8 @@ module tb_refresh_power;
     .init_all_done        (init_all_done),
     .phy_pwr_temp_rate    (phy_pwr_temp_rate),
     .host_pwr_wake        (host_pwr_wake),
+    .host_pwr_idle        (host_pwr_idle),
+    .map_pwr_idle         (map_pwr_idle),
     .sched_pwr_idle       (sched_pwr_idle),
     .sched_all_cmd        (sched_all_cmd),
     .bank_pwr_powerdown   (bank_pwr_powerdown),
@@ -87,6 +91,7 @@ module tb_refresh_power;
     .sched_pwr_ready      (sched_pwr_ready),
     .pwr_sched_quiesce    (pwr_sched_quiesce),
     .pwr_seq_active       (pwr_seq_active),
+    .pwr_init_active      (),
     .pwr_regs_debt        (pwr_regs_debt),
     .pwr_regs_state       (pwr_regs_state)
   );
@@ -97,6 +102,8 @@ module tb_refresh_power;
   // Stimulus written by the phases at the falling edge
   logic   stim_done;
   logic   stim_idle;
+  logic   stim_host_idle;
+  logic   stim_map_idle;
   logic   stim_wake;
   logic   stim_block;
   logic   stim_seq_quiesce;
@@ -165,6 +172,8 @@ module tb_refresh_power;
     end
     init_all_done      <= stim_done;
     sched_pwr_idle     <= stim_idle;
+    host_pwr_idle      <= stim_host_idle;
+    map_pwr_idle       <= stim_map_idle;
     host_pwr_wake      <= stim_wake;
     seq_pwr_block      <= stim_block;
     seq_sched_quiesce  <= stim_seq_quiesce;
@@ -311,7 +320,7 @@ module tb_refresh_power;
     if (tick) model_ticks++;
 
     // Debt, pointer and requests per layer
-    idle_now   = sched_pwr_idle && !host_pwr_wake;
+    idle_now   = sched_pwr_idle && host_pwr_idle && map_pwr_idle && !host_pwr_wake;
     forced_any = 1'b0;
     for (int l = 0; l < layer_count(); l++) begin
       int paid;
@@ -523,6 +532,8 @@ module tb_refresh_power;
     cfg.power.all_bank        = all_bank;
     stim_done                 = 1'b0;
     stim_idle                 = 1'b0;
+    stim_host_idle            = 1'b1;
+    stim_map_idle             = 1'b1;
     stim_wake                 = 1'b0;
     stim_block                = 1'b0;
     stim_seq_quiesce          = 1'b0;
@@ -844,6 +855,71 @@ module tb_refresh_power;
     cycles(400);
   endtask
 
+  // A request in the host port or the address-map register keeps the stack out of
+  // power-down and self-refresh while the scheduler sees empty queues
+  task automatic phase_pipeline();
+    int request_edges;
+    int waited;
+    start_phase("request pipeline", 2'd2, 1'b0, 1'b0);
+    finish_init();
+    cfg.power.refresh_enable = 1'b0;
+    cfg.power.pd_idle        = 10'd37;
+    cfg.power.sr_idle        = 16'd60;
+    accept_percent           = 100;
+    stim_idle                = 1'b1;
+    cycles(10);
+
+    // Hold one of the two flags low for far longer than either idle time
+    for (int source = 0; source < 2; source++) begin
+      stim_host_idle      = (source != 0);
+      stim_map_idle       = (source == 0);
+      cfg.power.pd_enable = 1'b1;
+      cfg.power.sr_enable = 1'b1;
+      request_edges       = 0;
+      for (int cycle = 0; cycle < 300; cycle++) begin
+        @(negedge clk);
+        if (pwr_sched_cmd.valid && pwr_sched_cmd.op inside {LMC_ROW_PDE, LMC_ROW_SRE}) begin
+          request_edges++;
+        end
+      end
+      if (request_edges != 0 || bank_pwr_powerdown || bank_pwr_selfrefresh) begin
+        fail($sformatf("%s busy: power-state entry presented in %0d cycles",
+                       (source == 0) ? "host port" : "address map", request_edges));
+      end
+      cfg.power.pd_enable = 1'b0;
+      cfg.power.sr_enable = 1'b0;
+      stim_host_idle      = 1'b1;
+      stim_map_idle       = 1'b1;
+      cycles(10);
+    end
+
+    // A one-cycle request in either place restarts the idle count
+    for (int source = 0; source < 2; source++) begin
+      stim_idle           = 1'b0;
+      cycles(2);
+      stim_idle           = 1'b1;
+      cfg.power.pd_enable = 1'b1;
+      cycles(30);
+      if (source == 0) stim_host_idle = 1'b0;
+      else stim_map_idle = 1'b0;
+      cycles(1);
+      stim_host_idle = 1'b1;
+      stim_map_idle  = 1'b1;
+      wait_for("PDE request", 100, P_PWR_REQUEST, 1'b1, waited);
+      if ((waited != 38) || (pwr_sched_cmd.op != LMC_ROW_PDE)) begin
+        fail($sformatf("%s blip: PDE request %0d edges after it ended, expected 38",
+                       (source == 0) ? "host port" : "address map", waited));
+      end
+      wait_for("power-down", 10, P_POWERDOWN, 1'b1, waited);
+      cfg.power.pd_enable = 1'b0;
+      wait_for("power-down exit", 20, P_POWERDOWN, 1'b0, waited);
+      cycles(10);
+    end
+    stim_idle = 1'b0;
+    $display("  no power-down or self-refresh entry with the host port or the address map busy");
+    $display("  a one-cycle request in either restarts the idle count of %0d cycles", cfg.power.pd_idle);
+  endtask
+
   // Random mix of everything with the model checking each cycle
   task automatic phase_random(logic [1:0] layers_log2, logic merged, logic all_bank);
     start_phase("random", layers_log2, merged, all_bank);
@@ -862,8 +938,11 @@ module tb_refresh_power;
       pick = int'($urandom_range(99));
       if (pick < 40) begin
         stim_idle = 1'($urandom_range(1));
-      end else if (pick < 55) begin
+      end else if (pick < 50) begin
         stim_wake = ($urandom_range(3) == 0);
+      end else if (pick < 55) begin
+        stim_host_idle = ($urandom_range(2) != 0);
+        stim_map_idle  = ($urandom_range(2) != 0);
       end else if (pick < 62) begin
         stim_rate = 2'($urandom_range(3));
       end else if (pick < 67) begin
@@ -913,6 +992,8 @@ module tb_refresh_power;
     max_log2 = $clog2(LAYERS_MAX);
     stim_done = 1'b0;
     stim_idle = 1'b0;
+    stim_host_idle = 1'b1;
+    stim_map_idle = 1'b1;
     stim_wake = 1'b0;
     stim_block = 1'b0;
     stim_seq_quiesce = 1'b0;
@@ -932,6 +1013,7 @@ module tb_refresh_power;
     phase_selfrefresh();
     phase_software_sr();
     phase_powerdown();
+    phase_pipeline();
     for (int r = 0; r < 4; r++) begin
       for (int unsigned log2 = 1; log2 <= max_log2; log2++) begin
         phase_random(2'(log2), 1'($urandom_range(1)), 1'($urandom_range(1)));
