@@ -1175,11 +1175,25 @@ late, the model accepts a debt one beyond a limit during the interval in which
 Power-down and self-refresh
 ---------------------------
 
-With ``POWER.PD_ENABLE`` set, the controller enters power-down (PDE) when, for
-``POWER.PD_IDLE`` consecutive cycles, the queues and request pipeline have
-been empty, ``axi_arvalid`` and ``axi_awvalid`` have been low, and no refresh
-is forced and no commit, switch, sparing copy or training is in progress. Rows
-may stay open. The controller presents PDX at most one cycle after the first
+With ``POWER.PD_ENABLE`` set, the controller enters power-down (PDE) after
+``POWER.PD_IDLE`` consecutive idle cycles in which no refresh is forced and no
+commit, switch, sparing copy or training is in progress. Rows may stay open. A
+cycle is idle only when ``axi_arvalid`` and ``axi_awvalid`` are low and no
+request is anywhere between the AXI ports and the queues:
+
+- No AR or AW handshake in that cycle, and no burst in the host port that is
+  still being split into accesses. This includes a write burst whose W beats
+  have not all arrived.
+- No access in the host port's output registers, and no request in the
+  address-map output register in that cycle or the one before.
+- Both queues empty, and no burst of an issued column command still to come
+  on the data lanes.
+
+W beats that arrive before their AW are not a request, so they do not keep the
+channel awake. Every part of the condition is a register of its unit, so the
+idle count can start up to two cycles after the last request has left. A PDE
+is therefore never issued while a request is in the host port, the address map
+or a queue, however short ``POWER.PD_IDLE`` is. The controller presents PDX at most one cycle after the first
 cycle with ``axi_arvalid`` or ``axi_awvalid`` high, or tCKE after PDE if that
 is later, so tXP overlaps the request pipeline. It also leaves power-down for a forced refresh, a commit,
 a sparing copy, training or self-refresh entry. The refresh timers keep
@@ -2744,6 +2758,9 @@ A commit whose ``TIMING_SEL.SEL`` differs from the active select runs this
 sequence. It waits until ``CTRL.SR_REQ`` is clear and no training is in
 progress. A commit made while software holds self-refresh therefore stays
 pending, with the stack in self-refresh, until you clear ``CTRL.SR_REQ``.
+Likewise a commit made during training stays pending, with
+``STATUS.COMMIT_PENDING`` set, until ``phy_retrain_ack`` falls (see `Initialization and
+training`_). The switch's budget is counted from the end of that wait.
 
 #. The scheduler stops issuing activates. Column commands already issued
    complete, and queued requests stay queued.
@@ -2928,11 +2945,26 @@ The PHY may request training at any time after initialization by raising
 controller stops issuing activates, lets issued column commands complete,
 leaves power-down or self-refresh, precharges every bank and refreshes until
 every layer's debt is 0 or below. It then raises ``phy_retrain_ack`` and sets
-``STATUS.TRAINING``, and presents no command while the acknowledge is high. In
+``STATUS.TRAINING``, and presents no command while the acknowledge is high.
+The acknowledge rises only with the stack awake, at least tXP after the last
+PDX and tXS after the last SRX, and with no power-state entry or exit
+presented. A request that finds the channel in a self-refresh held by
+``CTRL.SR_REQ`` takes the stack out of it too, and the channel enters
+self-refresh again once the training has ended. In
 the second cycle after ``phy_retrain_done`` it lowers ``phy_retrain_ack``,
 resumes and sets ``INT_STATUS.RETRAIN_DONE``. The refresh timers keep running, so the
 PHY must finish within 8 refresh intervals to keep the debt within its limit.
-A request that arrives during a switch is served after it.
+
+Training and a timing-set switch never overlap. Training is in progress from
+the second cycle after ``phy_retrain_req`` rises until ``phy_retrain_ack``
+falls, and a switch committed in that time waits for it (see `Timing-set and
+rate switch`_). A request that arrives during a switch is served after the
+switch has ended, so ``phy_retrain_ack`` stays low from the switch's quiesce
+to its last MRW, and ``phy_rate_req`` is never high together with
+``phy_retrain_ack``. When a ``COMMIT.GO`` that selects the other set and a
+rise of ``phy_retrain_req`` meet within a few cycles, either may go first, and
+the other waits for it to end. A switch always goes first when its
+``COMMIT.GO`` write has completed before ``phy_retrain_req`` rises.
 
 Performance targets
 ===================
