@@ -14,6 +14,7 @@ package lmc_tests_pkg;
   import lmc_target_tests_pkg::*;
   import lmc_policy_tests_pkg::*;
   import lmc_power_switch_tests_pkg::*;
+  import lmc_power_window_tests_pkg::*;
 
   // Random mixed traffic with backpressure
   class test_random extends lmc_test;
@@ -261,6 +262,7 @@ package lmc_tests_pkg;
         lmc_test test;
         test = lmc_target_test_factory(name);
         if (test == null) test = lmc_power_switch_test_factory(name);
+        if (test == null) test = lmc_power_window_test_factory(name);
         return test;
       end
     endcase

@@ -1,0 +1,773 @@
+// Loimaa-MC power-state and training windows
+
+package lmc_power_window_tests_pkg;
+  import lmc_pkg::*;
+  import lmc_tb_pkg::*;
+  import lmc_test_base_pkg::*;
+  import lmc_config_tests_pkg::*;
+  import lmc_maintenance_tests_pkg::*;
+  import lmc_reconfig_tests_pkg::*;
+  import lmc_power_switch_tests_pkg::*;
+
+  // The specification gives POWER.PD_IDLE no lower limit, so the entry windows use 1
+  localparam int unsigned PD_IDLE_SHORT = 1;
+
+  // Idle time before power-down in the training tests, short enough to keep every round quick
+  localparam int unsigned PD_IDLE_TRAIN = 16;
+
+  // Idle time before an idle self-refresh in the training tests
+  localparam int unsigned SR_IDLE_TRAIN = 64;
+
+  // Attempts at one offset before the window counts as not produced
+  localparam int unsigned WINDOW_ATTEMPTS = 8;
+
+  // Cycles a probe may wait for its column command before it counts as lost
+  localparam int unsigned PROBE_LIMIT = 2000;
+
+  // Cycles from sending a late write to its first W beat, and the chance of a gap before each later beat
+  localparam int unsigned W_LATE        = 6;
+  localparam int unsigned W_GAP_PERCENT = 50;
+
+  // The core acts on COMMIT.GO about this many cycles before the APB write completes
+  localparam int unsigned GO_LEAD = 3;
+
+  // Cycles allowed from a training request to its acknowledge, and from the acknowledge to its handback
+  localparam int unsigned GRANT_LIMIT   = 5000;
+  localparam int unsigned RELEASE_LIMIT = 500;
+
+  // Shared checks of the power and training windows
+  class lmc_power_window_test extends lmc_power_switch_test;
+    function new(input string test_name, input bit test_merged);
+      super.new(test_name, test_merged, 1'b0, 0);
+    endfunction
+
+    // Latest channel power command (PDE, PDX, SRE, SRX) in or before a cycle, or NOP
+    function int unsigned power_state_at(input longint cycle, output longint at);
+      at = -1;
+      for (int index = env.monitor.row_log.size() - 1; index >= 0; index--) begin
+        lmc_row_record_t entry;
+        entry = env.monitor.row_log[index];
+        if (entry.cycle > cycle) continue;
+        if (entry.op inside {LMC_ROW_PDE, LMC_ROW_PDX, LMC_ROW_SRE, LMC_ROW_SRX}) begin
+          at = entry.cycle;
+          return entry.op;
+        end
+      end
+      return LMC_ROW_NOP;
+    endfunction
+
+    // Every row command of one kind in a window of cycles
+    function void rows_between(input int unsigned op, input longint first, input longint last, output longint cycles [$]);
+      cycles.delete();
+      foreach (env.monitor.row_log[index]) begin
+        if (env.monitor.row_log[index].op == op && env.monitor.row_log[index].cycle >= first &&
+            env.monitor.row_log[index].cycle <= last) begin
+          cycles.push_back(env.monitor.row_log[index].cycle);
+        end
+      end
+    endfunction
+
+    // Wait at negedges until the retrain acknowledge has a given level
+    task wait_ack(input bit level, input int unsigned limit, output longint cycle);
+      int unsigned waited;
+      waited = 0;
+      cycle  = -1;
+      while (env.stack.retrain_acknowledged() != level && waited < limit) begin
+        env.board.core_negedge();
+        waited++;
+      end
+      if (env.stack.retrain_acknowledged() == level) cycle = core_cycle;
+    endtask
+
+    // Wait for a row command of one kind after a cycle
+    task wait_row(input int unsigned op, input longint after, input int unsigned limit, output longint cycle);
+      int unsigned waited;
+      waited = 0;
+      cycle  = row_after(op, after);
+      while (cycle < 0 && waited < limit) begin
+        env.board.core_cycles(1);
+        waited++;
+        cycle = row_after(op, after);
+      end
+    endtask
+
+    // Send one read and one write and check that both are served
+    task serve_probe(input longint line_index, input string when);
+      lmc_axi_txn write_txn;
+      lmc_axi_txn read_txn;
+      write_txn = env.line_write(line_index, random_line(), '1, 5);
+      env.wait_done(write_txn, PROBE_LIMIT);
+      read_txn = env.line_read(line_index, 6);
+      env.wait_done(read_txn, PROBE_LIMIT);
+      if (!write_txn.done || !read_txn.done) begin
+        string snapshot;
+        phy_snapshot(snapshot);
+        report_error($sformatf("%s: probe write or read not served, %s, last row commands%s", when, snapshot,
+                               recent_rows(12)));
+      end
+    endtask
+  endclass
+
+  // Power-down entry with a read or a late write arriving around the idle-timer expiry
+  class test_pd_entry_window extends lmc_power_window_test;
+    bit     write_probe;
+    int     offset_first;
+    int     offset_last;
+    int     probe_count;
+    string  kind;
+
+    function new(input string test_name, input bit test_merged, input bit test_write);
+      super.new(test_name, test_merged);
+      write_probe = test_write;
+      kind        = test_write ? "write" : "read";
+    endfunction
+
+    function longint probe_line(input int unsigned col);
+      return line_at(1, 6, 90, col % 64);
+    endfunction
+
+    // Boot with the shortest idle time and refresh off, so that nothing but the probe moves PDE
+    task boot_window();
+      configure(4, merged);
+      env.cfg.pd_enable = 1'b1;
+      env.cfg.pd_idle   = PD_IDLE_SHORT;
+      env.cfg.refresh   = 1'b0;
+      env.boot();
+      env.axi.no_backpressure();
+      trigger_line = line_at(0, 3, 77, 5);
+      fork
+        trace_power();
+      join_none
+
+      // Give every probe line and the trigger line a known value
+      for (int unsigned col = 0; col < 64; col++) begin
+        void'(env.line_write(probe_line(col), random_line(), '1, 3));
+      end
+      void'(env.line_write(trigger_line, random_line(), '1, 3));
+      env.wait_idle();
+      note($sformatf("pd window: %s booted with PD_IDLE %0d and refresh off", env.cfg.describe(), PD_IDLE_SHORT));
+    endtask
+
+    // Send the probe: a read, or a write whose W beats start late and have gaps
+    function lmc_axi_txn send_probe(input longint line_index);
+      lmc_axi_txn txn;
+      if (!write_probe) begin
+        return env.line_read(line_index, 7);
+      end
+      txn       = new();
+      txn.write = 1'b1;
+      txn.id    = 8;
+      txn.addr  = line_index << 6;
+      txn.len   = 3;
+      txn.size  = 4;
+      txn.burst = 1;
+      txn.qos   = 0;
+      txn.compute_beats();
+      for (int unsigned beat = 0; beat <= txn.len; beat++) begin
+        txn.data.push_back(random_line());
+        txn.strb.push_back(txn.lane_mask(beat));
+      end
+      env.axi.send(txn);
+      txn.aw_delay = 0;
+      txn.w_delay  = W_LATE;
+      return txn;
+    endfunction
+
+    // Open W gaps once the AW has gone, and close them after the last beat
+    task gap_late_beats(lmc_axi_txn txn);
+      while (txn.request_cycle < 0) env.board.core_cycles(1);
+      env.axi.gap_percent = W_GAP_PERCENT;
+      while (txn.w_cycle.size() != txn.len + 1) env.board.core_cycles(1);
+      env.axi.gap_percent = 0;
+    endtask
+
+    // One probe timed from the predicted PDE
+    task attempt(input int offset, input int lead, output int reached, output bit landed);
+      lmc_axi_txn  txn;
+      lmc_watch    watch;
+      longint      rd_cycle;
+      longint      predicted;
+      longint      send_cycle;
+      longint      give_up;
+      longint      valid_cycle;
+      longint      pde_before;
+      longint      pde_after;
+      longint      pdes [$];
+      longint      pdx;
+      longint      line_index;
+      int unsigned layer;
+      int unsigned bank;
+      int unsigned row;
+      int unsigned col;
+      int unsigned waited;
+      string       detail;
+      landed  = 1'b0;
+      reached = 9999;
+
+      // Wake the channel with the trigger read and time the probe from the PDE it leads to
+      env.wait_idle(20000);
+      trigger_read(rd_cycle);
+      if (rd_cycle < 0) return;
+      predicted  = rd_cycle + lead;
+      line_index = probe_line(probe_count++);
+      env.map.decode(line_index, layer, bank, row, col);
+
+      // Keep the arithmetic signed, because core_cycle would zero-extend a negative offset.
+      // The driver presents the address valid two cycles after the probe is sent.
+      send_cycle = predicted + offset - 2;
+      give_up    = predicted + offset + 20;
+      while (longint'(core_cycle) < send_cycle) env.board.core_cycles(1);
+      txn   = send_probe(line_index);
+      watch = env.monitor.watch(write_probe, layer, bank, row, col, core_cycle);
+      if (write_probe) begin
+        fork
+          gap_late_beats(txn);
+        join_none
+      end
+
+      // Take the first cycle in which the controller sees the address valid
+      valid_cycle = -1;
+      while (valid_cycle < 0 && longint'(core_cycle) < give_up) begin
+        env.board.core_negedge();
+        if (write_probe ? env.axi.vif.awvalid : env.axi.vif.arvalid) valid_cycle = core_cycle;
+      end
+
+      // Wait for the probe's column command and its response
+      waited = 0;
+      while ((watch.col_cycle < 0 || !txn.done) && waited < PROBE_LIMIT) begin
+        env.board.core_cycles(1);
+        waited++;
+      end
+      env.axi.gap_percent = 0;
+      env.board.core_cycles(40);
+      if (valid_cycle < 0) begin
+        report_error($sformatf("%s probe for offset %0d: address valid never seen", kind, offset));
+        return;
+      end
+      if (watch.col_cycle < 0 || !txn.done) begin
+        string snapshot;
+        hung = 1'b1;
+        phy_snapshot(snapshot);
+        report_error($sformatf("%s probe with valid from cycle %0d (offset %0d): column command %0d, response %s after %0d cycles, %s, last row commands%s",
+                               kind, valid_cycle, offset, watch.col_cycle, choose(txn.done, "seen", "missing"),
+                               PROBE_LIMIT, snapshot, recent_rows(12)));
+        return;
+      end
+
+      // Place the probe against the PDE it met
+      rows_between(LMC_ROW_PDE, rd_cycle + 1, watch.col_cycle + 200, pdes);
+      pde_before = -1;
+      pde_after  = -1;
+      foreach (pdes[index]) begin
+        if (pdes[index] <= valid_cycle) pde_before = pdes[index];
+        if (pdes[index] > valid_cycle && pde_after < 0) pde_after = pdes[index];
+      end
+      reached = (pde_before >= 0) ? int'(valid_cycle - pde_before) : int'(valid_cycle - predicted);
+      landed  = reached == offset;
+      if (pde_before >= 0 && pde_before != predicted) begin
+        note($sformatf("pd window: PDE in cycle %0d, predicted %0d", pde_before, predicted));
+      end
+
+      // No PDE while the probe is on its way, nor within PD_IDLE cycles of its address valid
+      foreach (pdes[index]) begin
+        longint pde;
+        pde = pdes[index];
+        if (pde > valid_cycle && pde <= txn.request_cycle + longint'(PD_IDLE_SHORT)) begin
+          report_error($sformatf("%s offset %0d: PDE in cycle %0d with the address valid from %0d to the handshake in %0d, PD_IDLE %0d",
+                                 kind, offset, pde, valid_cycle, txn.request_cycle, PD_IDLE_SHORT));
+        end else if (pde > txn.request_cycle && pde <= watch.col_cycle) begin
+          report_error($sformatf("%s offset %0d: PDE in cycle %0d while the request accepted in cycle %0d waits for its %s in cycle %0d",
+                                 kind, offset, pde, txn.request_cycle, write_probe ? "WR" : "RD", watch.col_cycle));
+        end
+      end
+
+      // From power-down, PDX comes at most a cycle after the address valid, or tCKE after PDE
+      if (pde_before >= 0) begin
+        longint limit;
+        pdx   = row_after(LMC_ROW_PDX, pde_before);
+        limit = valid_cycle + 1;
+        if (pde_before + longint'(env.cfg.active_timing().t_cke) > limit) begin
+          limit = pde_before + longint'(env.cfg.active_timing().t_cke);
+        end
+        if (pdx < 0 || pdx > limit) begin
+          report_error($sformatf("%s offset %0d: PDE in cycle %0d, address valid from %0d, PDX in %0d, latest allowed %0d",
+                                 kind, offset, pde_before, valid_cycle, pdx, limit));
+        end
+      end
+
+      detail = $sformatf("valid %0d, handshake %0d, %s %0d, predicted PDE %0d, PDE before %0d, PDE after %0d",
+                         valid_cycle, txn.request_cycle, write_probe ? "WR" : "RD", watch.col_cycle, predicted,
+                         pde_before, pde_after);
+      note($sformatf("case %s: offset %0d wanted, %0d reached, %s", name, offset, reached, detail));
+      if (landed) begin
+        string label;
+        label = $sformatf("%s_offset_%s%0d", name, choose(offset < 0, "m", ""), offset < 0 ? -offset : offset);
+        report_figure({label, "_reached"}, reached, detail);
+        if (pde_before < 0) begin
+          report_figure({label, "_pde_held"}, pde_after < 0 ? -1 : pde_after - predicted,
+                        "cycles from the predicted PDE to the first PDE after the address valid, -1 when none came");
+        end
+      end
+    endtask
+
+    virtual task run();
+      int    lead;
+      string missed;
+      if (!$value$plusargs("offset_first=%d", offset_first)) offset_first = -6;
+      if (!$value$plusargs("offset_last=%d", offset_last)) offset_last = 2;
+      boot_window();
+
+      // Measure the trigger read's lead to PDE twice and keep the second, which starts from power-down
+      pde_lead(lead);
+      if (lead >= 0) pde_lead(lead);
+      if (lead < 0) begin
+        report_error("no PDE after the trigger read, so the window cannot be produced");
+        env.finish();
+        return;
+      end
+      note($sformatf("pd window: PDE follows the trigger RD by %0d cycles", lead));
+
+      // Sweep the probe across the idle-timer expiry
+      missed = "";
+      for (int offset = offset_first; offset <= offset_last; offset++) begin
+        bit    hit;
+        string seen;
+        hit  = 1'b0;
+        seen = "";
+        for (int unsigned count = 0; count < WINDOW_ATTEMPTS && !hit && !hung; count++) begin
+          int reached;
+          bit landed;
+          attempt(offset, lead, reached, landed);
+          seen = {seen, $sformatf(" %0d", reached)};
+          hit  = landed;
+        end
+        if (hung) break;
+        if (!hit) missed = {missed, $sformatf(" %0d (reached%s)", offset, seen)};
+      end
+      if (missed != "") begin
+        report_error($sformatf("%s window: offsets not produced:%s", kind, missed));
+      end
+
+      // Read back every probe line
+      for (int unsigned col = 0; col < 64; col++) begin
+        void'(env.line_read(probe_line(col), 9));
+      end
+      env.finish();
+    endtask
+  endclass
+
+  // Training requested by the PHY while the stack is in power-down or self-refresh
+  class test_train_power_state extends lmc_power_window_test;
+    int unsigned mode;
+
+    // Request delays after the power-state entry, one round each
+    int unsigned delays [4] = '{1, 4, 12, 40};
+
+    function new(input string test_name, input bit test_merged, input int unsigned test_mode);
+      super.new(test_name, test_merged);
+      mode = test_mode;
+    endfunction
+
+    function string state_name();
+      return (mode == 0) ? "power-down" : (mode == 1) ? "software self-refresh" : "idle self-refresh";
+    endfunction
+
+    // Bring the idle channel into its power state and return the entry cycle
+    task enter_state(output longint entry);
+      longint      from;
+      longint      state_cycle;
+      int unsigned op;
+      from = core_cycle;
+      op   = (mode == 0) ? LMC_ROW_PDE : LMC_ROW_SRE;
+
+      // Take a state that the channel entered on its own while the test was busy
+      if (mode != 1 && power_state_at(from, state_cycle) == op) begin
+        entry = state_cycle;
+        return;
+      end
+      if (mode == 1) env.apb.write(REG_CTRL, CTRL_SR_REQ);
+      wait_row(op, from, 4 * SR_IDLE_TRAIN + 2000, entry);
+    endtask
+
+    // Request training in the cycles around a predicted PDE, which the quiesce and the idle timer both see
+    task race_power_down();
+      int lead;
+      pde_lead(lead);
+      if (lead < 0) begin
+        report_error("train power-down race: no PDE after the trigger read, so the stimulus was not produced");
+        return;
+      end
+      for (int race = -3; race <= 1 && !hung; race++) begin
+        longint      rd_cycle;
+        longint      target;
+        longint      request;
+        longint      grant;
+        longint      handback;
+        longint      state_cycle;
+        longint      pde;
+        int unsigned state;
+        env.wait_idle(20000);
+        trigger_read(rd_cycle);
+        if (rd_cycle < 0) break;
+
+        // The PHY model raises its request pin at the edge after the call
+        target = rd_cycle + lead + race - 1;
+        while (longint'(core_cycle) < target) env.board.core_cycles(1);
+        request = longint'(core_cycle);
+        env.stack.request_retrain();
+        wait_ack(1'b1, GRANT_LIMIT, grant);
+        if (grant < 0) begin
+          report_error($sformatf("train power-down race %0d: request in cycle %0d not granted in %0d cycles, last row commands%s",
+                                 race, request, GRANT_LIMIT, recent_rows(12)));
+          hung = 1'b1;
+          break;
+        end
+        pde   = row_after(LMC_ROW_PDE, rd_cycle);
+        state = power_state_at(grant, state_cycle);
+        note($sformatf("train power-down race %0d: RD %0d, predicted PDE %0d, PDE %0d, request %0d, grant %0d, last power command in %0d",
+                       race, rd_cycle, rd_cycle + lead, pde, request, grant, state_cycle));
+        if (state == LMC_ROW_PDE) begin
+          report_error($sformatf("train power-down race %0d: retrain acknowledge in cycle %0d in power-down since %0d, request in %0d",
+                                 race, grant, state_cycle, request));
+        end
+        report_figure($sformatf("%s_race_%s%0d_grant", name, choose(race < 0, "m", ""), race < 0 ? -race : race),
+                      grant - request, $sformatf("request %0d cycles from the predicted PDE, PDE %0d cycles after the request",
+                                                 race, pde < 0 ? -1 : pde - request));
+        wait_ack(1'b0, RELEASE_LIMIT, handback);
+        if (handback < 0) begin
+          report_error($sformatf("train power-down race %0d: acknowledge from cycle %0d still high after %0d cycles", race,
+                                 grant, RELEASE_LIMIT));
+          hung = 1'b1;
+          break;
+        end
+        env.apb.expect_read(REG_INT_STATUS, INT_RETRAIN_DONE, INT_RETRAIN_DONE);
+        env.apb.write(REG_INT_CLEAR, INT_RETRAIN_DONE);
+        serve_probe(line_at(1, 5, 80 + race, 3), $sformatf("after training race %0d", race));
+      end
+    endtask
+
+    virtual task run();
+      longint commit_cycle;
+      configure(4, merged);
+      env.cfg.pd_enable = 1'b1;
+      env.cfg.pd_idle   = PD_IDLE_TRAIN;
+      env.cfg.page_idle = PD_IDLE_TRAIN / 4;
+
+      // Power-down runs with refresh off, so that only the training can wake the stack
+      env.cfg.refresh = mode != 0;
+      env.boot();
+      env.axi.no_backpressure();
+      trigger_line = line_at(0, 3, 77, 5);
+      fork
+        trace_power();
+      join_none
+      if (mode == 2) begin
+        write_shadow(REG_POWER, {6'd0, 10'(PD_IDLE_TRAIN), 14'd0, 2'b11});
+        write_shadow(REG_SR_IDLE, 32'(SR_IDLE_TRAIN));
+        commit(commit_cycle);
+        if (commit_cycle < 0) return;
+      end
+      note($sformatf("train %s: %s booted, refresh %s", state_name(), env.cfg.describe(),
+                     choose(env.cfg.refresh, "on", "off")));
+      random_traffic(100, 16);
+      env.wait_idle();
+
+      // Run the rounds with every row closed before the entry, then with rows left open
+      for (int pass = 0; pass < 2 && !hung; pass++) begin
+        if (pass == 1) begin
+          write_shadow(REG_PAGE, 32'(4 * PD_IDLE_TRAIN));
+          commit(commit_cycle);
+          if (commit_cycle < 0) break;
+          note($sformatf("train %s: PAGE_IDLE %0d, so rows stay open into the power state", state_name(),
+                         4 * PD_IDLE_TRAIN));
+        end
+        foreach (delays[round]) begin
+          longint      entry;
+          longint      request;
+          longint      grant;
+          longint      handback;
+          longint      exit_cycle;
+          longint      state_cycle;
+          int unsigned state;
+          int unsigned exit_op;
+          string       label;
+
+          // Enter the power state and let it settle for the round's delay
+          env.wait_idle();
+          enter_state(entry);
+          if (entry < 0) begin
+            report_error($sformatf("train %s round %0d: the channel never entered %s, so the stimulus was not produced",
+                                   state_name(), 4 * pass + round, state_name()));
+            break;
+          end
+          while (core_cycle < entry + delays[round]) env.board.core_cycles(1);
+          state = power_state_at(core_cycle, state_cycle);
+          if (state != ((mode == 0) ? LMC_ROW_PDE : LMC_ROW_SRE)) begin
+            report_error($sformatf("train %s round %0d: the stack left %s before the request, last row commands%s",
+                                   state_name(), 4 * pass + round, state_name(), recent_rows(8)));
+            continue;
+          end
+
+          // Ask for training and wait for the grant
+          request = core_cycle;
+          env.stack.request_retrain();
+          wait_ack(1'b1, GRANT_LIMIT, grant);
+          if (grant < 0) begin
+            string snapshot;
+            phy_snapshot(snapshot);
+            report_error($sformatf("train %s round %0d: request in cycle %0d not granted in %0d cycles, %s, last row commands%s",
+                                   state_name(), 4 * pass + round, request, GRANT_LIMIT, snapshot, recent_rows(12)));
+            hung = 1'b1;
+            break;
+          end
+
+          // The stack is awake when it is handed over: its exit came between the request and the grant
+          exit_op    = (mode == 0) ? LMC_ROW_PDX : LMC_ROW_SRX;
+          exit_cycle = row_after(exit_op, request - 1);
+          state      = power_state_at(grant, state_cycle);
+          if (exit_cycle < 0 || exit_cycle >= grant || state == LMC_ROW_PDE || state == LMC_ROW_SRE) begin
+            lmc_row_op_e last_op;
+            last_op = lmc_row_op_e'(state);
+            report_error($sformatf("train %s round %0d: retrain acknowledge in cycle %0d, request in %0d, last power command %s in %0d, %s in %0d",
+                                   state_name(), 4 * pass + round, grant, request, last_op.name(), state_cycle,
+                                   mode == 0 ? "PDX" : "SRX", exit_cycle));
+          end
+          label = $sformatf("%s_%s_delay%0d", name, choose(pass == 0, "closed", "open"), delays[round]);
+          report_figure({label, "_grant"}, grant - request,
+                        $sformatf("cycles from the request to the acknowledge, %s %0d cycles after the request",
+                                  mode == 0 ? "PDX" : "SRX", exit_cycle < 0 ? -1 : exit_cycle - request));
+
+          // Training ends and the channel serves traffic again
+          wait_ack(1'b0, RELEASE_LIMIT, handback);
+          if (handback < 0) begin
+            report_error($sformatf("train %s round %0d: acknowledge from cycle %0d still high after %0d cycles",
+                                   state_name(), 4 * pass + round, grant, RELEASE_LIMIT));
+            hung = 1'b1;
+            break;
+          end
+          env.apb.expect_read(REG_INT_STATUS, INT_RETRAIN_DONE, INT_RETRAIN_DONE);
+          env.apb.write(REG_INT_CLEAR, INT_RETRAIN_DONE);
+          if (mode == 1) env.apb.write(REG_CTRL, 32'h0);
+          note($sformatf("train %s round %0d: entry %0d, request %0d, %s %0d, grant %0d, handback %0d", state_name(),
+                         4 * pass + round, entry, request, mode == 0 ? "PDX" : "SRX", exit_cycle, grant, handback));
+          serve_probe(line_at(1, 5, 60 + 4 * pass + round, 3), $sformatf("after training round %0d", 4 * pass + round));
+        end
+      end
+      if (mode == 1) env.apb.write(REG_CTRL, 32'h0);
+      if (mode == 0 && !hung) race_power_down();
+      env.finish();
+    endtask
+  endclass
+
+  // COMMIT.GO of a timing-set switch written while a training runs
+  class test_train_switch extends lmc_power_window_test;
+    int offset;
+
+    function new(input string test_name, input bit test_merged, input int test_offset);
+      super.new(test_name, test_merged);
+      offset = test_offset;
+    endfunction
+
+    // Cycles from a training request to its acknowledge on the idle channel
+    task grant_latency(output int latency);
+      longint request;
+      longint grant;
+      longint handback;
+      latency = -1;
+      env.wait_idle(20000);
+      request = core_cycle;
+      env.stack.request_retrain();
+      wait_ack(1'b1, GRANT_LIMIT, grant);
+      if (grant < 0) return;
+      wait_ack(1'b0, RELEASE_LIMIT, handback);
+      if (handback < 0) return;
+      latency = int'(grant - request);
+      env.apb.write(REG_INT_CLEAR, INT_RETRAIN_DONE);
+    endtask
+
+    // One training with the GO write aimed at an offset from the acknowledge
+    task attempt(input int unsigned to_set, input int latency, output int reached, output bit landed);
+      lmc_switch_record_t record;
+      lmc_timing_t        timing;
+      longint             request;
+      longint             grant;
+      longint             handback;
+      longint             start;
+      longint             irq_cycle;
+      longint             sres [$];
+      int unsigned        bound;
+      bit                 in_training;
+      int unsigned        longest;
+      string              snapshot;
+      timing  = env.cfg.timing[to_set];
+      bound   = max_ckesr() + timing.t_xs + SWITCH_BUDGET;
+      landed  = 1'b0;
+      reached = 9999;
+
+      // Stage the switch on the idle channel
+      env.wait_idle(20000);
+      write_shadow(REG_TIMING_SEL, 32'(to_set));
+      env.apb.expect_read(REG_STATUS, 32'h0, STATUS_COMMIT_PENDING);
+      env.stack.expect_switch(to_set);
+
+      // Request training and time the GO write from the grant, or from the predicted grant when the write is longer
+      // than the offset
+      longest = 0;
+      foreach (apb_latency[phase]) begin
+        if (apb_latency[phase] > longest) longest = apb_latency[phase];
+      end
+      request  = core_cycle;
+      env.stack.request_retrain();
+      handback = -1;
+      grant    = -1;
+      fork
+        begin
+          if (offset > int'(longest) + 1) begin
+            while (grant < 0 && core_cycle - request < GRANT_LIMIT) env.board.core_negedge();
+            start = start_for(grant + offset, core_cycle + 1);
+          end else begin
+            start = start_for(request + latency + offset, core_cycle + 1);
+          end
+          go_start_cycle = start;
+          timed_write(REG_COMMIT, 32'h1, start, go_done_cycle);
+        end
+        begin
+          wait_ack(1'b1, GRANT_LIMIT, grant);
+          if (grant >= 0) wait_ack(1'b0, RELEASE_LIMIT, handback);
+        end
+      join
+      if (grant < 0 || handback < 0) begin
+        phy_snapshot(snapshot);
+        hung = 1'b1;
+        report_error($sformatf("training requested in cycle %0d: acknowledge in %0d, handback in %0d, %s, last row commands%s",
+                               request, grant, handback, snapshot, recent_rows(12)));
+        return;
+      end
+      fork
+        traffic_after(10, 12, 8);
+      join_none
+      reached     = int'(go_done_cycle - grant);
+      in_training = go_done_cycle >= grant + GO_LEAD && go_done_cycle < handback + GO_LEAD;
+      landed      = in_training && reached == offset;
+
+      // A GO seen during training starts the switch only after it: no SRE from the request to the handback
+      wait_switch(go_done_cycle, bound + HANG_MARGIN + int'(handback > go_done_cycle ? handback - go_done_cycle : 0),
+                  irq_cycle);
+      rows_between(LMC_ROW_SRE, request, handback, sres);
+      if (in_training && sres.size() != 0) begin
+        report_error($sformatf("GO done in cycle %0d during training from %0d to %0d: SRE in cycle %0d before training ended",
+                               go_done_cycle, grant, handback, sres[0]));
+      end
+      note($sformatf("case %s: request %0d, grant %0d, GO written %0d to %0d (offset %0d), handback %0d, COMMIT_DONE %0d",
+                     name, request, grant, start, go_done_cycle, reached, handback, irq_cycle));
+      if (irq_cycle < 0) begin
+        hung = 1'b1;
+        phy_snapshot(snapshot);
+        describe_stall();
+        report_error($sformatf("switch to set %0d committed during training hung: no COMMIT_DONE %0d cycles after training ended, %s, last row commands%s",
+                               to_set, bound + HANG_MARGIN, snapshot, recent_rows(12)));
+        return;
+      end
+      env.apb.write(REG_INT_CLEAR, INT_RETRAIN_DONE);
+
+      // Check the switch itself, timed from the end of training
+      close_switch(to_set, request, handback + 1, record);
+      if (in_training && record.sre >= 0 && record.sre <= handback) begin
+        report_error($sformatf("switch SRE in cycle %0d, training released in %0d", record.sre, handback));
+      end
+      if (landed && record.sre >= 0) begin
+        string label;
+        label = $sformatf("%s_to_set%0d", name, to_set);
+        report_figure({label, "_go_offset"}, reached,
+                      $sformatf("GO done cycles after the acknowledge, released %0d cycles after it", handback - grant));
+        report_figure({label, "_release_to_sre"}, record.sre - handback, "cycles from the end of training to SRE");
+        report_figure({label, "_overhead"}, record.overhead,
+                      "cycles beyond tCKESR and tXS from the end of training to the first access");
+      end
+      env.wait_idle(20000);
+      env.check_debt();
+    endtask
+
+    virtual task run();
+      int    latency;
+      bit    hit;
+      string seen;
+      configure(4, merged);
+      env.cfg.int_enable = INT_COMMIT_DONE;
+      env.boot();
+      env.axi.no_backpressure();
+      trigger_line = line_at(0, 3, 77, 5);
+      fork
+        trace_power();
+      join_none
+      random_traffic(200, 32);
+      learn_apb_latency();
+      env.wait_idle();
+      grant_latency(latency);
+      if (latency < 0) begin
+        report_error("training on the idle channel was not granted and released, so the window cannot be produced");
+        env.finish();
+        return;
+      end
+      note($sformatf("train switch: training granted %0d cycles after the request on the idle channel", latency));
+
+      // Retry until the GO write lands on the wanted offset into training
+      hit  = 1'b0;
+      seen = "";
+      for (int unsigned count = 0; count < ATTEMPTS && !hit && !hung; count++) begin
+        int reached;
+        bit landed;
+        attempt(env.cfg.active_set() ? 0 : 1, latency, reached, landed);
+        seen = {seen, $sformatf(" %0d", reached)};
+        hit  = landed;
+      end
+      note($sformatf("case %s: offsets reached%s, wanted %0d", name, seen, offset));
+      if (!hit && !hung) begin
+        report_error($sformatf("GO offset %0d into training not produced in %0d attempts (reached%s)", offset, ATTEMPTS,
+                               seen));
+      end
+      env.finish();
+    endtask
+  endclass
+
+  // pd_entry_{read,write}_{indep,merged}, train_{pd,sr_soft,sr_idle}_{indep,merged} and
+  // train_switch_{indep,merged}_<offset>
+  function automatic lmc_test lmc_power_window_test_factory(input string name);
+    string rest;
+    bit    merged;
+    int    cut;
+    cut = -1;
+    for (int index = name.len() - 1; index > 0; index--) begin
+      if (name[index] == "_") begin
+        cut = index;
+        break;
+      end
+    end
+    case (name)
+      "pd_entry_read_indep", "pd_entry_read_merged", "pd_entry_write_indep", "pd_entry_write_merged": begin
+        test_pd_entry_window test;
+        test = new(name, name.substr(name.len() - 6, name.len() - 1) == "merged",
+                   name.substr(9, 13) == "write");
+        return test;
+      end
+      "train_pd_indep", "train_pd_merged", "train_sr_soft_indep", "train_sr_soft_merged", "train_sr_idle_indep",
+      "train_sr_idle_merged": begin
+        test_train_power_state test;
+        int unsigned           mode;
+        mode = (name.substr(6, 7) == "pd") ? 0 : (name.substr(9, 12) == "soft") ? 1 : 2;
+        test = new(name, name.substr(name.len() - 6, name.len() - 1) == "merged", mode);
+        return test;
+      end
+      default: begin
+        test_train_switch test;
+        if (cut < 0 || name.len() <= 13 || name.substr(0, 12) != "train_switch_") return null;
+        rest = name.substr(13, cut - 1);
+        if (rest != "indep" && rest != "merged") return null;
+        merged = rest == "merged";
+        test   = new(name, merged, name.substr(cut + 1, name.len() - 1).atoi());
+        return test;
+      end
+    endcase
+  endfunction
+
+endpackage
