@@ -461,7 +461,19 @@ module lmc_refresh_power
     end
   end
 
-  assign pwr_sched_cmd     = pwr_cmd_q;
+  // Withdraw an idle entry in the cycle an AXI address valid is seen, because it was
+  // decided a cycle earlier. The valids reach the scheduler's maintenance accept
+  // here as they already do for the host-wake PDX, so this adds one gate to that path.
+  logic entry_wake;
+
+  assign entry_wake = host_pwr_wake && ((pwr_cmd_q.op == LMC_ROW_PDE)
+                                        || ((pwr_cmd_q.op == LMC_ROW_SRE) && !sr_hold));
+
+  always_comb begin
+    pwr_sched_cmd       = pwr_cmd_q;
+    pwr_sched_cmd.valid = pwr_cmd_q.valid && !entry_wake;
+  end
+
   assign pwr_sched_quiesce = quiesce_q;
   assign pwr_seq_active    = active_q;
   assign pwr_init_active   = active_q;

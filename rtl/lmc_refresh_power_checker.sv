@@ -98,6 +98,10 @@ module lmc_refresh_power_checker
     |-> $past(pipeline_idle)
   ) else $error("idle SRE presented with a request between the AXI ports and the queues");
 
+  a_entry_not_on_wake : assert property (
+    pwr_sched_cmd.valid && (pwr_sched_cmd.op == LMC_ROW_PDE) |-> !host_pwr_wake
+  ) else $error("PDE presented in a cycle with an AXI address valid");
+
   a_no_entry_when_blocked : assert property ((block_q && seq_pwr_block) |-> !entry_request)
     else $error("power-state entry requested while the sequencer owns the stack");
 

@@ -266,6 +266,12 @@ module tb_refresh_power;
       M_SRX_ASK: expect_op = LMC_ROW_SRX;
       default:   expect_valid = 1'b0;
     endcase
+
+    // An idle entry is withdrawn in a cycle with an AXI address valid
+    if (host_pwr_wake && ((expect_op == LMC_ROW_PDE)
+                          || ((expect_op == LMC_ROW_SRE) && !(cfg.power.sr_request && init_all_done)))) begin
+      expect_valid = 1'b0;
+    end
     expect_quiesce = (model_state == M_SRE_ASK)
                      || ((model_state == M_SRE_SENT) && !bank_pwr_selfrefresh);
     if ((pwr_sched_cmd.valid !== expect_valid)
