@@ -708,18 +708,11 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   half rate its prediction of the next PDE is early, and in 12 attempts the
   GO write never completed exactly 8 cycles after PDE. Every switch in it
   finished within its bound.
-- Power-down and self-refresh entry judge idleness from the scheduler's view
-  of the queues, which does not show a request in the host port or the
-  address map, or a write whose data is still arriving. With a short
-  `POWER.PD_IDLE` the channel can enter power-down with a request in the
-  request pipeline, against "Power-down and self-refresh" in the
-  specification. Data stays correct, and the request waits for tXP. Found by
-  reading, not yet shown by a test.
-- Training can be started while the stack is in power-down, because the
-  retrain quiesce waits for closed banks and no issued command but not for
-  an awake stack. A timing-set switch committed during training does not
-  wait for the training to end, as the specification requires, because the
-  sequencer has no signal for it. Both were found by reading.
+- `train_switch_indep_3` and `train_switch_indep_10` do not produce their
+  stimulus. The `COMMIT.GO` write is aimed from the retrain grant latency
+  measured once on the idle channel, while later grants vary from 13 to 56
+  cycles, so the write lands 12 to 77 cycles into the training. In every
+  attempt the switch waited for the training and finished within its bound.
 - The switch model finds that at the quarter refresh interval the refresh
   and power unit's own self-refresh can leave a debt above 8, since it may
   start at a debt of 4 to 5 and tXS spans more than four intervals. Not seen
