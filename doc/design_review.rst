@@ -8,8 +8,9 @@ the architecture before the RTL was written. The R rows and the two notes come
 from the review of the plan, the S rows from a second review of the revised
 plan, rows R13 to R17 from a review of the revision that followed the
 first synthesis, and rows R18 to R22 from a review of the revision that
-followed the full-size synthesis. Row T1 comes from a reading of the RTL
-and was shown with a failing top-level test before it was fixed. The last column names the test or run that covers each case. Top-level
+followed the full-size synthesis. Rows T1 to T3 come from a reading of the
+RTL, and T1 and T2 and the switch half of T3 were shown with failing
+top-level tests before they were fixed. The last column names the test or run that covers each case. Top-level
 tests are named as in the test list, unit tests by their unit.
 
 .. list-table::
@@ -297,3 +298,30 @@ tests are named as in the test list, unit tests by their unit.
      - ``switch_pde_indep_3`` to ``_7``, ``switch_pde_merged_3`` to ``_8``,
        ``switch_sr_indep``, ``switch_sr_merged``, sequencer unit test, switch
        model (fault 4)
+   * - T2
+     - Power-down and idle self-refresh entry judge idleness from the
+       scheduler's view of the queues alone. A request in the host port or
+       the address-map output register, or a write whose W beats are still
+       arriving, does not keep the channel awake, so with a short
+       ``POWER.PD_IDLE`` a PDE is issued while a request waits for its column
+       command.
+     - Latency, specification
+     - The host port and the address map each give the refresh and power
+       unit a registered idle flag, and entry needs both. An entry decided
+       in the cycle before an AXI address valid is withheld by the scheduler
+       at row port 0 (``pwr_sched_yield``).
+     - ``pd_entry_read_indep``, ``pd_entry_read_merged``,
+       ``pd_entry_write_indep``, ``pd_entry_write_merged``, refresh and power
+       unit test
+   * - T3
+     - A timing-set switch committed during training does not wait for it,
+       and a retrain can be granted while the stack is in power-down, because
+       the retrain quiesce waits for closed banks only.
+     - Protocol
+     - The PHY interface grants a retrain only on an awake stack with the
+       power unit idle and tXP or tXS passed, and it and the sequencer
+       exchange registered training and switch flags, so whichever starts
+       first finishes before the other begins.
+     - ``train_switch_indep_20``, ``_30``, ``_40``, ``train_pd_indep``,
+       ``train_pd_merged``, ``train_sr_soft_indep``, ``train_sr_idle_indep``,
+       sequencer unit test (training races)

@@ -125,9 +125,12 @@ Every signal that stage 2 or the final enable reads from another unit is a
 flop output in that unit, except the power-down exit. PDX is loaded into row
 port 0 from ``host_sched_wake`` (the AXI address valids) and
 ``bank_sched_powerdown`` (the bank engine's power-down flop), because a registered wake
-would add a cycle to the idle read latency. The wake reaches only row port 0
-and the maintenance ready outputs, never the column slot or
-``sched_queue_pick``.
+would add a cycle to the idle read latency. The same wake withholds a PDE, or
+an SRE that idleness started, from row port 0, because the refresh and power
+unit decided it a cycle before the address valid was seen. That unit flags
+such a command with the register ``pwr_sched_yield``, and its next state
+leaves the entry. The wake reaches only row port 0 and the maintenance ready
+outputs, never the column slot or ``sched_queue_pick``.
 
 Stage 2 reads the organization and the column-rule scopes of the active
 timing set (the merged rank's tCCD_S, tCCD_L and half rate) from a copy that

@@ -33,6 +33,7 @@ module lmc_refresh_power
   output lmc_row_cmd_t                      pwr_sched_cmd,
   input logic                               sched_pwr_ready,
   output logic                              pwr_sched_quiesce,
+  output logic                              pwr_sched_yield,
   output logic                              pwr_seq_active,
   output logic                              pwr_init_active,
   output logic [LMC_LAYERS_MAX-1:0][4:0]    pwr_regs_debt,
@@ -448,32 +449,26 @@ module lmc_refresh_power
   // Register the command, the quiesce until self-refresh entry is seen, and the active state
   logic quiesce_q;
   logic active_q;
+  logic yield_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pwr_cmd_q <= '0;
       quiesce_q <= 1'b0;
       active_q  <= 1'b1;
+      yield_q   <= 1'b0;
     end else begin
       pwr_cmd_q <= pwr_cmd_d;
       quiesce_q <= (state_d == PWR_SRE_ASK) || ((state_d == PWR_SRE_SENT) && !selfrefresh_next);
       active_q  <= (state_d == PWR_ACTIVE);
+      yield_q   <= (state_d == PWR_PDE_ASK) || ((state_d == PWR_SRE_ASK) && !sr_hold);
     end
   end
 
-  // Withdraw an idle entry in the cycle an AXI address valid is seen, because it was
-  // decided a cycle earlier. The valids reach the scheduler's maintenance accept
-  // here as they already do for the host-wake PDX, so this adds one gate to that path.
-  logic entry_wake;
-
-  assign entry_wake = host_pwr_wake && ((pwr_cmd_q.op == LMC_ROW_PDE)
-                                        || ((pwr_cmd_q.op == LMC_ROW_SRE) && !sr_hold));
-
-  always_comb begin
-    pwr_sched_cmd       = pwr_cmd_q;
-    pwr_sched_cmd.valid = pwr_cmd_q.valid && !entry_wake;
-  end
-
+  // An idle entry was decided a cycle before it is presented, so the scheduler
+  // withholds it in a cycle with an AXI address valid, and the next state leaves it
+  assign pwr_sched_cmd     = pwr_cmd_q;
+  assign pwr_sched_yield   = yield_q;
   assign pwr_sched_quiesce = quiesce_q;
   assign pwr_seq_active    = active_q;
   assign pwr_init_active   = active_q;

@@ -20,6 +20,8 @@ module lmc_refresh_power_checker
   input lmc_ref_req_t [LMC_LAYERS_MAX-1:0] ref_sched_req,
   input lmc_row_cmd_t                      pwr_sched_cmd,
   // verilator lint_on UNUSEDSIGNAL
+  input logic                              sched_pwr_ready,
+  input logic                              pwr_sched_yield,
   input logic                              pwr_sched_quiesce,
   input logic                              pwr_seq_active,
   input logic [LMC_LAYERS_MAX-1:0][4:0]    pwr_regs_debt,
@@ -99,8 +101,13 @@ module lmc_refresh_power_checker
   ) else $error("idle SRE presented with a request between the AXI ports and the queues");
 
   a_entry_not_on_wake : assert property (
-    pwr_sched_cmd.valid && (pwr_sched_cmd.op == LMC_ROW_PDE) |-> !host_pwr_wake
-  ) else $error("PDE presented in a cycle with an AXI address valid");
+    pwr_sched_cmd.valid && sched_pwr_ready && (pwr_sched_cmd.op == LMC_ROW_PDE) |-> !host_pwr_wake
+  ) else $error("PDE accepted in a cycle with an AXI address valid");
+
+  a_yield_kind : assert property (
+    pwr_sched_yield |-> pwr_sched_cmd.valid
+                        && ((pwr_sched_cmd.op == LMC_ROW_PDE) || (pwr_sched_cmd.op == LMC_ROW_SRE))
+  ) else $error("yield flag without an entry command");
 
   a_no_entry_when_blocked : assert property ((block_q && seq_pwr_block) |-> !entry_request)
     else $error("power-state entry requested while the sequencer owns the stack");
@@ -138,6 +145,8 @@ bind lmc_refresh_power lmc_refresh_power_checker #(
   .seq_pwr_block        (seq_pwr_block),
   .ref_sched_req        (ref_sched_req),
   .pwr_sched_cmd        (pwr_sched_cmd),
+  .sched_pwr_ready      (sched_pwr_ready),
+  .pwr_sched_yield      (pwr_sched_yield),
   .pwr_sched_quiesce    (pwr_sched_quiesce),
   .pwr_seq_active       (pwr_seq_active),
   .pwr_regs_debt        (pwr_regs_debt),

@@ -21,6 +21,7 @@ module lmc_sched_rows
     input  lmc_row_cmd_t                                      init_sched_cmd,
     input  lmc_row_cmd_t                                      seq_sched_cmd,
     input  lmc_row_cmd_t                                      pwr_sched_cmd,
+    input  logic                                              pwr_sched_yield,
     input  logic                                              bank_sched_powerdown,
     input  logic                                              host_sched_wake,
     input  logic                                              quiesce_s0,
@@ -92,19 +93,22 @@ module lmc_sched_rows
   logic maint_ready_s0;
   logic pdx_ready_s0;
   logic pwr_turn_s0;
+  logic pwr_yield_s0;
 
   assign maint_pending_s0 = init_sched_cmd.valid || seq_sched_cmd.valid || pwr_sched_cmd.valid;
   assign maint_ready_s0   = maint_pending_s0 && cmd_empty_s1 && chan_ok_s1[maint_cmd_s0.op];
   assign pdx_ready_s0     = bank_sched_powerdown && chan_ok_s1[LMC_ROW_PDX] && !pdx_pending_s1;
   assign pdx_take_s0      = pdx_ready_s0 && host_sched_wake;
-  assign maint_accept_s0  = maint_ready_s0 && !pdx_take_s0;
+  assign pwr_yield_s0     = pwr_turn_s0 && pwr_sched_yield;
+  assign maint_accept_s0  = maint_ready_s0 && !pdx_take_s0 && !(host_sched_wake && pwr_yield_s0);
   assign pwr_turn_s0      = !init_sched_cmd.valid && !seq_sched_cmd.valid;
   assign sched_init_ready = host_sched_wake ? (maint_ready_s0 && !pdx_ready_s0 && init_sched_cmd.valid) :
                                               (maint_ready_s0 && init_sched_cmd.valid);
   assign sched_seq_ready  = host_sched_wake ? (maint_ready_s0 && !pdx_ready_s0 && !init_sched_cmd.valid &&
                                                seq_sched_cmd.valid) :
                                               (maint_ready_s0 && !init_sched_cmd.valid && seq_sched_cmd.valid);
-  assign sched_pwr_ready  = host_sched_wake ? (pwr_turn_s0 && (pdx_ready_s0 ? pwr_pdx_s0 : maint_ready_s0)) :
+  assign sched_pwr_ready  = host_sched_wake ? (pwr_turn_s0 && (pdx_ready_s0 ? pwr_pdx_s0 :
+                                                               (maint_ready_s0 && !pwr_sched_yield))) :
                                               (pwr_turn_s0 && maint_ready_s0);
 
   // Precharge all under quiesce even while a maintenance command waits, since that command may need closed banks

@@ -231,6 +231,7 @@ module lmc_top
 
   // Maintenance command ports
   lmc_row_cmd_t      pwr_sched_cmd;
+  logic              pwr_sched_yield;
   logic              sched_pwr_ready;
   lmc_row_cmd_t      seq_sched_cmd;
   logic              sched_seq_ready;
@@ -531,6 +532,7 @@ module lmc_top
     .slot_sched_wr_ok     (slot_sched_wr_ok),
     .ref_sched_req        (ref_sched_req),
     .pwr_sched_cmd        (pwr_sched_cmd),
+    .pwr_sched_yield      (pwr_sched_yield),
     .sched_pwr_ready      (sched_pwr_ready),
     .bank_sched_powerdown (bank_pwr_powerdown),
     .host_sched_wake      (host_pwr_wake),
@@ -621,6 +623,7 @@ module lmc_top
     .pwr_sched_cmd        (pwr_sched_cmd),
     .sched_pwr_ready      (sched_pwr_ready),
     .pwr_sched_quiesce    (pwr_sched_quiesce),
+    .pwr_sched_yield      (pwr_sched_yield),
     .pwr_seq_active       (pwr_seq_active),
     .pwr_init_active      (pwr_init_active),
     .pwr_regs_debt        (pwr_regs_debt),

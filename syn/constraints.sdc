@@ -130,9 +130,10 @@ set interfaces {
      command register of the scheduler through one OR gate in the host port, the only
      path from the AXI inputs to the issue register. It lets PDX follow ARVALID or
      AWVALID by one cycle, so tXP overlaps the request pipeline and the idle read
-     latency from power-down stays within its budget. The driving side holds the
+     latency from power-down stays within its budget, and it withholds a PDE or an
+     idle SRE that was decided a cycle before the valid. The driving side holds the
      AXI input delay and the gate, and the scheduler ANDs the wake with registered
-     flags only, because nothing else can issue in power-down."}
+     flags only."}
   {{phy_seq_rate_ack phy_pwr_temp_rate*} 0.1
     "The PHY status inputs are registered at the boundary of the PHY interface and
      reach the sequencer and the refresh and power unit from those flops."}

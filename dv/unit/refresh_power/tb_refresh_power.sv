@@ -59,6 +59,7 @@ module tb_refresh_power;
   logic                              pwr_init_debt_clear;
   lmc_ref_req_t [LMC_LAYERS_MAX-1:0] ref_sched_req;
   lmc_row_cmd_t                      pwr_sched_cmd;
+  logic                              pwr_sched_yield;
   logic                              pwr_seq_active;
   logic                              sched_pwr_ready;
   logic                              pwr_sched_quiesce;
@@ -88,6 +89,7 @@ module tb_refresh_power;
     .pwr_init_debt_clear  (pwr_init_debt_clear),
     .ref_sched_req        (ref_sched_req),
     .pwr_sched_cmd        (pwr_sched_cmd),
+    .pwr_sched_yield      (pwr_sched_yield),
     .sched_pwr_ready      (sched_pwr_ready),
     .pwr_sched_quiesce    (pwr_sched_quiesce),
     .pwr_seq_active       (pwr_seq_active),
@@ -142,6 +144,7 @@ module tb_refresh_power;
   int           dut_ticks;
   int           last_debt0;
   int           last_paid0;
+  bit           yield_sr_hold_q;
 
   // Results
   int unsigned errors;
@@ -218,6 +221,7 @@ module tb_refresh_power;
 
   // Compare the DUT with the reference model
   function automatic void check_outputs();
+    bit expect_yield;
     bit expect_valid;
     lmc_row_op_e expect_op;
     bit expect_quiesce;
@@ -267,17 +271,19 @@ module tb_refresh_power;
       default:   expect_valid = 1'b0;
     endcase
 
-    // An idle entry is withdrawn in a cycle with an AXI address valid
-    if (host_pwr_wake && ((expect_op == LMC_ROW_PDE)
-                          || ((expect_op == LMC_ROW_SRE) && !(cfg.power.sr_request && init_all_done)))) begin
-      expect_valid = 1'b0;
-    end
+    // An idle entry gives way to an AXI address valid in the scheduler
+    expect_yield = (expect_op == LMC_ROW_PDE)
+                   || ((expect_op == LMC_ROW_SRE) && !yield_sr_hold_q);
     expect_quiesce = (model_state == M_SRE_ASK)
                      || ((model_state == M_SRE_SENT) && !bank_pwr_selfrefresh);
     if ((pwr_sched_cmd.valid !== expect_valid)
         || (expect_valid && (pwr_sched_cmd.op != expect_op))) begin
       fail($sformatf("power command %0b/%0d, expected %0b/%0d", pwr_sched_cmd.valid,
                      pwr_sched_cmd.op, expect_valid, expect_op));
+    end
+    if (pwr_sched_yield !== expect_yield) begin
+      fail($sformatf("yield flag %0b with command %0d, expected %0b", pwr_sched_yield, expect_op,
+                     expect_yield));
     end
     if (pwr_seq_active !== (model_state == M_ACTIVE)) begin
       fail($sformatf("active flag %0b in model state %0d", pwr_seq_active, model_state));
@@ -427,7 +433,8 @@ module tb_refresh_power;
     end
 
     // Accept a power command now and issue it next cycle
-    if (!taken && pwr_sched_cmd.valid && (int'($urandom_range(99)) < accept_percent)) begin
+    if (!taken && pwr_sched_cmd.valid && !(host_pwr_wake && pwr_sched_yield) &&
+        (int'($urandom_range(99)) < accept_percent)) begin
       bit legal;
       unique case (pwr_sched_cmd.op)
         LMC_ROW_PDE: legal = !bank_pwr_powerdown && !bank_pwr_selfrefresh;
@@ -509,6 +516,7 @@ module tb_refresh_power;
       check_outputs();
       schedule();
       model_step();
+      yield_sr_hold_q = cfg.power.sr_request && init_all_done;
       now++;
     end else begin
       sched_pwr_ready = 1'b0;

@@ -154,6 +154,7 @@ module tb_scheduler #(
       .slot_sched_wr_ok    (slot_wr_ok),
       .ref_sched_req       (ref_req),
       .pwr_sched_cmd       (pwr_cmd),
+      .pwr_sched_yield     (1'b0),
       .sched_pwr_ready     (pwr_ready),
       .bank_sched_powerdown(pwr_powerdown),
       .host_sched_wake     (host_wake),

@@ -723,8 +723,12 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
 - A reading of the RTL found the following. None of them has been shown by a
   test or a synthesis yet:
   - The idle-page close in stage 2 (`lmc_sched_rows`) is a priority chain
-    over 128 entries. A one-hot lowest eligible bank per port, registered in
-    stage 1, would leave stage 2 only the issue-register mask.
+    over 128 entries. It feeds only the issue register, not
+    `sched_queue_pick`, but a one-hot lowest eligible bank per port,
+    registered in stage 1, would leave stage 2 only the issue-register mask.
+  - `cfg.sched.in_order` still reaches `sched_queue_pick` combinationally
+    through the column enable, and the queue-view entry bits into the pick
+    have not been timed since the stage-2 inputs were registered.
   - A grant of `lmc_host_read_tags` that is already one-hot goes through a
     priority chain and then 64:1 lookups. AND-OR selection of the fields
     would be shorter.
