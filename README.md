@@ -551,8 +551,8 @@ These runs gave partial results, none of them a finished layout:
 |---|---|---|---|---|---|---|
 | `lmc_bank_layer` (tCCD logic) | 592605e | global route | +0.4 ps | +457 ps | +28, +21 ps | With `closed_next` at its own budget. After placement it missed by 9 ps from `row_cmd` to `refab_ok`. Detailed route was stopped unfinished to free the machine |
 | `lmc_regs` | 5364b5d | global route | +93 ps | +202 ps | +23, +17 ps | Detailed route was killed when the machine ran out of memory, at 5.4 GB, after showing 980 violations 40 % into its first pass |
-| `lmc_host_read_tags` | 09bfc02 | placement | +52 ps | +295 ps | | The worst path runs from `split_tags_id` to the head flags |
-| `lmc_host_read_data` | 09bfc02 | placement | +383 ps | +501 ps | | The bypass fire sets only valid flags, and the bypass flags arrive registered from the read tags. On 592605e, where the fire enabled the wide registers, it missed by 98 ps at WC |
+| `lmc_host_read_tags` | 5a8e5e9 | global route | +85 ps | +287 ps | +44, +31 ps | The worst path runs from `split_tags_id` to the head flags (14 levels). The first detailed-route pass of its 15,653 cells ended with 4,207 violations, most of them end-of-line keep-out on M2, at a peak of 4.9 GB against a limit of 6 GB |
+| `lmc_host_read_data` | 5a8e5e9 | global route | +376 ps | +497 ps | +51, +26 ps | The worst path runs from `slot_all_cpl` to the output `data_tags_bypass_fire` (5 levels). Detailed route has not run to the end |
 | `lmc_reconfig_seq` | 4b4283c | detailed route, stopped | +26.7 ps | +330 ps | +28.6, +19.6 ps | Global route figures. The first detailed-route pass ended with 3,341 violations at 6.2 GB, and the run was stopped 70 % into the first optimization pass (1,651 violations) after 2 h 13 min on a loaded machine. The later budget of 30 % for `seq_map_copy_req` asks 183 ps more of its copy-request path than this run had |
 | `lmc_addr_map` | 4b4283c | placement | -282 ps, 2,291 endpoints | | | With the default budget of 40 % on every input. Timed again with the present budgets (host accesses 10 %, scrub and copy requests 30 %, sparing-table read 10 % in and 80 % back), the same placement has +82 ps at WC. Not laid out since |
 | `lmc_slot_write`, `lmc_slot_read`, `lmc_host_write` | | not run | | | | |
