@@ -20,7 +20,8 @@ UNIT_TESTS := $(notdir $(wildcard dv/unit/*))
 TESTFLAGS    := -fno-inline -fno-dfg --output-groups 0
 MUTANT_TESTS := $(shell cut -f9 dv/mutants/table.tsv 2>/dev/null | tr , ' ')
 UNIT_FLAGS    = $(if $(filter unit_$*,$(MUTANT_TESTS)),$(TESTFLAGS))
-TOP_FLAGS    := $(if $(filter top_%,$(MUTANT_TESTS)),$(TESTFLAGS))
+TOP_FLAGS    := $(if $(filter-out top_dual_%,$(filter top_%,$(MUTANT_TESTS))),$(TESTFLAGS))
+DUAL_FLAGS   := $(if $(filter top_dual_%,$(MUTANT_TESTS)),$(TESTFLAGS))
 
 # Share compiled testbench objects between builds when ccache is present
 OBJCACHE       ?= $(shell command -v ccache)
@@ -60,11 +61,18 @@ $(BUILD)/unit/%/Vtb: $(RTL_F) rtl/*.sv dv/unit/%/* dv/tb/* dv/coverage/exclusion
 	  -f dv/unit/$*/files.f -o ../Vtb --build-jobs 2 > $(dir $@)build.log 2>&1 \
 	  || (tail -40 $(dir $@)build.log; exit 1)
 
-# Build the top-level testbench, which holds the single and the two-instance benches
+# Build the top-level testbench
 $(BUILD)/top/Vtb: $(RTL_F) rtl/*.sv rtl/lmc_cover.f dv/tb/* dv/tests/*.sv sw/lmc_regs.h dv/coverage/exclusions.vlt
 	@mkdir -p $(dir $@)
-	$(VERILATOR) --binary $(VFLAGS) $(COVFLAGS) $(TOP_FLAGS) --top-module tb_bench -Mdir $(dir $@)obj \
+	$(VERILATOR) --binary $(VFLAGS) $(COVFLAGS) $(TOP_FLAGS) --top-module tb_top -Mdir $(dir $@)obj \
 	  -f dv/tb/files.f -f rtl/lmc_cover.f -o ../Vtb --build-jobs $(JOBS) > $(dir $@)build.log 2>&1 \
+	  || (tail -40 $(dir $@)build.log; exit 1)
+
+# Build the two-instance testbench
+$(BUILD)/dual/Vtb: $(RTL_F) rtl/*.sv dv/tb/* dv/tests/*.sv
+	@mkdir -p $(dir $@)
+	$(VERILATOR) --binary $(VFLAGS) $(DUAL_FLAGS) --top-module tb_dual -Mdir $(dir $@)obj \
+	  -f dv/tb/dual.f -o ../Vtb --build-jobs $(JOBS) > $(dir $@)build.log 2>&1 \
 	  || (tail -40 $(dir $@)build.log; exit 1)
 
 # Line and branch coverage of the design and the test plan's cover points, from the runs of

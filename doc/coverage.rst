@@ -7,7 +7,7 @@ Code coverage
 
 The unit and top-level testbenches of ``make test`` are built with Verilator
 line, branch and cover-point counters, and every unit test and every test of
-``dv/tests/list.txt`` writes its data file to
+``dv/tests/list.txt`` except the two-instance test writes its data file to
 ``build/cov/data``. ``make coverage`` runs those tests on those builds with
 the seeds of ``make test``, merges the data files with ``verilator_coverage``
 and summarizes the lines and branches of ``rtl/`` with ``lcov``. With
@@ -20,6 +20,9 @@ failed, or when a passing run left no data file.
 You find the merged data in ``build/cov/merged.info`` and the cover-point
 report in ``build/cov/points.txt``. To see the uncovered lines of one file, run
 ``genhtml`` on the merged file or read its ``DA`` records.
+
+The two-instance testbench has no counters, because its logic is the same
+``lmc_top``.
 
 Exclusions
 ----------
@@ -111,7 +114,8 @@ Results
 The table gives the figures that ``make coverage`` measured on the design as
 it stands, and for each group of cover points the number of top-level tests
 that hit it and some of them. No unit test can hit a cover point, because the
-points are bound into ``lmc_top``.
+points are bound into ``lmc_top``. The two-instance test has no counters and
+is left out.
 
 .. list-table::
    :header-rows: 1

@@ -81,6 +81,8 @@ def test_states(follow):
 def binary_of(test):
     if test.startswith("unit_"):
         return f"build/unit/{test.removeprefix('unit_')}/Vtb"
+    if test.startswith("top_dual_"):
+        return "build/dual/Vtb"
     return "build/top/Vtb"
 
 

@@ -20,7 +20,3 @@ dv/tests/lmc_target_tests.sv
 dv/tests/lmc_policy_tests.sv
 dv/tests/lmc_tests.sv
 dv/tb/tb_top.sv
-dv/tests/lmc_dual_tests.sv
-dv/tb/lmc_dual_side.sv
-dv/tb/tb_dual.sv
-dv/tb/tb_bench.sv

@@ -63,23 +63,16 @@ module tb_dual;
   assign u_apb_b.pready  = bus_pready;
   assign u_apb_b.pslverr = bus_pslverr;
 
-  // Run only for a two-instance test, and leave the clocks of the other bench still
-  bit bench_active = dual_test_named();
-
   // Run the core clock at 3.0 ns and the APB clock at 5.0 ns with an unrelated phase
   initial begin
     clk = 1'b0;
-    if (bench_active) begin
-      forever #1.5ns clk = ~clk;
-    end
+    forever #1.5ns clk = ~clk;
   end
 
   initial begin
     pclk = 1'b0;
-    if (bench_active) begin
-      #0.7ns;
-      forever #2.5ns pclk = ~pclk;
-    end
+    #0.7ns;
+    forever #2.5ns pclk = ~pclk;
   end
 
   always @(posedge clk) begin
@@ -171,56 +164,54 @@ module tb_dual;
     lmc_env            env_a;
     lmc_env            env_b;
     lmc_dual_test      test;
-    if (bench_active) begin
-      rst_n      = 2'b11;
-      preset_n   = 2'b11;
-      core_cycle = 0;
-      if (!$value$plusargs("test=%s", name)) begin
-        name = "dual_sibling_throughput";
-      end
-      if (!$value$plusargs("verilator+seed+%d", seed)) begin
-        seed = 0;
-      end
-      stack_a   = new();
-      stack_b   = new();
-      board_a   = new(0);
-      board_b   = new(1);
-      monitor_a = new();
-      monitor_b = new();
-      monitor_a.reset();
-      monitor_b.reset();
-      u_side_a.monitor = monitor_a;
-      u_side_b.monitor = monitor_b;
-      env_a = new(u_axi_a, u_apb_a, stack_a, board_a, monitor_a);
-      env_b = new(u_axi_b, u_apb_b, stack_b, board_b, monitor_b);
-      env_a.apb = lmc_apb_shared::attach(u_apb_a);
-      env_b.apb = lmc_apb_shared::attach(u_apb_b);
-      test = lmc_dual_test_factory(name);
-      if (test == null) begin
-        $display("TEST FAILED: unknown test %s", name);
-        $fatal(1);
-      end
-      test.env     = env_a;
-      test.sibling = env_b;
-
-      // Give the resets a falling edge before the first clock edge
-      #0.1ns;
-      rst_n    = 2'b00;
-      preset_n = 2'b00;
-      $display("test %s starting, seed %0d", name, seed);
-      test.run();
-      if (error_count == 0 && stack_a.violations() == 0 && stack_b.violations() == 0) begin
-        $display("TEST PASSED");
-      end else begin
-        if (error_count == 0) begin
-          first_error = "stack model violations";
-        end
-        $display("TEST FAILED: %s (%0d scoreboard errors, %0d and %0d stack model violations)", first_error,
-                 error_count, stack_a.violations(), stack_b.violations());
-        $fatal(1);
-      end
-      $finish;
+    rst_n      = 2'b11;
+    preset_n   = 2'b11;
+    core_cycle = 0;
+    if (!$value$plusargs("test=%s", name)) begin
+      name = "dual_sibling_throughput";
     end
+    if (!$value$plusargs("verilator+seed+%d", seed)) begin
+      seed = 0;
+    end
+    stack_a   = new();
+    stack_b   = new();
+    board_a   = new(0);
+    board_b   = new(1);
+    monitor_a = new();
+    monitor_b = new();
+    monitor_a.reset();
+    monitor_b.reset();
+    u_side_a.monitor = monitor_a;
+    u_side_b.monitor = monitor_b;
+    env_a = new(u_axi_a, u_apb_a, stack_a, board_a, monitor_a);
+    env_b = new(u_axi_b, u_apb_b, stack_b, board_b, monitor_b);
+    env_a.apb = lmc_apb_shared::attach(u_apb_a);
+    env_b.apb = lmc_apb_shared::attach(u_apb_b);
+    test = lmc_dual_test_factory(name);
+    if (test == null) begin
+      $display("TEST FAILED: unknown test %s", name);
+      $fatal(1);
+    end
+    test.env     = env_a;
+    test.sibling = env_b;
+
+    // Give the resets a falling edge before the first clock edge
+    #0.1ns;
+    rst_n    = 2'b00;
+    preset_n = 2'b00;
+    $display("test %s starting, seed %0d", name, seed);
+    test.run();
+    if (error_count == 0 && stack_a.violations() == 0 && stack_b.violations() == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      if (error_count == 0) begin
+        first_error = "stack model violations";
+      end
+      $display("TEST FAILED: %s (%0d scoreboard errors, %0d and %0d stack model violations)", first_error,
+               error_count, stack_a.violations(), stack_b.violations());
+      $fatal(1);
+    end
+    $finish;
   end
 
   // Fail a hung test
@@ -229,11 +220,9 @@ module tb_dual;
     if (!$value$plusargs("watchdog=%d", watchdog_limit)) begin
       watchdog_limit = 400000;
     end
-    if (bench_active) begin
-      wait (core_cycle >= watchdog_limit);
-      $display("TEST FAILED: watchdog expired after %0d cycles", watchdog_limit);
-      $fatal(1);
-    end
+    wait (core_cycle >= watchdog_limit);
+    $display("TEST FAILED: watchdog expired after %0d cycles", watchdog_limit);
+    $fatal(1);
   end
 
 endmodule

@@ -60,23 +60,16 @@ module tb_top;
   logic [1:0]                               phy_temp_rate;
   logic                                     irq;
 
-  // Run only for a test of one controller, and leave the clocks of the other bench still
-  bit bench_active = !dual_test_named();
-
   // Run the core clock at 3.0 ns and the APB clock at 5.0 ns with an unrelated phase
   initial begin
     clk = 1'b0;
-    if (bench_active) begin
-      forever #1.5ns clk = ~clk;
-    end
+    forever #1.5ns clk = ~clk;
   end
 
   initial begin
     pclk = 1'b0;
-    if (bench_active) begin
-      #0.7ns;
-      forever #2.5ns pclk = ~pclk;
-    end
+    #0.7ns;
+    forever #2.5ns pclk = ~pclk;
   end
 
   // Count core cycles
@@ -319,47 +312,45 @@ module tb_top;
     lmc_stack_access stack;
     lmc_board_access board;
     lmc_test         test;
-    if (bench_active) begin
-      rst_n           = 1'b1;
-      preset_n        = 1'b1;
-      core_cycle      = 0;
-      init_start_seen = 1'b0;
-      if (!$value$plusargs("test=%s", name)) begin
-        name = "random_indep4";
-      end
-      if (!$value$plusargs("verilator+seed+%d", seed)) begin
-        seed = 0;
-      end
-      stack       = new();
-      board       = new();
-      phy_monitor = new();
-      phy_monitor.reset();
-      env = new(u_axi, u_apb, stack, board, phy_monitor);
-      test = lmc_test_factory(name);
-      if (test == null) begin
-        $display("TEST FAILED: unknown test %s", name);
-        $fatal(1);
-      end
-      test.env = env;
-
-      // Give both resets a falling edge before the first clock edge
-      #0.1ns;
-      rst_n    = 1'b0;
-      preset_n = 1'b0;
-      $display("test %s starting, seed %0d", name, seed);
-      test.run();
-      if (error_count == 0 && stack.violations() == 0) begin
-        $display("TEST PASSED");
-      end else begin
-        if (error_count == 0) begin
-          first_error = "stack model violations";
-        end
-        $display("TEST FAILED: %s (%0d scoreboard errors, %0d stack model violations)", first_error, error_count,
-                 stack.violations());
-        $fatal(1);
-      end
-      $finish;
+    rst_n           = 1'b1;
+    preset_n        = 1'b1;
+    core_cycle      = 0;
+    init_start_seen = 1'b0;
+    if (!$value$plusargs("test=%s", name)) begin
+      name = "random_indep4";
     end
+    if (!$value$plusargs("verilator+seed+%d", seed)) begin
+      seed = 0;
+    end
+    stack       = new();
+    board       = new();
+    phy_monitor = new();
+    phy_monitor.reset();
+    env = new(u_axi, u_apb, stack, board, phy_monitor);
+    test = lmc_test_factory(name);
+    if (test == null) begin
+      $display("TEST FAILED: unknown test %s", name);
+      $fatal(1);
+    end
+    test.env = env;
+
+    // Give both resets a falling edge before the first clock edge
+    #0.1ns;
+    rst_n    = 1'b0;
+    preset_n = 1'b0;
+    $display("test %s starting, seed %0d", name, seed);
+    test.run();
+    if (error_count == 0 && stack.violations() == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      if (error_count == 0) begin
+        first_error = "stack model violations";
+      end
+      $display("TEST FAILED: %s (%0d scoreboard errors, %0d stack model violations)", first_error, error_count,
+               stack.violations());
+      $fatal(1);
+    end
+    $finish;
   end
 
   // Fail a hung test
@@ -368,11 +359,9 @@ module tb_top;
     if (!$value$plusargs("watchdog=%d", watchdog_limit)) begin
       watchdog_limit = 400000;
     end
-    if (bench_active) begin
-      wait (core_cycle >= watchdog_limit);
-      $display("TEST FAILED: watchdog expired after %0d cycles", watchdog_limit);
-      $fatal(1);
-    end
+    wait (core_cycle >= watchdog_limit);
+    $display("TEST FAILED: watchdog expired after %0d cycles", watchdog_limit);
+    $fatal(1);
   end
 
 endmodule

@@ -163,10 +163,9 @@ follows (user plus system for the builds, user for the runs):
 | `build/unit/scheduler/Vtb +verilator+seed+1` | 472 s | 441 s |
 | five top-level tests of `dv/tests/list.txt` | 60 s | 69 s |
 
-Tests whose names begin with `dual_` run on the second bench of the same
-binary, in which two controllers share one APB bus with a select each and have
-their own AXI traffic and stack model. The test named on the command line
-starts the clocks of one bench, and the other bench stays still. The stack model checks
+Tests whose names begin with `dual_` run on a second testbench, built as
+`build/dual/Vtb`, in which two controllers share one APB bus with a select
+each and have their own AXI traffic and stack model. The stack model checks
 every command against the timing set active at that moment in every
 top-level test.
 
@@ -624,10 +623,12 @@ can give. No choice of build jobs, file splitting or C++ optimization changes
 that part. A front-end run on this netlist alone, stopped after 17 minutes,
 had reached 5.9 GB without finishing.
 Building the units of the netlist as separate Verilator libraries
-(`--lib-create`) would bound it by the largest unit, and is not built. The boot sequence of every top-level test reads `REG_QUEUES` and expects the
-queue depth given by `+rd_entries` and `+wr_entries` (64 each by default), which
-`syn/gls` sets from the name of the netlist it checks. That path has not yet
-run on a netlist.
+(`--lib-create`) would bound it by the largest unit, and is not built. Also,
+the boot sequence of every top-level test reads `REG_QUEUES` and expects 64
+read and 64 write entries, while the reduced netlist reports 16 and 16, so the
+test fails at that read whatever the netlist does. With the RTL at 16+16
+entries, `ordering_read_after_b` reports that read as its only error. The
+testbench must take the expected depth from the design it runs.
 
 The RTL has changed since commit 4b4283c (the read return and the owner of
 the power state), so the present tree needs a new netlist for both checks.
@@ -693,6 +694,8 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   when spared), not the system address, because the log has no room for it.
 - The ECC decoders of the read lanes see the PHY pins every cycle, which
   costs power on idle lanes.
+- The two-instance test does not run in `make coverage`, because it has no
+  coverage build. Its logic is the same `lmc_top`.
 - The slot engine's lane placement (`slot_placement`) is a bounded check of
   72 cycles, not a proof. Two attempts at an inductive version were not
   inductive or gave no answer within about 11 minutes. On a heavily loaded
@@ -700,8 +703,8 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
 - In its own synthesis `lmc_slot_engine` misses by 158 ps only on the early
   completion from the PHY read pins through SECDED decode and line assembly
   (20 levels), a path between its ports that passes within `lmc_top`.
-- `make gls`: the reset check passes, but the netlist test has not run (see
-  "Gate level").
+- `make gls`: the reset check passes, but the netlist test has not run and
+  would fail at the boot check of the queue depth (see "Gate level").
 - `.ci/run` took 2,045 s on eight cores, 55 s inside its limit of 35
   minutes, so a slower machine or a few more mutant rows can pass it (see
   "Continuous integration").
