@@ -157,11 +157,11 @@ def top_tests():
     return tests
 
 
-def build_top(binary, label="top-level", log_name="build_top.log", group="test", jobs=JOBS):
+def build_top(binary, label="top-level", log_name="build_top.log", group="test", jobs=JOBS, nice=0):
     # Build a top-level testbench once, beside the unit checks
     log(f"building the {label} testbench {binary} with {jobs} jobs")
     code, elapsed = run(["make", "-s", f"BUILD={BUILD_REL}", f"JOBS={jobs}", binary],
-                        BUILD / "logs" / group / log_name, 3600, nice=0)
+                        BUILD / "logs" / group / log_name, 3600, nice=nice)
     ok = code == 0 and (ROOT / binary).exists()
     log(f"{label} testbench {binary} {'built' if ok else 'FAILED to build'} ({elapsed:.0f} s)")
     return ok
@@ -185,12 +185,23 @@ def check_test():
     tops = [(name, args) for name, args in top_tests() if selected(f"top_{name}")]
     if tops:
         binary = f"{BUILD_REL}/top/Vtb"
-        builder = concurrent.futures.ThreadPoolExecutor(max_workers=1)
+        builder = concurrent.futures.ThreadPoolExecutor(max_workers=2)
         built = builder.submit(build_top, binary, jobs=BUILD_JOBS)
+
+        # Tests named dual_ run on the two-instance testbench, built beside the first one at the
+        # lower weight. It has no counters, since its logic is the same top
+        dual_binary = f"{BUILD_REL}/dual/Vtb"
+        dual_built = None
+        if any(name.startswith("dual_") for name, _ in tops):
+            dual_built = builder.submit(build_top, dual_binary, "two-instance", "build_dual.log", nice=CHECK_NICE)
         for name, args in tops:
-            checks.append((f"top_{name}", [binary, f"+test={name}", "+verilator+rand+reset+2", *args,
-                                           f"+verilator+coverage+file+{data_rel}/top_{name}.dat"],
-                           900, "TEST PASSED", built))
+            if name.startswith("dual_"):
+                checks.append((f"top_{name}", [dual_binary, f"+test={name}", "+verilator+rand+reset+2", *args],
+                               900, "TEST PASSED", dual_built))
+            else:
+                checks.append((f"top_{name}", [binary, f"+test={name}", "+verilator+rand+reset+2", *args,
+                                               f"+verilator+coverage+file+{data_rel}/top_{name}.dat"],
+                               900, "TEST PASSED", built))
     return checks
 
 
@@ -286,9 +297,9 @@ def coverage_figures(runs):
     ok, note = coverage_exclusions()
     results.append(("coverage_exclusions", ok, note))
 
-    # Every passing run must leave a data file. A known failure may stop before it writes
-    # one, and its data is merged when it does.
-    runs = [r for r in runs if r["name"].startswith(("unit_", "top_"))]
+    # Every passing run must leave a data file, except the two-instance test, which has no
+    # counters. A known failure may stop before it writes one, and its data is merged when it does.
+    runs = [r for r in runs if r["name"].startswith(("unit_", "top_")) and not r["name"].startswith("top_dual_")]
     names = {r["name"] for r in runs}
     files = sorted(path for path in COVERAGE_DATA.glob("*.dat") if path.stem in names) if COVERAGE_DATA.exists() else []
     present = {path.stem for path in files}

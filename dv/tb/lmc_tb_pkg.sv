@@ -116,12 +116,6 @@ package lmc_tb_pkg;
     return entries[7:0];
   endfunction
 
-  // Tell the two benches of the testbench which one runs, from the test named on the command line
-  function automatic bit dual_test_named();
-    string name;
-    return $value$plusargs("test=%s", name) && name.len() > 5 && name.substr(0, 4) == "dual_";
-  endfunction
-
   // While a test plants faults on purpose, errors are counted as caught instead
   function automatic void report_error(input string message);
     if (catching) begin
