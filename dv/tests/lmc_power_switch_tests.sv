@@ -16,8 +16,10 @@ package lmc_power_switch_tests_pkg;
   localparam int unsigned HANG_MARGIN = 200;
 
   // Attempts at one offset. The aim is off by a cycle or two after a rate change, so an
-  // offset is often reached only on a later attempt.
+  // offset is often reached only on a later attempt, and each attempt moves the aim by
+  // what the one before missed, within AIM_LIMIT cycles.
   localparam int unsigned ATTEMPTS = 12;
+  localparam int          AIM_LIMIT = 4;
 
   // Cycles between PDE and COMMIT.GO when the host wakes the channel in the commit cycle
   localparam int unsigned WAKE_DEPTH = 20;
@@ -37,6 +39,7 @@ package lmc_power_switch_tests_pkg;
     bit          hung;
     longint      trigger_line;
     string       reached_text;
+    int          aim_shift;
 
     function new(input string test_name, input bit test_merged, input bit test_wake, input int test_offset);
       name   = test_name;
@@ -342,17 +345,17 @@ package lmc_power_switch_tests_pkg;
       trigger_read(rd_cycle);
       if (rd_cycle < 0) return;
       if (read_only) begin
-        read_attempt(rd_cycle, rd_cycle + lead, reached, landed);
+        read_attempt(rd_cycle, rd_cycle + lead + aim_shift, reached, landed);
         return;
       end
-      target = rd_cycle + lead + (wake ? WAKE_DEPTH : offset);
+      target = rd_cycle + lead + (wake ? WAKE_DEPTH : offset + aim_shift);
       start  = start_for(target, core_cycle + 1);
       go_start_cycle = start;
       ar_cycle       = -1;
       fork
         timed_write(shadow_only ? REG_TIMING_SEL : REG_COMMIT, shadow_only ? 32'(to_set) : 32'h1, start, go_done_cycle);
         if (wake) begin
-          while (core_cycle < target + offset - 2) begin
+          while (core_cycle < target + offset + aim_shift - 2) begin
             env.board.core_cycles(1);
           end
           wake_txn = env.line_read(line_at(0, 6, 90, 9), 6);
@@ -481,6 +484,7 @@ package lmc_power_switch_tests_pkg;
       boot_power_down();
       reached_text = "";
       hit          = 1'b0;
+      aim_shift    = 0;
       for (int attempt = 0; attempt < int'(ATTEMPTS) && !hit; attempt++) begin
         int reached;
         bit landed;
@@ -490,6 +494,13 @@ package lmc_power_switch_tests_pkg;
           env.apb.write(REG_TIMING_SEL, 32'(env.cfg.active_set()));
         end
         hit = landed && reached == offset;
+
+        // Move the next aim by the miss, since the pipeline from the aim to the event is fixed
+        if (landed && !hit && reached > offset - AIM_LIMIT && reached < offset + AIM_LIMIT) begin
+          aim_shift += offset - reached;
+          if (aim_shift > AIM_LIMIT) aim_shift = AIM_LIMIT;
+          if (aim_shift < -AIM_LIMIT) aim_shift = -AIM_LIMIT;
+        end
       end
       note($sformatf("case %s: offsets reached%s, wanted %0d", name, reached_text, offset));
       if (!hit) begin
