@@ -130,38 +130,33 @@ ROWS="M47"`), and `python3 dv/mutants/draw.py --repoint` moves rows whose
 line has moved after an RTL change. Both are described in
 [doc/coverage.rst](doc/coverage.rst).
 
-The last `.ci/run`, on a clean clone of commit 092057a with an empty `HOME`
-and nothing else running, took 2,045 s (34 minutes) for its checks and
-ended with 321 passed and 0 failed. Its stages ran as below. The mutants end
-last, because each row waits for its own test, and the rows of the
-top-level tests start only once the top-level testbench is built and their
-test has passed. The compiler cache of the test builds served 93 % of the
-compiles of the mutant copies.
+The last `.ci/run`, on a clean clone of commit c81948a with an empty `HOME`,
+took 1,396 s (23 minutes) for its checks and ended with 236 passed and 5
+failed. The five were the four power-switch tests that are now listed as
+known failures and the coverage check that no test run failed, which counts
+them again. A full-size synthesis and two layouts were still running during
+the first minutes of that run. The mutants end last, because each row waits
+for its own test, and the rows of the top-level tests start only once the
+top-level testbench is built and their test has passed. The compiler cache of
+the test builds served 95 % of the compiles of the mutant copies.
 
-| Stage (commit 092057a) | Jobs on 8 cores | Start | Time |
+| Stage (commit c81948a) | Jobs on 8 cores | Start | Time |
 |---|---|---|---|
-| lint | 1 | +0 s | 166 s |
-| elab | 1 | +0 s | 138 s |
-| coverage | 3 | +0 s | 1,246 s |
-| test | 4 | +0 s | 1,581 s |
-| formal | 2 | +1,074 s | 676 s |
-| mutants | 8 | +0 s | 2,045 s |
+| lint | 1 | +0 s | 230 s |
+| elab | 1 | +0 s | 178 s |
+| test | 7 | +0 s | 945 s |
+| coverage | 1 | +945 s | 9 s |
+| formal | 2 | +406 s | 517 s |
+| mutants | 8 | +0 s | 1,396 s |
 
-The run before this layout (commit d5fe041) took 2,181 s. There a second
-build of the top-level testbench with the mutant flags ran beside the tests,
-in the session of the CI script, while every other check runs in a session
-of its own, and the kernel shares the cores between sessions first
-(autogroup scheduling). That build got a small share of the cores and took
-1,437 s, and the mutants and the proofs waited for it. The CPU times of the
-two kinds of build, measured on a loaded machine with `JOBS=2`, compare as
-follows (user plus system for the builds, user for the runs):
-
-| Piece | Grouped files | Mutant flags |
-|---|---|---|
-| `make build/top/Vtb` | 516 s | 1,067 s |
-| `make build/unit/cmd_queue/Vtb` | 301 s | 292 s |
-| `build/unit/scheduler/Vtb +verilator+seed+1` | 472 s | 441 s |
-| five top-level tests of `dv/tests/list.txt` | 60 s | 69 s |
+The top-level testbench was built at +398 s and the two-instance testbench at
++842 s. The run before this layout (commit 092057a) took 2,045 s, with the
+coverage builds and runs as a stage of their own. Measured on a loaded machine
+with the flags of the test build, the top-level testbench takes 2,260 s of CPU
+to compile with the coverage counters, and the Verilator front end of a mutant
+copy takes 37 s of CPU. A trial that built the two-instance bench into the
+same binary raised that front end to 97 s, because its two controllers carry
+counters too, and was taken back.
 
 Tests whose names begin with `dual_` run on a second testbench, built as
 `build/dual/Vtb`, in which two controllers share one APB bus with a select
@@ -226,8 +221,8 @@ there.
 
 ## Coverage and mutants
 
-`make coverage` measured, in the last `.ci/run` (commit 092057a), 99.2 % of
-the design's lines (of 3,948) and 98.3 % of its branches (of 10,353) over the
+`make coverage` measured, in the last `.ci/run` (commit c81948a), 99.2 % of
+the design's lines (of 4,017) and 98.3 % of its branches (of 10,505) over the
 unit tests and the top-level suite, against a target of 90 % for each.
 Checkers and cover modules are excluded, each with its reason in
 `dv/coverage/exclusions.vlt`. All 59 cover points of the test plan are hit.
@@ -258,7 +253,7 @@ urgent bit is clear take the urgent candidates). M22's line reads the bank
 engine's self-refresh flag since the sequencer lost its own copy, and the
 row applies the same operator to the new operand.
 
-The last `.ci/run` (commit 092057a) ran all 45 rows, each against the one
+The last `.ci/run` (commit c81948a) ran all 45 rows, each against the one
 test it names, and printed this count:
 
 | Result | Rows | Count |
@@ -282,9 +277,10 @@ banks and prints one result line per run. A proof is an unbounded result of
 abc pdr or of k-induction with smtbmc. A bounded check starts from reset and
 holds only up to its depth. Each harness also has a cover run that must reach
 every cover point. A run that fails, ends undecided or passes the time limit
-(`FORMAL_TIMEOUT`, 600 s) counts as failed. The times below come from the formal stage of the last `.ci/run` (commit
-092057a), with two jobs beside the other stages. All 20 runs passed, in 676 s
-for the stage.
+(`FORMAL_TIMEOUT`, 600 s) counts as failed. The times below come from the
+formal stage of the `.ci/run` on commit 092057a, with two jobs beside the
+other stages. In the last run (commit c81948a) all 20 runs passed, in 517 s
+for the stage, and the four placement runs took 128 to 230 s.
 
 | Property | Runs | Engine | Result | Time |
 |---|---|---|---|---|
@@ -413,27 +409,28 @@ is timed whole with the same constraint file, so a path between units is timed
 from its launching to its capturing register and the port budgets apply only
 at the pins of `lmc_top`.
 
-`make synth` gave these figures at WC, with slack in ps. The rows of commit
-6dded72 predate the rebuilt scheduler, the queue's shorter issue paths, the
-registered PHY status inputs and the host-port changes, so they and the two
-tables of paths below do not describe the present design. The last two rows
-come from commit 4b4283c, which has the rebuilt scheduler but not the later
-changes to the read return, the power-state ownership and the address-map
-budgets. A full-size synthesis of `lmc_top` on the rebuilt scheduler has not
-been run to the end. Minutes are the elapsed time of the synthesis steps,
-which depends on the load of the machine. The scheduler, like the top, is
-synthesized with its stages kept apart.
+`make synth` gave these figures at WC, with slack in ps. `lmc_top` at full
+size (64+64 entries, eight layers) meets 3.0 ns on commit 5a8e5e9 with
++209 ps, from register to register, with no failing endpoint and the port
+budgets of the SDC. Its worst path runs from the register block's timing-set
+select through the queue's write entries to a pin count (65 levels). Later
+commits changed the scheduler's stage-2 inputs, the queue's enqueue and grant
+selection, and the power unit's idle condition, and have not been
+synthesized at full size. The rows of commit 6dded72 predate the rebuilt
+scheduler, and the rows of commit 4b4283c predate the later changes to the
+read return, the power-state ownership and the address-map budgets. Minutes
+are the elapsed time of the synthesis steps, which depends on the load of
+the machine. The scheduler, like the top, is synthesized with its stages kept
+apart.
 
-`lmc_scheduler` at 64+64 entries has +478 ps from register to register. It
-misses only on 11 paths from input ports to output ports, timed against the
-port budgets. The worst runs from the configuration input through stage 2 to
-`sched_queue_pick` (51 levels, -679 ps), and `bank_all_open` reaches the same
-output with -330 ps. With `cfg` budgeted at 10 % and `sched_queue_pick` at
-60 % of the period, such a path gets 900 ps inside the scheduler and needs
-about 1,580 ps. Within `lmc_top` these paths run from a register of the
-register block or the bank engine to a register of the queue, and only a
-full-size synthesis of the top can show whether they meet. The 16+16 top
-meets 3.0 ns with +200 ps.
+`lmc_scheduler` alone at 64+64 entries (commit 4b4283c) has +478 ps from
+register to register and misses only on 11 paths from input ports to output
+ports, timed against the port budgets. The worst runs from the configuration
+input through stage 2 to `sched_queue_pick` (51 levels, -679 ps). Within
+`lmc_top` of commit 5a8e5e9, whose scheduler is the same, those paths start
+at registers and the scheduler's worst endpoint has +515 ps. Stage 2 has
+since read registered copies of the organization and the column-rule scopes
+instead of the configuration, and registered open rows on the fast path.
 
 <!-- synth table begin -->
 | Unit | Entries | Commit | Cells | Worst slack | Failing endpoints | Register to register | Minutes | Worst path |
@@ -452,36 +449,32 @@ meets 3.0 ns with +200 ps.
 | `lmc_top` | 64+64 | 6dded72 | 807,147 | -1,605 | 2465 | -832 | 91 | phy_rate_ack -> u_scheduler/u_page/col_hold_s0[125]$_DFFE_PN0P_/D (in2reg, 73 levels) |
 | `lmc_scheduler` | 64+64 | 4b4283c | 555,740 | -679 | 11 | +478 | 112 | cfg[682] -> sched_queue_pick[9] (in2out, 51 levels) |
 | `lmc_top` | 16+16 | 4b4283c | 589,948 | +200 | 0 | +200 | 86 | u_regs/u_config/active_timing_sel_q$_DFFE_PN0P_/QN -> u_axi_host/u_read_tags/head_q[45]$_DFFE_PN0P_/D (reg2reg, 62 levels) |
+| `lmc_top` | 64+64 | 5a8e5e9 | 1,124,193 | +209 | 0 | +209 | 147 | u_regs/u_config/active_timing_sel_q$_DFFE_PN0P_/QN -> u_cmd_queue/u_wr_entries/wr_pin_count[6]$_DFFE_PN0P_/D (reg2reg, 65 levels) |
 <!-- synth table end -->
 
-On commit 6dded72, `lmc_top` misses 3.0 ns at full size by 1,605 ps, and by 832 ps from register
-to register, on 2,465 endpoints. Every failing endpoint lies in the scheduler
-or the queue. The worst paths run from the bank readiness and the queue view
-into the scheduler's registers (73 and 66 levels), from the issue register
-into the queue's pin counts (67 levels), and from the PHY's `phy_rate_ack`
-input, which arrives with 40 % of the period already spent outside the block.
-`lmc_axi_host` and `lmc_slot_engine`
-miss in their own synthesis only on paths between their ports, which the
-budgets split. Within `lmc_top` the host port has +259 ps and the slot
-engine +1,147 ps, and the early completion from the PHY read pins to the R
-register has +808 ps.
+On commit 6dded72, before the rebuilt scheduler, `lmc_top` missed 3.0 ns at
+full size by 1,605 ps, and by 832 ps from register to register, on 2,465
+endpoints in the scheduler and the queue. `lmc_axi_host` and
+`lmc_slot_engine` miss in their own synthesis only on paths between their
+ports, which the budgets split. Within `lmc_top` of commit 5a8e5e9 the host
+port has +738 ps and the slot engine +1,147 ps.
 
 The first table below gives the worst path of each combinational crossing
-between units in the synthesis of `lmc_top`.
+between units in the synthesis of `lmc_top` at full size (commit 5a8e5e9).
 
 <!-- crossing table begin -->
 | Path | Slack | Levels | Startpoint | Endpoint |
 |---|---|---|---|---|
-| stage-2 issue to the queue | -414 | 67 | `u_scheduler/sched_all_cmd[4]$_DFF_PN0_/QN` | `u_cmd_queue/u_wr_entries/wr_pin_count[111]$_DFFE_PN0P_/D` |
-| stage-2 issue to the bank engine | +1,448 | 28 | `u_scheduler/sched_all_cmd[69]$_DFF_PN0_/QN` | `u_bank_timing/bank_all_closed$_DFF_PN0_/D` |
-| stage-2 issue to the slot engine | +1,568 | 25 | `u_scheduler/sched_all_cmd[6]$_DFF_PN0_/QN` | `u_slot_engine/layer_last_q[27]$_DFF_PN1_/D` |
-| idle fast path | +911 | 41 | `u_addr_map/map_queue_req[633]$_DFFE_PP_/Q` | `u_scheduler/u_page/col_hold_s0[97]$_DFFE_PN0P_/D` |
-| queue view to stage 1 | -227 | 66 | `u_cmd_queue/u_rd_entries/rd_view_valid[54]$_DFF_PN0_/QN` | `u_scheduler/u_page/col_hold_s0[125]$_DFFE_PN0P_/D` |
-| bank readiness to the scheduler | -514 | 73 | `u_bank_timing/bank_pwr_selfrefresh$_DFFE_PN0P_/QN` | `u_scheduler/u_page/col_hold_s0[125]$_DFFE_PN0P_/D` |
-| PHY read pins to the R register | +808 | 22 | `phy_rd_data[108]` | `u_axi_host.u_read_data/axi_rresp[1]$_DFFE_PP_/D` |
+| stage-2 issue to the queue | +218 | 58 | `u_scheduler/sched_all_cmd[3]$_DFF_PN0_/QN` | `u_cmd_queue/u_wr_entries/wr_pin_count[6]$_DFFE_PN0P_/D` |
+| stage-2 issue to the bank engine | +1,499 | 28 | `u_scheduler/sched_all_cmd[69]$_DFF_PN0_/QN` | `u_bank_timing/bank_all_closed$_DFF_PN0_/D` |
+| stage-2 issue to the slot engine | +1,664 | 20 | `u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN` | `u_slot_engine/layer_last_q[11]$_DFF_PN0_/D` |
+| idle fast path | +1,578 | 32 | `u_addr_map/map_queue_req[647]$_DFFE_PP_/Q` | `u_scheduler/u_mode/wr_owed_q[56]$_DFF_PN0_/D` |
+| queue view to stage 1 | +1,062 | 44 | `u_cmd_queue/u_rd_entries/rd_view_valid[16]$_DFF_PN0_/QN` | `u_scheduler/u_mode/wr_owed_q[29]$_DFF_PN0_/D` |
+| bank readiness to the scheduler | +1,686 | 31 | `u_bank_timing/limits_q[311]$_DFF_PN0_/QN` | `u_scheduler/rd_stage_q[455]$_DFF_PN0_/D` |
+| PHY read pins to the R register | +772 | 23 | `phy_rd_data[108]` | `u_axi_host/u_read_data/axi_rresp[1]$_DFFE_PP_/D` |
 | PHY read pins to the read capture | +1,147 | 14 | `phy_rd_data[73]` | `u_slot_engine/u_read/capture_decoded_q[131]$_DFFE_PP_/D` |
-| read completion to the R register | +767 | 50 | `u_slot_engine/slot_base_q[0]$_DFF_PN0_/QN` | `u_axi_host.u_read_tags/head_q[12]$_DFFE_PN0P_/D` |
-| read completion to the queue | +1,441 | 30 | `u_slot_engine/u_read/read_expect[2]$_DFF_PN0_/QN` | `u_cmd_queue/queue_seq_empty$_DFF_PN1_/D` |
+| read completion to the R register | +998 | 36 | `u_slot_engine/cycle_count_q[0]$_DFF_PN0_/QN` | `u_axi_host/u_read_tags/early_q[17]$_DFFE_PP_/D` |
+| read completion to the queue | +1,901 | 23 | `u_slot_engine/u_read/read_expect_beat[5]$_DFF_PN0_/QN` | `u_cmd_queue/queue_map_rd_ready$_DFF_PN0_/D` |
 <!-- crossing table end -->
 
 The second table gives the worst path that ends in each unit instance,
@@ -490,19 +483,19 @@ wherever it starts.
 <!-- top unit table begin -->
 | Unit instance | Slack | Levels | Startpoint | Endpoint |
 |---|---|---|---|---|
-| u_addr_map | +880 | 38 | `u_regs/u_config/regs_all_cfg[958]$_DFFE_PN0P_/QN` | `u_addr_map/map_queue_req[644]$_DFFE_PP_/D` |
-| u_apb_cdc | +2,748 | 5 | `apb_psel` | `u_apb_cdc.cdc_regs_wdata[10]$_DFFE_PP_/D` |
+| u_addr_map | +995 | 44 | `u_addr_map/copy_turn_q$_DFF_PN0_/QN` | `u_addr_map/map_queue_req[574]$_DFFE_PP_/D` |
+| u_apb_cdc | +2,737 | 6 | `apb_psel` | `u_apb_cdc.cdc_regs_wdata[22]$_DFFE_PP_/D` |
 | u_apb_rst_sync | +4,871 | 1 | `u_apb_rst_sync.meta$_DFF_PN0_/QN` | `u_apb_rst_sync.q$_DFF_PN0_/D` |
-| u_axi_host | +259 | 59 | `u_regs/u_config/active_timing_sel_q$_DFFE_PN0P_/QN` | `u_axi_host.u_read_tags/head_q[12]$_DFFE_PN0P_/D` |
-| u_bank_timing | +1,398 | 25 | `u_regs/u_config/regs_all_cfg[958]$_DFFE_PN0P_/QN` | `u_bank_timing/bank_all_closed$_DFF_PN0_/D` |
-| u_cmd_queue | -1,387 | 74 | `phy_rate_ack` | `u_cmd_queue/u_wr_entries/wr_pin_count[111]$_DFFE_PN0P_/D` |
+| u_axi_host | +738 | 24 | `axi_arsize[1]` | `u_axi_host/u_read_split.burst_left_q[8]$_DFFE_PP_/D` |
+| u_bank_timing | +1,376 | 27 | `u_regs/u_config/regs_all_cfg[964]$_DFFE_PN0P_/QN` | `u_bank_timing/bank_all_closed$_DFF_PN0_/D` |
+| u_cmd_queue | +209 | 65 | `u_regs/u_config/active_timing_sel_q$_DFFE_PN0P_/QN` | `u_cmd_queue/u_wr_entries/wr_pin_count[6]$_DFFE_PN0P_/D` |
 | u_core_rst_sync | +2,871 | 1 | `u_core_rst_sync.meta$_DFF_PN0_/QN` | `u_core_rst_sync.q$_DFF_PN0_/D` |
-| u_phy_if | +930 | 21 | `phy_rate_ack` | `u_phy_if.phy_train_req$_DFFE_PN0P_/D` |
-| u_reconfig_seq | +791 | 22 | `phy_rate_ack` | `u_reconfig_seq/seq_pwr_block$_DFFE_PN0P_/D` |
-| u_refresh_power | +822 | 24 | `phy_rate_ack` | `u_refresh_power/state_q[0]$_DFFE_PN0P_/D` |
-| u_regs | +1,849 | 20 | `u_regs/sel_q[29]$_DFFE_PN0P_/QN` | `u_regs/u_counters/slot_data_q[125]$_DFFE_PN0P_/D` |
-| u_scheduler | -1,605 | 73 | `phy_rate_ack` | `u_scheduler/u_page/col_hold_s0[125]$_DFFE_PN0P_/D` |
-| u_scrub | +1,798 | 23 | `u_regs/u_config/regs_all_cfg[958]$_DFFE_PN0P_/QN` | `u_scrub/block_q[2]$_DFFE_PN0P_/D` |
+| u_phy_if | +868 | 19 | `axi_arvalid` | `u_phy_if.init_sched_cmd[10]$_DFF_PN0_/D` |
+| u_reconfig_seq | +828 | 22 | `axi_arvalid` | `u_reconfig_seq/seq_sched_cmd[44]$_DFF_PN0_/D` |
+| u_refresh_power | +865 | 24 | `axi_arvalid` | `u_refresh_power/pwr_sched_quiesce$_DFF_PN0_/D` |
+| u_regs | +1,876 | 18 | `u_regs/sel_q[40]$_DFFE_PN0P_/QN` | `u_regs/u_counters/err_count_q[96]$_DFFE_PN0P_/D` |
+| u_scheduler | +515 | 56 | `u_regs/u_config/active_timing_sel_q$_DFFE_PN0P_/QN` | `u_scheduler/u_mode/wr_owed_q[29]$_DFF_PN0_/D` |
+| u_scrub | +1,866 | 23 | `u_reconfig_seq/u_copy/out_write_q$_DFFE_PN0P_/QN` | `u_scrub/block_q[31]$_DFFE_PN0P_/D` |
 | u_slot_engine | +1,147 | 14 | `phy_rd_data[73]` | `u_slot_engine/u_read/capture_decoded_q[131]$_DFFE_PP_/D` |
 <!-- top unit table end -->
 
@@ -557,8 +550,8 @@ These runs gave partial results, none of them a finished layout:
 |---|---|---|---|---|---|---|
 | `lmc_bank_layer` (tCCD logic) | 592605e | global route | +0.4 ps | +457 ps | +28, +21 ps | With `closed_next` at its own budget. After placement it missed by 9 ps from `row_cmd` to `refab_ok`. Detailed route was stopped unfinished to free the machine |
 | `lmc_regs` | 5364b5d | global route | +93 ps | +202 ps | +23, +17 ps | Detailed route was killed when the machine ran out of memory, at 5.4 GB, after showing 980 violations 40 % into its first pass |
-| `lmc_host_read_tags` | 5a8e5e9 | global route | +85 ps | +287 ps | +44, +31 ps | The worst path runs from `split_tags_id` to the head flags (14 levels). The first detailed-route pass of its 15,653 cells ended with 4,207 violations, most of them end-of-line keep-out on M2, at a peak of 4.9 GB against a limit of 6 GB |
-| `lmc_host_read_data` | 5a8e5e9 | global route | +376 ps | +497 ps | +51, +26 ps | The worst path runs from `slot_all_cpl` to the output `data_tags_bypass_fire` (5 levels). Detailed route has not run to the end |
+| `lmc_host_read_tags` | 5a8e5e9 | global route | +85 ps | +287 ps | +44, +31 ps | The worst path runs from `split_tags_id` to the head flags (14 levels). The first detailed-route pass of its 15,653 cells ended with 4,207 violations, most of them end-of-line keep-out on M2, at a peak of 4.9 GB against a limit of 6 GB. The run ended during the second optimization pass without a result. The file has changed since only by giving the early tag a signal of its own |
+| `lmc_host_read_data` | 5a8e5e9 | global route | +376 ps | +497 ps | +51, +26 ps | The worst path runs from `slot_all_cpl` to the output `data_tags_bypass_fire` (5 levels). Detailed route was paused to keep memory free and ended without a result |
 | `lmc_reconfig_seq` | 4b4283c | detailed route, stopped | +26.7 ps | +330 ps | +28.6, +19.6 ps | Global route figures. The first detailed-route pass ended with 3,341 violations at 6.2 GB, and the run was stopped 70 % into the first optimization pass (1,651 violations) after 2 h 13 min on a loaded machine. The later budget of 30 % for `seq_map_copy_req` asks 183 ps more of its copy-request path than this run had |
 | `lmc_addr_map` | 4b4283c | placement | -282 ps, 2,291 endpoints | | | With the default budget of 40 % on every input. Timed again with the present budgets (host accesses 10 %, scrub and copy requests 30 %, sparing-table read 10 % in and 80 % back), the same placement has +82 ps at WC. Not laid out since |
 | `lmc_slot_write`, `lmc_slot_read`, `lmc_host_write` | | not run | | | | |
@@ -637,18 +630,13 @@ the power state), so the present tree needs a new netlist for both checks.
 
 Each failing check below is listed in `dv/tests/known_failures.txt`.
 
-- `lmc_top` has not been timed at full size on the rebuilt scheduler, so the
-  requirement of 3.0 ns at full size is not shown. The last full-size figure
-  (`make synth`, commit 6dded72, before the rebuild) is a worst slack of
-  -1,605 ps and -832 ps from register to register. On the rebuilt scheduler
-  (`make synth`, commit 4b4283c), `lmc_scheduler` alone at 64+64 entries has
-  +478 ps from register to register but misses by 679 ps on paths from its
-  input ports through stage 2 to `sched_queue_pick`, timed against the port
-  budgets, and took 112 minutes. The bank policy of stage 1
-  (`lmc_sched_policy`) is most of its 555,740 cells, because it sums hits,
-  conflicts and four class thresholds over every entry for each of the 128
-  banks. Keeping the per-bank sums in the queue as entries arrive and leave
-  would remove most of it, and is not built.
+- `lmc_top` meets 3.0 ns at full size on commit 5a8e5e9 (`make synth`,
+  +209 ps), but the scheduler, queue and power-unit changes committed after
+  it have not been synthesized at full size. The bank policy of stage 1
+  (`lmc_sched_policy`) is most of the scheduler's 555,740 cells, because it
+  sums hits, conflicts and four class thresholds over every entry for each of
+  the 128 banks. Keeping the per-bank sums in the queue as entries arrive and
+  leave would remove most of it, and is not built.
 - The wait bound of `AGE_CAP` + 64 (392 at the reset values) is missed in
   five tests on the rebuilt scheduler, several of them by far more than on
   the previous scheduler:
@@ -705,8 +693,8 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   (20 levels), a path between its ports that passes within `lmc_top`.
 - `make gls`: the reset check passes, but the netlist test has not run and
   would fail at the boot check of the queue depth (see "Gate level").
-- `.ci/run` took 2,045 s on eight cores, 55 s inside its limit of 35
-  minutes, so a slower machine or a few more mutant rows can pass it (see
+- `.ci/run` took 1,396 s on eight cores against a limit of 2,100 s. On a
+  machine with fewer cores it takes longer in proportion to its CPU work (see
   "Continuous integration").
 - Layout (see "Layout"): only the units in the layout table have been laid
   out on the present design.
@@ -714,6 +702,16 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   half rate its prediction of the next PDE is early, and in 12 attempts the
   GO write never completed exactly 8 cycles after PDE. Every switch in it
   finished within its bound.
+- `switch_pde_indep_4` and `switch_pde_indep_7` no longer produce their
+  offsets. With the idle flags of the host port and the address map the PDE
+  comes exactly where the tests predict it, so it keeps one phase against the
+  APB clock, and the GO write completes one cycle either side of the wanted
+  offset. Every switch in them finished within its bound. The tests now move
+  each aim by the previous miss, and with that change
+  `switch_pde_shadow_indep_3` and `switch_pde_shadow_indep_5` stopped in the
+  watchdog: after a TIMING_SEL write about two cycles after PDE the test made
+  no further progress while the channel cycled PDE and PDX every 81 cycles.
+  Whether the test or the design is stuck has not been diagnosed.
 - `train_switch_indep_3` and `train_switch_indep_10` do not produce their
   stimulus. The `COMMIT.GO` write is aimed from the retrain grant latency
   measured once on the idle channel, while later grants vary from 13 to 56
