@@ -120,8 +120,8 @@ testbenches named in the table) are built with `-fno-inline -fno-dfg
 temporaries are numbered across modules. The test stage builds each of them
 once, and the mutant copies use the same flags and the same ccache, so a copy
 recompiles only the files of its faulted module. The other unit testbenches
-keep Verilator's grouped files. Every testbench carries the coverage
-counters, so each test runs once in CI. The test stage records each
+keep Verilator's grouped files. Every testbench but the two-instance one
+carries the coverage counters, so each test runs once in CI. The test stage records each
 result as it ends, and a mutant row starts as soon as its own test has passed
 on the product. A row whose test fails, or has no result when the test stage
 ends, fails without being run. Each row runs only the test that it names. The
@@ -134,8 +134,7 @@ The last `.ci/run`, on a clean clone of commit c81948a with an empty `HOME`,
 took 1,396 s (23 minutes) for its checks and ended with 236 passed and 5
 failed. The five were the four power-switch tests that are now listed as
 known failures and the coverage check that no test run failed, which counts
-them again. A full-size synthesis and two layouts were still running during
-the first minutes of that run. The mutants end last, because each row waits
+them again. The mutants end last, because each row waits
 for its own test, and the rows of the top-level tests start only once the
 top-level testbench is built and their test has passed. The compiler cache of
 the test builds served 95 % of the compiles of the mutant copies.
