@@ -481,6 +481,15 @@ def summary(groups):
     return failed
 
 
+def fail_group(group, reason):
+    # Record a group that could not start as one failure
+    RESULTS.mkdir(parents=True, exist_ok=True)
+    (RESULTS / f"{group}.json").write_text(json.dumps([{"name": group, "state": "FAIL"}]))
+    log(f"FAIL   {group}: {reason}")
+    log(f"{group}: 0 passed, 1 failed")
+    sys.exit(1)
+
+
 def main():
     group = sys.argv[1] if len(sys.argv) > 1 else "test"
     if group == "summary":
@@ -489,11 +498,7 @@ def main():
         try:
             runs = check_coverage("--from-test" in sys.argv[2:])
         except SystemExit as reason:
-            RESULTS.mkdir(parents=True, exist_ok=True)
-            (RESULTS / "coverage.json").write_text(json.dumps([{"name": "coverage", "state": "FAIL"}]))
-            log(f"FAIL   coverage: {reason}")
-            log("coverage: 0 passed, 1 failed")
-            sys.exit(1)
+            fail_group("coverage", reason)
         sys.exit(1 if execute("coverage", [], lambda records: coverage_figures(runs)) else 0)
     makers = {
         "lint": check_lint,
@@ -505,11 +510,7 @@ def main():
     try:
         checks = makers[group]()
     except SystemExit as reason:
-        RESULTS.mkdir(parents=True, exist_ok=True)
-        (RESULTS / f"{group}.json").write_text(json.dumps([{"name": group, "state": "FAIL"}]))
-        log(f"FAIL   {group}: {reason}")
-        log(f"{group}: 0 passed, 1 failed")
-        sys.exit(1)
+        fail_group(group, reason)
     if group == "mutants":
         sys.exit(1 if run_mutants(sys.argv[2:]) else 0)
 
