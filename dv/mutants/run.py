@@ -173,8 +173,18 @@ def run_test(work, test):
 
 
 def run_row(row, tests):
-    start = time.monotonic()
+    # Keep the logs of a copy and drop its builds and proof files, which hold about
+    # 360 MB per row and would fill the disk over a whole table
     work = WORK / row["id"]
+    try:
+        return faulted_run(row, tests, work)
+    finally:
+        for folder in ("build", "eqy"):
+            shutil.rmtree(work / folder, ignore_errors=True)
+
+
+def faulted_run(row, tests, work):
+    start = time.monotonic()
     copy_design(work)
     apply_fault(row, work)
 
