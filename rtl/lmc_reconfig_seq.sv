@@ -85,7 +85,6 @@ module lmc_reconfig_seq
   logic                       quiesce_q;
   logic                       stack_free;
   logic                       switch_go;
-  logic                       training_clear;
   logic                       switch_q;
   logic                       rate_req_q;
   logic                       rate_half_q;
@@ -145,12 +144,10 @@ module lmc_reconfig_seq
   // Start a switch only after initialization and outside software self-refresh
   assign switch_go = init_all_done && !cfg.power.sr_request;
 
-  // Take up a switch commit only outside training. The PHY interface starts training
+  // Commit sequence
+  // A switch is taken up only outside training. The PHY interface starts training
   // only while no switch is flagged, so the two never overlap. A switch with a map
   // change is flagged from its hold, and enters the hold only once it could start.
-  assign training_clear = !init_seq_training;
-
-  // Commit sequence
   always_comb begin
     state_d      = state_q;
     apply        = 1'b0;
@@ -163,9 +160,9 @@ module lmc_reconfig_seq
         if (regs_seq_commit.valid) begin
           commit_latch = 1'b1;
           if (regs_seq_commit.map_change) begin
-            state_d = (regs_seq_commit.switch_set && !(switch_go && training_clear)) ? SEQ_IDLE : SEQ_HOLD;
+            state_d = (regs_seq_commit.switch_set && !(switch_go && !init_seq_training)) ? SEQ_IDLE : SEQ_HOLD;
           end else if (regs_seq_commit.switch_set) begin
-            state_d = (switch_go && training_clear) ? SEQ_QUIESCE : SEQ_IDLE;
+            state_d = (switch_go && !init_seq_training) ? SEQ_QUIESCE : SEQ_IDLE;
           end else begin
             apply   = 1'b1;
             state_d = SEQ_END;
