@@ -339,6 +339,11 @@ refresh of the layer is in the issue register. A polite refresh of the layer
 waits for it to reach zero, so the bank pointer never moves faster than
 requests to the next bank can reach the address-map register.
 
+The sequencer and the PHY interface take the stack only while the power unit
+raises ``pwr_all_active``, its registered flag for the active state with no
+power command presented, so neither presents a command or a grant that the
+power unit may already have overtaken.
+
 Register crossing
 
 

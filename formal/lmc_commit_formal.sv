@@ -18,7 +18,7 @@ module lmc_commit_formal
   input lmc_ref_req_t [LMC_LAYERS_MAX-1:0] ref_sched_req,
   input logic                 bank_pwr_powerdown,
   input logic                 bank_pwr_selfrefresh,
-  input logic                 pwr_seq_active,
+  input logic                 pwr_all_active,
   input logic                 init_seq_training,
   input logic                 phy_seq_rate_ack,
   input logic                 map_seq_copy_ready,
@@ -65,7 +65,7 @@ module lmc_commit_formal
     .ref_sched_req         (ref_sched_req),
     .bank_pwr_powerdown    (bank_pwr_powerdown),
     .bank_pwr_selfrefresh  (bank_pwr_selfrefresh),
-    .pwr_seq_active        (pwr_seq_active),
+    .pwr_all_active        (pwr_all_active),
     .seq_pwr_block         (seq_pwr_block),
     .init_seq_training     (init_seq_training),
     .seq_init_switch       (seq_init_switch),
@@ -104,7 +104,7 @@ module lmc_commit_formal
                         : (switch_running_q && seq_regs_busy));
     training_q    <= init_seq_training;
     switch_q      <= seq_init_switch;
-    sre_allowed_q <= (!bank_pwr_powerdown && !bank_pwr_selfrefresh && pwr_seq_active)
+    sre_allowed_q <= (!bank_pwr_powerdown && !bank_pwr_selfrefresh && pwr_all_active)
                      || (seq_sched_cmd.valid && seq_sched_cmd.op == LMC_ROW_SRE);
   end
 

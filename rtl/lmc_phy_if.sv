@@ -18,7 +18,7 @@ module lmc_phy_if
   output logic                                     init_pwr_training,
   input logic                                      bank_pwr_powerdown,
   input logic                                      bank_pwr_selfrefresh,
-  input logic                                      pwr_init_active,
+  input logic                                      pwr_all_active,
   input logic                                      seq_init_switch,
   output logic                                     init_seq_training,
   input lmc_cmd_issue_t                            sched_all_cmd,
@@ -146,7 +146,7 @@ module lmc_phy_if
   assign retrain_go = status_q.retrain_req && training_q && !seq_init_switch;
 
   // Hand the stack over awake, with no power command pending and its exit time passed
-  assign stack_ready = !bank_pwr_powerdown && !bank_pwr_selfrefresh && pwr_init_active
+  assign stack_ready = !bank_pwr_powerdown && !bank_pwr_selfrefresh && pwr_all_active
                        && (wake_count_q == '0);
 
   // Initialization sequence

@@ -24,7 +24,7 @@ module lmc_reconfig_seq
   input lmc_ref_req_t [LMC_LAYERS_MAX-1:0] ref_sched_req,
   input logic                 bank_pwr_powerdown,
   input logic                 bank_pwr_selfrefresh,
-  input logic                 pwr_seq_active,
+  input logic                 pwr_all_active,
   output logic                seq_pwr_block,
   input logic                 init_seq_training,
   output logic                seq_init_switch,
@@ -139,7 +139,7 @@ module lmc_reconfig_seq
   // the quiesce. Waiting for both keeps the sequencer from presenting an
   // exit that unit may already have issued, which would never be legal.
   assign sre_issue  = sched_all_cmd.row[0].valid && sched_all_cmd.row[0].op == LMC_ROW_SRE;
-  assign stack_free = !bank_pwr_powerdown && !bank_pwr_selfrefresh && pwr_seq_active;
+  assign stack_free = !bank_pwr_powerdown && !bank_pwr_selfrefresh && pwr_all_active;
 
   // Start a switch only after initialization and outside software self-refresh
   assign switch_go = init_all_done && !cfg.power.sr_request;

@@ -34,8 +34,7 @@ module lmc_refresh_power
   input logic                               sched_pwr_ready,
   output logic                              pwr_sched_quiesce,
   output logic                              pwr_sched_yield,
-  output logic                              pwr_seq_active,
-  output logic                              pwr_init_active,
+  output logic                              pwr_all_active,
   output logic [LMC_LAYERS_MAX-1:0][4:0]    pwr_regs_debt,
   output logic [1:0]                        pwr_regs_state
 );
@@ -470,8 +469,7 @@ module lmc_refresh_power
   assign pwr_sched_cmd     = pwr_cmd_q;
   assign pwr_sched_yield   = yield_q;
   assign pwr_sched_quiesce = quiesce_q;
-  assign pwr_seq_active    = active_q;
-  assign pwr_init_active   = active_q;
+  assign pwr_all_active    = active_q;
 
   // Report the power state
   assign pwr_regs_state = bank_pwr_selfrefresh ? 2'd2 : bank_pwr_powerdown ? 2'd1 : 2'd0;

@@ -23,7 +23,7 @@ module lmc_refresh_power_checker
   input logic                              sched_pwr_ready,
   input logic                              pwr_sched_yield,
   input logic                              pwr_sched_quiesce,
-  input logic                              pwr_seq_active,
+  input logic                              pwr_all_active,
   input logic [LMC_LAYERS_MAX-1:0][4:0]    pwr_regs_debt,
   input logic [1:0]                        pwr_regs_state
 );
@@ -119,10 +119,10 @@ module lmc_refresh_power_checker
   // Active only out of power-down with no power command presented. Self-refresh
   // seen while active must be the sequencer's own.
   a_active_awake : assert property (
-    pwr_seq_active |-> !bank_pwr_powerdown && !pwr_sched_cmd.valid
+    pwr_all_active |-> !bank_pwr_powerdown && !pwr_sched_cmd.valid
   ) else $error("power unit active in power-down or with a command presented");
 
-  a_active_selfrefresh : assert property (pwr_seq_active && bank_pwr_selfrefresh |-> seq_pwr_block)
+  a_active_selfrefresh : assert property (pwr_all_active && bank_pwr_selfrefresh |-> seq_pwr_block)
     else $error("self-refresh outside a switch while the power unit is active");
 
   a_state_code : assert property (pwr_regs_state != 2'd3)
@@ -148,7 +148,7 @@ bind lmc_refresh_power lmc_refresh_power_checker #(
   .sched_pwr_ready      (sched_pwr_ready),
   .pwr_sched_yield      (pwr_sched_yield),
   .pwr_sched_quiesce    (pwr_sched_quiesce),
-  .pwr_seq_active       (pwr_seq_active),
+  .pwr_all_active       (pwr_all_active),
   .pwr_regs_debt        (pwr_regs_debt),
   .pwr_regs_state       (pwr_regs_state)
 );

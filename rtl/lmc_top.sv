@@ -240,8 +240,7 @@ module lmc_top
   logic              seq_sched_quiesce;
   logic              init_sched_quiesce;
   logic              pwr_sched_quiesce;
-  logic              pwr_seq_active;
-  logic              pwr_init_active;
+  logic              pwr_all_active;
   logic              pwr_init_debt_clear;
   logic              init_pwr_training;
   logic              init_seq_training;
@@ -624,8 +623,7 @@ module lmc_top
     .sched_pwr_ready      (sched_pwr_ready),
     .pwr_sched_quiesce    (pwr_sched_quiesce),
     .pwr_sched_yield      (pwr_sched_yield),
-    .pwr_seq_active       (pwr_seq_active),
-    .pwr_init_active      (pwr_init_active),
+    .pwr_all_active       (pwr_all_active),
     .pwr_regs_debt        (pwr_regs_debt),
     .pwr_regs_state       (pwr_regs_state)
   );
@@ -669,7 +667,7 @@ module lmc_top
     .ref_sched_req         (ref_sched_req),
     .bank_pwr_powerdown    (bank_pwr_powerdown),
     .bank_pwr_selfrefresh  (bank_pwr_selfrefresh),
-    .pwr_seq_active        (pwr_seq_active),
+    .pwr_all_active        (pwr_all_active),
     .seq_pwr_block         (seq_pwr_block),
     .init_seq_training     (init_seq_training),
     .seq_init_switch       (seq_init_switch),
@@ -704,7 +702,7 @@ module lmc_top
     .init_pwr_training    (init_pwr_training),
     .bank_pwr_powerdown   (bank_pwr_powerdown),
     .bank_pwr_selfrefresh (bank_pwr_selfrefresh),
-    .pwr_init_active      (pwr_init_active),
+    .pwr_all_active       (pwr_all_active),
     .seq_init_switch      (seq_init_switch),
     .init_seq_training    (init_seq_training),
     .sched_all_cmd        (sched_all_cmd),

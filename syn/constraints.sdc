@@ -125,6 +125,9 @@ set interfaces {
      the quiesce holds, the power-down flag and the refresh requests with no logic in
      front, so they are registers in the PHY interface, the bank engine and the
      refresh and power unit."}
+  {pwr_all_active 0.1
+    "The active flag of the refresh and power unit is a register. The sequencer and
+     the PHY interface AND it with the power-state flags of the bank engine."}
   {{host_pwr_wake host_sched_wake} 0.45
     "Timing exception for power-down exit. The AXI address valids reach the port-0
      command register of the scheduler through one OR gate in the host port, the only

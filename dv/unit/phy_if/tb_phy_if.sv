@@ -84,7 +84,7 @@ module tb_phy_if;
     .init_pwr_training    (init_pwr_training),
     .bank_pwr_powerdown   (1'b0),
     .bank_pwr_selfrefresh (1'b0),
-    .pwr_init_active      (1'b1),
+    .pwr_all_active       (1'b1),
     .seq_init_switch      (1'b0),
     .init_seq_training    (),
     .sched_all_cmd        (sched_all_cmd),

@@ -66,7 +66,7 @@ module tb_reconfig_seq;
   lmc_ref_req_t [LMC_LAYERS_MAX-1:0] ref_sched_req;
   logic                 bank_pwr_powerdown;
   logic                 bank_pwr_selfrefresh;
-  logic                 pwr_seq_active;
+  logic                 pwr_all_active;
   logic                 seq_pwr_block;
   logic                 init_seq_training;
   logic                 seq_init_switch;
@@ -106,7 +106,7 @@ module tb_reconfig_seq;
     .ref_sched_req         (ref_sched_req),
     .bank_pwr_powerdown    (bank_pwr_powerdown),
     .bank_pwr_selfrefresh  (bank_pwr_selfrefresh),
-    .pwr_seq_active        (pwr_seq_active),
+    .pwr_all_active        (pwr_all_active),
     .seq_pwr_block         (seq_pwr_block),
     .init_seq_training     (init_seq_training),
     .seq_init_switch       (seq_init_switch),
@@ -308,7 +308,7 @@ module tb_reconfig_seq;
 
   // The power model is active when it presents nothing, has nothing in the
   // issue register and holds no power state of its own
-  assign pwr_seq_active = !power_cmd_q.valid && !power_issue_q && !stack_pd && !(stack_sr && power_owned_sr);
+  assign pwr_all_active = !power_cmd_q.valid && !power_issue_q && !stack_pd && !(stack_sr && power_owned_sr);
 
   always_comb begin
     sched_all_cmd        = '0;

@@ -60,7 +60,7 @@ module tb_refresh_power;
   lmc_ref_req_t [LMC_LAYERS_MAX-1:0] ref_sched_req;
   lmc_row_cmd_t                      pwr_sched_cmd;
   logic                              pwr_sched_yield;
-  logic                              pwr_seq_active;
+  logic                              pwr_all_active;
   logic                              sched_pwr_ready;
   logic                              pwr_sched_quiesce;
   logic [LMC_LAYERS_MAX-1:0][4:0]    pwr_regs_debt;
@@ -92,8 +92,7 @@ module tb_refresh_power;
     .pwr_sched_yield      (pwr_sched_yield),
     .sched_pwr_ready      (sched_pwr_ready),
     .pwr_sched_quiesce    (pwr_sched_quiesce),
-    .pwr_seq_active       (pwr_seq_active),
-    .pwr_init_active      (),
+    .pwr_all_active       (pwr_all_active),
     .pwr_regs_debt        (pwr_regs_debt),
     .pwr_regs_state       (pwr_regs_state)
   );
@@ -285,8 +284,8 @@ module tb_refresh_power;
       fail($sformatf("yield flag %0b with command %0d, expected %0b", pwr_sched_yield, expect_op,
                      expect_yield));
     end
-    if (pwr_seq_active !== (model_state == M_ACTIVE)) begin
-      fail($sformatf("active flag %0b in model state %0d", pwr_seq_active, model_state));
+    if (pwr_all_active !== (model_state == M_ACTIVE)) begin
+      fail($sformatf("active flag %0b in model state %0d", pwr_all_active, model_state));
     end
     if (pwr_sched_quiesce !== expect_quiesce) begin
       fail($sformatf("quiesce %0b, expected %0b", pwr_sched_quiesce, expect_quiesce));
