@@ -2948,13 +2948,14 @@ leaves power-down or self-refresh, precharges every bank and refreshes until
 every layer's debt is 0 or below. It then raises ``phy_retrain_ack`` and sets
 ``STATUS.TRAINING``, and presents no command while the acknowledge is high.
 The acknowledge rises only with the stack awake, at least tXP after the last
-PDX and tXS after the last SRX, and with no power-state entry or exit
-presented. A request that finds the channel in a self-refresh held by
-``CTRL.SR_REQ`` takes the stack out of it too, and the channel enters
-self-refresh again once the training has ended. In
-the second cycle after ``phy_retrain_done`` it lowers ``phy_retrain_ack``,
-resumes and sets ``INT_STATUS.RETRAIN_DONE``. The refresh timers keep running, so the
-PHY must finish within 8 refresh intervals to keep the debt within its limit.
+PDX, tXS after the last SRX and tMRD after the last MRW, with no burst or
+refresh still running and no power-state entry or exit presented. A request
+that finds the channel in a self-refresh held by ``CTRL.SR_REQ`` takes the
+stack out of it too, and the channel enters self-refresh again once the
+training has ended. In the second cycle after ``phy_retrain_done`` it lowers
+``phy_retrain_ack``, resumes and sets ``INT_STATUS.RETRAIN_DONE``. The refresh
+timers keep running, so the PHY must finish within 8 refresh intervals to keep
+the debt within its limit.
 
 Training and a timing-set switch never overlap. Training is in progress from
 the second cycle after ``phy_retrain_req`` rises until ``phy_retrain_ack``

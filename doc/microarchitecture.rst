@@ -342,7 +342,11 @@ requests to the next bank can reach the address-map register.
 The sequencer and the PHY interface take the stack only while the power unit
 raises ``pwr_all_active``, its registered flag for the active state with no
 power command presented, so neither presents a command or a grant that the
-power unit may already have overtaken.
+power unit may already have overtaken. For a retrain grant the PHY interface
+registers the bank engine's PDE readiness (``bank_sched_chan_ok``) once. That
+readiness looks two cycles ahead of the pins and already covers tXP, tXS,
+tMRD and the ends of bursts and refreshes, so the grant needs no exit counter
+of its own and comes no earlier than a PDE could.
 
 Register crossing
 

@@ -19,6 +19,7 @@ module lmc_phy_if
   input logic                                      bank_pwr_powerdown,
   input logic                                      bank_pwr_selfrefresh,
   input logic                                      pwr_all_active,
+  input logic                                      bank_init_quiet,
   input logic                                      seq_init_switch,
   output logic                                     init_seq_training,
   input lmc_cmd_issue_t                            sched_all_cmd,
@@ -101,9 +102,7 @@ module lmc_phy_if
   logic                            mrw_last;
   logic                            training_q;
   logic                            retrain_go;
-  logic [9:0]                      wake_count_q;
-  logic                            wake_count_en;
-  logic [9:0]                      wake_count_d;
+  logic                            quiet_q;
   logic                            stack_ready;
 
   // Register every PHY status input before any logic reads it
@@ -145,9 +144,20 @@ module lmc_phy_if
   // wins, and the request waits for its switch to end.
   assign retrain_go = status_q.retrain_req && training_q && !seq_init_switch;
 
-  // Hand the stack over awake, with no power command pending and its exit time passed
-  assign stack_ready = !bank_pwr_powerdown && !bank_pwr_selfrefresh && pwr_all_active
-                       && (wake_count_q == '0);
+  // Take the exit time from the bank engine's PDE readiness
+  // That readiness looks two cycles ahead of the pins and also waits for tMRD and
+  // for bursts and refreshes to end, so after one register the grant comes no
+  // earlier than a PDE could.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_q <= 1'b0;
+    end else begin
+      quiet_q <= bank_init_quiet;
+    end
+  end
+
+  // Hand the stack over awake and quiet, with no power command pending
+  assign stack_ready = !bank_pwr_powerdown && !bank_pwr_selfrefresh && pwr_all_active && quiet_q;
 
   // Initialization sequence
   always_comb begin
@@ -277,35 +287,6 @@ module lmc_phy_if
       settle_count_q <= '0;
     end else if (settle_count_en) begin
       settle_count_q <= settle_count_d;
-    end
-  end
-
-  // Count tXP after PDX and tXS after SRX
-  logic chan_pdx;
-  logic chan_srx;
-
-  assign chan_pdx = sched_all_cmd.row[0].valid && (sched_all_cmd.row[0].op == LMC_ROW_PDX);
-  assign chan_srx = sched_all_cmd.row[0].valid && (sched_all_cmd.row[0].op == LMC_ROW_SRX);
-
-  always_comb begin
-    wake_count_en = 1'b1;
-    if (chan_srx) begin
-      wake_count_d = cfg.timing[cfg.timing_sel].t_xs;
-    end else if (chan_pdx) begin
-      wake_count_d = 10'(cfg.timing[cfg.timing_sel].t_xp);
-    end else if (wake_count_q != '0) begin
-      wake_count_d = wake_count_q - 10'd1;
-    end else begin
-      wake_count_en = 1'b0;
-      wake_count_d  = wake_count_q;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wake_count_q <= '0;
-    end else if (wake_count_en) begin
-      wake_count_q <= wake_count_d;
     end
   end
 

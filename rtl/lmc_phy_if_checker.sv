@@ -5,6 +5,7 @@ module lmc_phy_if_checker
 (
   input logic                                     clk,
   input logic                                     rst_n,
+  input lmc_cfg_t                                 cfg,
   input lmc_cmd_issue_t                           sched_all_cmd,
   input logic [1:0]                               phy_row_valid,
   input logic [1:0][3:0]                          phy_row_op,
@@ -85,6 +86,31 @@ module lmc_phy_if_checker
   // The stack is handed over awake and never during a timing-set switch
   a_retrain_awake: assert property (phy_retrain_ack |-> !bank_pwr_powerdown && !bank_pwr_selfrefresh);
   a_retrain_no_switch: assert property (phy_retrain_ack |-> !seq_init_switch);
+
+  // Count tXP after PDX and tXS after SRX apart from the bank engine
+  logic       chan_pdx;
+  logic       chan_srx;
+  logic [9:0] exit_need;
+  logic [9:0] exit_left_q;
+  logic [9:0] exit_left_less;
+
+  assign chan_pdx       = sched_all_cmd.row[0].valid && sched_all_cmd.row[0].op == LMC_ROW_PDX;
+  assign chan_srx       = sched_all_cmd.row[0].valid && sched_all_cmd.row[0].op == LMC_ROW_SRX;
+  assign exit_need      = chan_srx ? cfg.timing[cfg.timing_sel].t_xs : 10'(cfg.timing[cfg.timing_sel].t_xp);
+  assign exit_left_less = (exit_left_q == '0) ? '0 : exit_left_q - 10'd1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exit_left_q <= '0;
+    end else if ((chan_pdx || chan_srx) && exit_need != '0 && exit_need - 10'd1 > exit_left_less) begin
+      exit_left_q <= exit_need - 10'd1;
+    end else if (exit_left_q != '0) begin
+      exit_left_q <= exit_left_less;
+    end
+  end
+
+  a_retrain_exit: assert property (phy_retrain_ack |-> exit_left_q == '0)
+    else $error("retrain acknowledged %0d cycles before tXP or tXS has passed", exit_left_q);
 
   // Read lanes pass unchanged once initialization has started
   for (genvar lane = 0; lane < LMC_LANES; lane++) begin : g_lane

@@ -703,6 +703,7 @@ module lmc_top
     .bank_pwr_powerdown   (bank_pwr_powerdown),
     .bank_pwr_selfrefresh (bank_pwr_selfrefresh),
     .pwr_all_active       (pwr_all_active),
+    .bank_init_quiet      (bank_sched_chan_ok[LMC_ROW_PDE]),
     .seq_init_switch      (seq_init_switch),
     .init_seq_training    (init_seq_training),
     .sched_all_cmd        (sched_all_cmd),

@@ -128,6 +128,9 @@ set interfaces {
   {pwr_all_active 0.1
     "The active flag of the refresh and power unit is a register. The sequencer and
      the PHY interface AND it with the power-state flags of the bank engine."}
+  {bank_init_quiet 0.45
+    "The PDE readiness of the bank engine is decoded like bank_sched_*_ok, and the
+     PHY interface registers it at once for the retrain grant."}
   {{host_pwr_wake host_sched_wake} 0.45
     "Timing exception for power-down exit. The AXI address valids reach the port-0
      command register of the scheduler through one OR gate in the host port, the only

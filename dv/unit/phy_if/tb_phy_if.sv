@@ -85,6 +85,7 @@ module tb_phy_if;
     .bank_pwr_powerdown   (1'b0),
     .bank_pwr_selfrefresh (1'b0),
     .pwr_all_active       (1'b1),
+    .bank_init_quiet      (1'b1),
     .seq_init_switch      (1'b0),
     .init_seq_training    (),
     .sched_all_cmd        (sched_all_cmd),
