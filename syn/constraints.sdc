@@ -125,6 +125,10 @@ set interfaces {
      the quiesce holds, the power-down flag and the refresh requests with no logic in
      front, so they are registers in the PHY interface, the bank engine and the
      refresh and power unit."}
+  {{seq_sched_cmd* seq_sched_quiesce} 0.1
+    "The sequencer loads its SRE, SRX and MRW command and its quiesce hold into
+     registers, because stage 2 and the issue enable read them like the other
+     maintenance commands."}
   {pwr_all_active 0.1
     "The active flag of the refresh and power unit is a register. The sequencer and
      the PHY interface AND it with the power-state flags of the bank engine."}
