@@ -476,7 +476,8 @@ module lmc_cmd_queue
 
   assign due_window_next = 12'(cfg.timing[cfg.timing_sel].t_rfcab) + 12'd16;
 
-  // Load the copies only when the configuration changes, which is at a commit
+  // Load the copies when the configuration changes, at INIT.START or a commit.
+  // No apply strobe reaches the queue, so each copy is compared with its source.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       due_window_q <= '0;
