@@ -393,6 +393,12 @@ whole in the synthesis of `lmc_top`.
 | `host_map_rd*`, `host_map_wr*` | 10 % | Output registers of the host port, read by the address map's request select |
 | `scrub_map_req*`, `seq_map_copy_req*` | 30 % | About six levels of logic after a register in the scrubber and the copy engine. The address map needs about 2,000 ps after them |
 | `regs_map_spare_raddr*`, `map_regs_spare_rdata*` | 10 %, 80 % | The index leaves a register of the register block, the address map reads its 32-entry sparing table, and the entry goes straight into a register of the register block |
+| `init_sched_cmd*`, `pwr_sched_cmd*`, `seq_sched_cmd*`, their quiesce holds, `bank_sched_powerdown`, `ref_sched_req*` | 10 % | Maintenance commands, holds and refresh requests, read by stage 2 and the issue enable with no logic in front, so they are registers in their units |
+| `pwr_all_active` | 10 % | Register in the refresh and power unit, ANDed with the power-state flags in the sequencer and the PHY interface |
+| `bank_init_quiet` | 45 % | The PDE readiness of the bank engine, decoded like `bank_sched_*_ok` and registered at once by the PHY interface for the retrain grant |
+| `host_pwr_wake`, `host_sched_wake` | 45 % | Timing exception for power-down exit. The AXI address valids reach the port-0 command register through one OR gate in the host port, so PDX follows ARVALID or AWVALID by one cycle and a PDE or idle SRE decided a cycle before the valid is withheld |
+| `phy_seq_rate_ack`, `phy_pwr_temp_rate*` | 10 % | PHY status inputs, registered at the boundary of the PHY interface |
+| Inside the bank engine: `limits*`, `layer_enable`, `ccd_enable`; `chan_ok_next`; `row_cmd*`, `col_cmd*`; the layer readiness `act_ok*` to `prea_next` | 10 %, 20 %, 15 %, 45 % | Registers per timing set behind the active-set select; a few gates from the issue register and the exit timers; a layer compare and a two-way select after the issue register; readiness that leaves as `bank_sched_*_ok` with at most an AND across layers |
 | `rst_n`, `preset_n` of a unit | 10 % | Driven by a reset synchronizer in `lmc_top`, so the layout checks recovery and removal |
 
 At `lmc_top` the reset ports are false paths, because they only clear the two
