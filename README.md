@@ -398,7 +398,10 @@ whole in the synthesis of `lmc_top`.
 | `bank_init_quiet` | 45 % | The PDE readiness of the bank engine, decoded like `bank_sched_*_ok` and registered at once by the PHY interface for the retrain grant |
 | `host_pwr_wake`, `host_sched_wake` | 45 % | Timing exception for power-down exit. The AXI address valids reach the port-0 command register through one OR gate in the host port, so PDX follows ARVALID or AWVALID by one cycle and a PDE or idle SRE decided a cycle before the valid is withheld |
 | `phy_seq_rate_ack`, `phy_pwr_temp_rate*` | 10 % | PHY status inputs, registered at the boundary of the PHY interface |
-| Inside the bank engine: `limits*`, `layer_enable`, `ccd_enable`; `chan_ok_next`; `row_cmd*`, `col_cmd*`; the layer readiness `act_ok*` to `prea_next` | 10 %, 20 %, 15 %, 45 % | Registers per timing set behind the active-set select; a few gates from the issue register and the exit timers; a layer compare and a two-way select after the issue register; readiness that leaves as `bank_sched_*_ok` with at most an AND across layers |
+| `limits*`, `layer_enable`, `ccd_enable` inside the bank engine | 10 % | Registers per timing set behind the select by the active set, and the boot configuration |
+| `chan_ok_next` inside the bank engine | 20 % | A few gates from the issue register and the power-state and exit timers |
+| `row_cmd*`, `col_cmd*` inside the bank engine | 15 % | A layer compare and a two-way select after the issue register |
+| `act_ok*` to `prea_next` of a layer engine | 45 % | Leave the bank engine as `bank_sched_*_ok` with at most an AND across layers |
 | `rst_n`, `preset_n` of a unit | 10 % | Driven by a reset synchronizer in `lmc_top`, so the layout checks recovery and removal |
 
 At `lmc_top` the reset ports are false paths, because they only clear the two
