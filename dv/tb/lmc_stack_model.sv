@@ -685,6 +685,8 @@ module lmc_stack_model
     end
     if (op != LMC_ROW_PDX && op != LMC_ROW_SRX) begin
       check_common(first, last);
+    end else if (phy_retrain_ack) begin
+      violation($sformatf("%s while retraining is acknowledged", op.name()));
     end
     if (op != LMC_ROW_SRX) begin
       check_sre_refresh(first, last, op == LMC_ROW_REFPB || op == LMC_ROW_REFAB, op.name());
@@ -1170,6 +1172,10 @@ module lmc_stack_model
       if (power_state != STATE_ACTIVE) begin
         violation("retrain acknowledge in a power state");
       end
+
+      // The stack is handed over only once its last power-down or self-refresh exit has completed
+      need(chan_pdx, ts().t_xp, "retrain acknowledge after PDX (tXP)");
+      need(chan_srx, ts().t_xs, "retrain acknowledge after SRX (tXS)");
       for (int l = 0; l < int'(scope_layers()); l++) begin
         for (int b = 0; b < BANKS; b++) begin
           if (bank_open[l][b] || (bank_close_at[l][b] != NEVER && bank_close_at[l][b] > cyc)) begin
