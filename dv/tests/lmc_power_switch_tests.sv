@@ -21,6 +21,9 @@ package lmc_power_switch_tests_pkg;
   localparam int unsigned ATTEMPTS = 12;
   localparam int          AIM_LIMIT = 4;
 
+  // Lead measurements that a refresh may disturb before the shortest one is taken
+  localparam int unsigned LEAD_TRIES = 4;
+
   // Cycles between PDE and COMMIT.GO when the host wakes the channel in the commit cycle
   localparam int unsigned WAKE_DEPTH = 20;
 
@@ -40,6 +43,8 @@ package lmc_power_switch_tests_pkg;
     longint      trigger_line;
     string       reached_text;
     int          aim_shift;
+    bit          aim_clean;
+    longint      predicted_pde;
 
     function new(input string test_name, input bit test_merged, input bit test_wake, input int test_offset);
       name   = test_name;
@@ -67,6 +72,21 @@ package lmc_power_switch_tests_pkg;
           end
           seen = entry.cycle;
         end
+      end
+    endtask
+
+    // Print every APB transfer phase and the interrupt line, for +trace_apb runs
+    task trace_apb();
+      bit last_irq;
+      last_irq = 1'b0;
+      forever begin
+        @(posedge env.apb.vif.pclk);
+        if (env.apb.vif.psel) begin
+          note($sformatf("apb: %s 0x%03h penable %b pready %b pslverr %b", env.apb.vif.pwrite ? "write" : "read",
+                         env.apb.vif.paddr, env.apb.vif.penable, env.apb.vif.pready, env.apb.vif.pslverr));
+        end
+        if (env.board.irq() != last_irq) note($sformatf("irq: %b", env.board.irq()));
+        last_irq = env.board.irq();
       end
     endtask
 
@@ -98,6 +118,11 @@ package lmc_power_switch_tests_pkg;
       fork
         trace_power();
       join_none
+      if ($test$plusargs("trace_apb")) begin
+        fork
+          trace_apb();
+        join_none
+      end
       fork
         random_traffic(200, 32);
         learn_apb_latency();
@@ -199,26 +224,49 @@ package lmc_power_switch_tests_pkg;
       end
     endtask
 
-    // Cycles from the trigger read's RD to the PDE that follows it
+    // Tell whether a refresh was issued in a window of cycles, which holds a PDE back by its tRFC
+    function bit refresh_between(input longint first, input longint last);
+      foreach (env.monitor.row_log[index]) begin
+        if (env.monitor.row_log[index].cycle >= first && env.monitor.row_log[index].cycle <= last &&
+            env.monitor.row_log[index].op inside {LMC_ROW_REFPB, LMC_ROW_REFAB}) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // Cycles from the trigger read's RD to the PDE that follows it, from a window that no refresh held back
     task pde_lead(output int lead);
       longint      rd_cycle;
       longint      pdes;
+      longint      pde;
       int unsigned waited;
-      lead = -1;
-      env.wait_idle(20000);
-      trigger_read(rd_cycle);
-      if (rd_cycle < 0) return;
-      pdes   = env.monitor.row_ops[LMC_ROW_PDE];
-      waited = 0;
-      while (env.monitor.row_ops[LMC_ROW_PDE] == pdes && waited < 1000) begin
-        env.board.core_cycles(1);
-        waited++;
+      int          shortest;
+      lead     = -1;
+      shortest = -1;
+      for (int unsigned tries = 0; tries < LEAD_TRIES && lead < 0; tries++) begin
+        env.wait_idle(20000);
+        trigger_read(rd_cycle);
+        if (rd_cycle < 0) return;
+        pdes   = env.monitor.row_ops[LMC_ROW_PDE];
+        waited = 0;
+        while (env.monitor.row_ops[LMC_ROW_PDE] == pdes && waited < 1000) begin
+          env.board.core_cycles(1);
+          waited++;
+        end
+        if (env.monitor.row_ops[LMC_ROW_PDE] == pdes) begin
+          report_error($sformatf("no PDE within 1000 cycles of the RD in cycle %0d", rd_cycle));
+          return;
+        end
+        pde = row_after(LMC_ROW_PDE, rd_cycle);
+        if (shortest < 0 || int'(pde - rd_cycle) < shortest) shortest = int'(pde - rd_cycle);
+        if (!refresh_between(rd_cycle, pde)) lead = int'(pde - rd_cycle);
       end
-      if (rd_cycle < 0 || env.monitor.row_ops[LMC_ROW_PDE] == pdes) begin
-        report_error($sformatf("no PDE within 1000 cycles of the RD in cycle %0d", rd_cycle));
-        return;
+      if (lead < 0) begin
+        note($sformatf("power switch: a refresh came before every PDE in %0d tries, taking the shortest lead %0d",
+                       LEAD_TRIES, shortest));
+        lead = shortest;
       end
-      lead = int'(row_after(LMC_ROW_PDE, rd_cycle) - rd_cycle);
     endtask
 
     // Name the last row and column commands and the status for a stall report
@@ -322,8 +370,9 @@ package lmc_power_switch_tests_pkg;
       string              snapshot;
       timing  = env.cfg.timing[to_set];
       bound   = max_ckesr() + timing.t_xs + SWITCH_BUDGET;
-      landed  = 1'b0;
-      reached = 0;
+      landed    = 1'b0;
+      reached   = 0;
+      aim_clean = 1'b0;
 
       // Stage the switch while a read keeps the channel awake, far from any PDE
       env.wait_idle(20000);
@@ -341,27 +390,37 @@ package lmc_power_switch_tests_pkg;
       if (lead < 0) return;
       env.wait_idle(20000);
 
+      // Delay the trigger read by a random part of the clock period, so that the PDE meets every APB clock phase
+      if (!read_only && !wake) env.board.core_cycles($urandom % CLOCK_PHASES);
+
       // Time the GO write from the predicted PDE
       trigger_read(rd_cycle);
       if (rd_cycle < 0) return;
       if (read_only) begin
+        aim_clean = 1'b1;
         read_attempt(rd_cycle, rd_cycle + lead + aim_shift, reached, landed);
         return;
       end
-      target = rd_cycle + lead + (wake ? WAKE_DEPTH : offset + aim_shift);
+      target = rd_cycle + lead + (wake ? int'(WAKE_DEPTH) : offset + aim_shift);
       start  = start_for(target, core_cycle + 1);
       go_start_cycle = start;
+      predicted_pde  = rd_cycle + lead;
+
+      // Only an exactly reachable aim at an undisturbed PDE tells how far the pipeline is off
+      aim_clean = wake || start + apb_latency[int'(start % CLOCK_PHASES)] == target;
       ar_cycle       = -1;
+      note($sformatf("case %s: predicted PDE %0d, %s write aimed to complete in %0d, started in %0d", name,
+                     rd_cycle + lead, shadow_only ? "TIMING_SEL" : "COMMIT.GO", target, start));
       fork
         timed_write(shadow_only ? REG_TIMING_SEL : REG_COMMIT, shadow_only ? 32'(to_set) : 32'h1, start, go_done_cycle);
         if (wake) begin
-          while (core_cycle < target + offset + aim_shift - 2) begin
+          while (longint'(core_cycle) < target + offset + aim_shift - 2) begin
             env.board.core_cycles(1);
           end
           wake_txn = env.line_read(line_at(0, 6, 90, 9), 6);
 
           // Take the first cycle in which the controller sees ARVALID high
-          while (!env.axi.vif.arvalid && core_cycle < target + offset + 20) begin
+          while (!env.axi.vif.arvalid && longint'(core_cycle) < target + offset + 20) begin
             env.board.core_negedge();
           end
           if (env.axi.vif.arvalid) ar_cycle = core_cycle;
@@ -387,6 +446,7 @@ package lmc_power_switch_tests_pkg;
       if (pde_limit < 0) pde_limit = go_done_cycle + 40;
       pde = row_after(LMC_ROW_PDE, rd_cycle);
       landed = pde >= 0 && pde < pde_limit;
+      if (!wake) aim_clean = aim_clean && pde == predicted_pde;
       if (wake) begin
         reached = (ar_cycle < 0) ? 9999 : int'(ar_cycle - go_done_cycle);
         landed  = landed && ar_cycle >= 0;
@@ -420,6 +480,7 @@ package lmc_power_switch_tests_pkg;
       pde     = row_after(LMC_ROW_PDE, rd_cycle);
       landed  = pde >= 0 && pde < go_done_cycle + 40;
       reached = landed ? int'(go_done_cycle - pde) : 9999;
+      aim_clean = aim_clean && pde == predicted_pde;
       reached_text = {reached_text, landed ? $sformatf(" %0d", reached) : " none"};
       note($sformatf("case %s: TIMING_SEL written %0d to %0d, PDE %0d, write done at PDE %0d, last row commands%s", name,
                      go_start_cycle, go_done_cycle, pde, reached, recent_rows(8)));
@@ -438,13 +499,13 @@ package lmc_power_switch_tests_pkg;
       longint      pde;
       longint      reads_before;
       int unsigned waited;
-      while (core_cycle < predicted + offset - 1) begin
+      while (longint'(core_cycle) < predicted + offset - 1) begin
         env.board.core_cycles(1);
       end
       reads_before = env.monitor.reads;
       txn          = env.line_read(line_at(0, 6, 90, 9), 6);
       ar_cycle     = -1;
-      while (!env.axi.vif.arvalid && core_cycle < predicted + offset + 20) begin
+      while (!env.axi.vif.arvalid && longint'(core_cycle) < predicted + offset + 20) begin
         env.board.core_negedge();
       end
       if (env.axi.vif.arvalid) ar_cycle = core_cycle;
@@ -495,8 +556,11 @@ package lmc_power_switch_tests_pkg;
         end
         hit = landed && reached == offset;
 
+        note($sformatf("case %s: attempt %0d reached %0d with aim shift %0d, %s", name, attempt,
+                       landed ? reached : 9999, aim_shift, aim_clean ? "aim exact" : "aim not exact or PDE moved"));
+
         // Move the next aim by the miss, since the pipeline from the aim to the event is fixed
-        if (landed && !hit && reached > offset - AIM_LIMIT && reached < offset + AIM_LIMIT) begin
+        if (landed && !hit && aim_clean && reached > offset - AIM_LIMIT && reached < offset + AIM_LIMIT) begin
           aim_shift += offset - reached;
           if (aim_shift > AIM_LIMIT) aim_shift = AIM_LIMIT;
           if (aim_shift < -AIM_LIMIT) aim_shift = -AIM_LIMIT;
