@@ -31,6 +31,14 @@ package lmc_power_window_tests_pkg;
   // The core acts on COMMIT.GO about this many cycles before the APB write completes
   localparam int unsigned GO_LEAD = 3;
 
+  // A training request waits for a quiet refresh state, with no refresh for tRFCpb and at least this many
+  // cycles to every layer's next refresh tick, so that a refresh is less likely to delay the grant
+  localparam int unsigned TICK_MARGIN = 40;
+  localparam int unsigned QUIET_LIMIT = 2000;
+
+  // Cycles from planning a training request to raising it, so that a GO write can start before the request
+  localparam int unsigned PLAN_AHEAD = 16;
+
   // Cycles allowed from a training request to its acknowledge, and from the acknowledge to its handback
   localparam int unsigned GRANT_LIMIT   = 5000;
   localparam int unsigned RELEASE_LIMIT = 500;
@@ -559,13 +567,192 @@ package lmc_power_window_tests_pkg;
     endtask
   endclass
 
+  // Training requested in the cycles from a PDE to past its tCKE
+  class test_train_pd_entry extends lmc_power_window_test;
+    // Cycles from the PDE to the rise of the request at the controller, one round each. A request before the
+    // PDE may keep it from being issued, so those offsets are left to the race rounds of train_pd.
+    int offsets [8] = '{0, 1, 2, 3, 4, 5, 6, 8};
+
+    function new(input string test_name, input bit test_merged);
+      super.new(test_name, test_merged);
+    endfunction
+
+    // One training request at an offset from the predicted PDE, which moves the lead to the PDE it saw
+    task attempt(input int offset, inout int lead, output int reached, output bit landed);
+      longint      rd_cycle;
+      longint      target;
+      longint      request;
+      longint      grant;
+      longint      handback;
+      longint      pde;
+      longint      pdx;
+      longint      state_cycle;
+      int unsigned state;
+      lmc_timing_t timing;
+      timing  = env.cfg.active_timing();
+      reached = 9999;
+      landed  = 1'b0;
+      env.wait_idle(20000);
+      trigger_read(rd_cycle);
+      if (rd_cycle < 0) return;
+
+      // Call one cycle early, because the PHY model raises its request pin at the next edge
+      target = rd_cycle + lead + offset - 1;
+      while (core_cycle < target) env.board.core_cycles(1);
+      request = core_cycle + 1;
+      env.stack.request_retrain();
+      wait_ack(1'b1, GRANT_LIMIT, grant);
+      if (grant < 0) begin
+        string snapshot;
+        phy_snapshot(snapshot);
+        report_error($sformatf("train power-down entry %0d: request in cycle %0d not granted in %0d cycles, %s, last row commands%s",
+                               offset, request, GRANT_LIMIT, snapshot, recent_rows(12)));
+        hung = 1'b1;
+        return;
+      end
+      pde     = row_after(LMC_ROW_PDE, rd_cycle);
+      landed  = pde >= 0 && pde <= grant;
+      reached = landed ? int'(request - pde) : 9999;
+      if (landed && pde < request) lead = int'(pde - rd_cycle);
+
+      // Once a PDE has been issued, its exit comes after it and at least tXP before the acknowledge
+      pdx   = landed ? row_after(LMC_ROW_PDX, pde) : -1;
+      state = power_state_at(grant, state_cycle);
+      note($sformatf("train power-down entry %0d: RD %0d, predicted PDE %0d, PDE %0d, request %0d (PDE %0d), PDX %0d, grant %0d",
+                     offset, rd_cycle, rd_cycle + lead, pde, request, reached, pdx, grant));
+      if (landed && (pdx < 0 || pdx + longint'(timing.t_xp) > grant || state == LMC_ROW_PDE)) begin
+        report_error($sformatf("train power-down entry %0d: PDE in cycle %0d, request in %0d, PDX in %0d, retrain acknowledge in %0d, tXP %0d",
+                               reached, pde, request, pdx, grant, timing.t_xp));
+      end
+      if (landed && reached == offset) begin
+        report_figure($sformatf("%s_at_%s%0d_grant", name, choose(offset < 0, "m", ""), offset < 0 ? -offset : offset),
+                      grant - request, $sformatf("cycles from the request to the acknowledge, PDX %0d cycles after the request",
+                                                 pdx - request));
+      end
+
+      // Training ends and the channel serves traffic again
+      wait_ack(1'b0, RELEASE_LIMIT, handback);
+      if (handback < 0) begin
+        report_error($sformatf("train power-down entry %0d: acknowledge from cycle %0d still high after %0d cycles", offset,
+                               grant, RELEASE_LIMIT));
+        hung = 1'b1;
+        return;
+      end
+      env.apb.expect_read(REG_INT_STATUS, INT_RETRAIN_DONE, INT_RETRAIN_DONE);
+      env.apb.write(REG_INT_CLEAR, INT_RETRAIN_DONE);
+      serve_probe(line_at(1, 5, 100 + offset, 3), $sformatf("after training at PDE %0d", offset));
+    endtask
+
+    virtual task run();
+      int lead;
+      configure(4, merged);
+      env.cfg.pd_enable = 1'b1;
+      env.cfg.pd_idle   = PD_IDLE_TRAIN;
+      env.cfg.page_idle = PD_IDLE_TRAIN / 4;
+
+      // Refresh is off, so that the PDE comes exactly where the trigger read predicts it
+      env.cfg.refresh = 1'b0;
+      env.boot();
+      env.axi.no_backpressure();
+      trigger_line = line_at(0, 3, 77, 5);
+      fork
+        trace_power();
+      join_none
+      note($sformatf("train power-down entry: %s booted, refresh off", env.cfg.describe()));
+      random_traffic(100, 16);
+      env.wait_idle();
+
+      // Measure the lead twice, keeping the second, which starts from power-down like the rounds
+      pde_lead(lead);
+      if (lead >= 0) pde_lead(lead);
+      if (lead < 0) begin
+        report_error("train power-down entry: no PDE after the trigger read, so the stimulus was not produced");
+        env.finish();
+        return;
+      end
+      note($sformatf("train power-down entry: PDE %0d cycles after the trigger read's RD", lead));
+
+      // Retry each offset until the request meets the PDE exactly there
+      foreach (offsets[round]) begin
+        string seen;
+        bit    hit;
+        seen = "";
+        hit  = 1'b0;
+        for (int unsigned count = 0; count < WINDOW_ATTEMPTS && !hit && !hung; count++) begin
+          int reached;
+          bit landed;
+          attempt(offsets[round], lead, reached, landed);
+          seen = {seen, landed ? $sformatf(" %0d", reached) : " none"};
+          hit  = landed && reached == offsets[round];
+        end
+        if (hung) break;
+        note($sformatf("train power-down entry %0d: offsets reached%s", offsets[round], seen));
+        if (!hit) begin
+          report_error($sformatf("training request %0d cycles from PDE not produced in %0d attempts (reached%s)",
+                                 offsets[round], WINDOW_ATTEMPTS, seen));
+        end
+      end
+      env.finish();
+    endtask
+  endclass
+
   // COMMIT.GO of a timing-set switch written while a training runs
   class test_train_switch extends lmc_power_window_test;
     int offset;
+    int observed_latency;
 
     function new(input string test_name, input bit test_merged, input int test_offset);
       super.new(test_name, test_merged);
       offset = test_offset;
+    endfunction
+
+    // Latest refresh command, or -1
+    function longint last_refresh();
+      for (int index = env.monitor.row_log.size() - 1; index >= 0; index--) begin
+        if (env.monitor.row_log[index].op inside {LMC_ROW_REFPB, LMC_ROW_REFAB}) return env.monitor.row_log[index].cycle;
+      end
+      return -1;
+    endfunction
+
+    // Wait for a refresh state in which no refresh can hold back a training grant, then for a random part of
+    // the APB clock period, so that the grant meets every clock phase
+    task quiet_point();
+      int unsigned waited;
+      bit          quiet;
+      lmc_timing_t timing;
+      timing = env.cfg.active_timing();
+      quiet  = 1'b0;
+      waited = 0;
+      while (!quiet && waited < QUIET_LIMIT) begin
+        longint latest;
+        latest = last_refresh();
+        quiet  = latest < 0 || longint'(core_cycle) > latest + longint'(timing.t_rfcpb) + 2;
+        for (int unsigned layer = 0; layer < (merged ? 1 : env.cfg.layers()); layer++) begin
+          if (env.stack.refresh_interval(layer) < env.stack.refresh_timer(layer) + TICK_MARGIN) begin
+            quiet = 1'b0;
+          end
+        end
+        if (!quiet) begin
+          env.board.core_cycles(1);
+          waited++;
+        end
+      end
+      if (!quiet) note($sformatf("train switch: no quiet refresh state within %0d cycles, requesting anyway",
+                                 QUIET_LIMIT));
+      env.board.core_cycles($urandom % CLOCK_PHASES);
+    endtask
+
+    // Refresh commands in a window of cycles, for the attempt notes
+    function string refreshes_between(input longint first, input longint last);
+      string text;
+      text = "";
+      foreach (env.monitor.row_log[index]) begin
+        if (env.monitor.row_log[index].cycle >= first && env.monitor.row_log[index].cycle <= last &&
+            env.monitor.row_log[index].op inside {LMC_ROW_REFPB, LMC_ROW_REFAB}) begin
+          text = {text, $sformatf(" %0d", env.monitor.row_log[index].cycle)};
+        end
+      end
+      return (text == "") ? " none" : text;
     endfunction
 
     // Cycles from a training request to its acknowledge on the idle channel
@@ -575,6 +762,7 @@ package lmc_power_window_tests_pkg;
       longint handback;
       latency = -1;
       env.wait_idle(20000);
+      quiet_point();
       request = core_cycle;
       env.stack.request_retrain();
       wait_ack(1'b1, GRANT_LIMIT, grant);
@@ -611,19 +799,23 @@ package lmc_power_window_tests_pkg;
       env.stack.expect_switch(to_set);
 
       // Request training and time the GO write from the grant, or from the predicted grant when the write is longer
-      // than the offset
+      // than the offset, in which case the write may start before the request
       longest = 0;
       foreach (apb_latency[phase]) begin
         if (apb_latency[phase] > longest) longest = apb_latency[phase];
       end
-      request  = core_cycle;
-      env.stack.request_retrain();
+      quiet_point();
+      request  = core_cycle + PLAN_AHEAD;
       handback = -1;
       grant    = -1;
       fork
         begin
+          while (core_cycle < request) env.board.core_cycles(1);
+          env.stack.request_retrain();
+        end
+        begin
           if (offset > int'(longest) + 1) begin
-            while (grant < 0 && core_cycle - request < GRANT_LIMIT) env.board.core_negedge();
+            while (grant < 0 && longint'(core_cycle) - request < longint'(GRANT_LIMIT)) env.board.core_negedge();
             start = start_for(grant + offset, core_cycle + 1);
           end else begin
             start = start_for(request + latency + offset, core_cycle + 1);
@@ -646,6 +838,7 @@ package lmc_power_window_tests_pkg;
       fork
         traffic_after(10, 12, 8);
       join_none
+      observed_latency = int'(grant - request);
       reached     = int'(go_done_cycle - grant);
       in_training = go_done_cycle >= grant + GO_LEAD && go_done_cycle < handback + GO_LEAD;
       landed      = in_training && reached == offset;
@@ -658,8 +851,9 @@ package lmc_power_window_tests_pkg;
         report_error($sformatf("GO done in cycle %0d during training from %0d to %0d: SRE in cycle %0d before training ended",
                                go_done_cycle, grant, handback, sres[0]));
       end
-      note($sformatf("case %s: request %0d, grant %0d, GO written %0d to %0d (offset %0d), handback %0d, COMMIT_DONE %0d",
-                     name, request, grant, start, go_done_cycle, reached, handback, irq_cycle));
+      note($sformatf("case %s: request %0d, grant %0d, GO written %0d to %0d (offset %0d), handback %0d, COMMIT_DONE %0d, refreshes from 48 cycles before the request%s",
+                     name, request, grant, start, go_done_cycle, reached, handback, irq_cycle,
+                     refreshes_between(request - 48, grant)));
       if (irq_cycle < 0) begin
         hung = 1'b1;
         phy_snapshot(snapshot);
@@ -717,9 +911,15 @@ package lmc_power_window_tests_pkg;
       for (int unsigned count = 0; count < ATTEMPTS && !hit && !hung; count++) begin
         int reached;
         bit landed;
+        observed_latency = -1;
         attempt(env.cfg.active_set() ? 0 : 1, latency, reached, landed);
         seen = {seen, $sformatf(" %0d", reached)};
         hit  = landed;
+
+        // Aim the next request from the grant latency just seen
+        note($sformatf("case %s: attempt %0d reached %0d, grant %0d cycles after the request against %0d aimed", name,
+                       count, reached, observed_latency, latency));
+        if (observed_latency >= 0) latency = observed_latency;
       end
       note($sformatf("case %s: offsets reached%s, wanted %0d", name, seen, offset));
       if (!hit && !hung) begin
@@ -730,7 +930,7 @@ package lmc_power_window_tests_pkg;
     endtask
   endclass
 
-  // pd_entry_{read,write}_{indep,merged}, train_{pd,sr_soft,sr_idle}_{indep,merged} and
+  // pd_entry_{read,write}_{indep,merged}, train_{pd,pd_entry,sr_soft,sr_idle}_{indep,merged} and
   // train_switch_{indep,merged}_<offset>
   function automatic lmc_test lmc_power_window_test_factory(input string name);
     string rest;
@@ -748,6 +948,11 @@ package lmc_power_window_tests_pkg;
         test_pd_entry_window test;
         test = new(name, name.substr(name.len() - 6, name.len() - 1) == "merged",
                    name.substr(9, 13) == "write");
+        return test;
+      end
+      "train_pd_entry_indep", "train_pd_entry_merged": begin
+        test_train_pd_entry test;
+        test = new(name, name.substr(name.len() - 6, name.len() - 1) == "merged");
         return test;
       end
       "train_pd_indep", "train_pd_merged", "train_sr_soft_indep", "train_sr_soft_merged", "train_sr_idle_indep",
