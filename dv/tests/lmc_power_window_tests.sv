@@ -31,8 +31,9 @@ package lmc_power_window_tests_pkg;
   // The core acts on COMMIT.GO about this many cycles before the APB write completes
   localparam int unsigned GO_LEAD = 3;
 
-  // A training request waits for a quiet refresh state, with no refresh for tRFCpb and at least this many
-  // cycles to every layer's next refresh tick, so that a refresh is less likely to delay the grant
+  // A training request starts from a common refresh state, tRFCpb after the last refresh and at least this
+  // many cycles before every layer's next refresh tick. A refresh in progress holds the grant back, and this
+  // keeps the grant latency the same from one attempt to the next.
   localparam int unsigned TICK_MARGIN = 40;
   localparam int unsigned QUIET_LIMIT = 2000;
 
@@ -714,8 +715,8 @@ package lmc_power_window_tests_pkg;
       return -1;
     endfunction
 
-    // Wait for a refresh state in which no refresh can hold back a training grant, then for a random part of
-    // the APB clock period, so that the grant meets every clock phase
+    // Wait for the common refresh state, then for a random part of the APB clock period, so that the grant
+    // meets every clock phase
     task quiet_point();
       int unsigned waited;
       bit          quiet;
