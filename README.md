@@ -697,25 +697,6 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   "Continuous integration").
 - Layout (see "Layout"): only the units in the layout table have been laid
   out on the present design.
-- `switch_pde_indep_8` does not produce its stimulus: after the switch to
-  half rate its prediction of the next PDE is early, and in 12 attempts the
-  GO write never completed exactly 8 cycles after PDE. Every switch in it
-  finished within its bound.
-- `switch_pde_indep_4` and `switch_pde_indep_7` no longer produce their
-  offsets. With the idle flags of the host port and the address map the PDE
-  comes exactly where the tests predict it, so it keeps one phase against the
-  APB clock, and the GO write completes one cycle either side of the wanted
-  offset. Every switch in them finished within its bound. The tests now move
-  each aim by the previous miss, and with that change
-  `switch_pde_shadow_indep_3` and `switch_pde_shadow_indep_5` stopped in the
-  watchdog: after a TIMING_SEL write about two cycles after PDE the test made
-  no further progress while the channel cycled PDE and PDX every 81 cycles.
-  Whether the test or the design is stuck has not been diagnosed.
-- `train_switch_indep_3` and `train_switch_indep_10` do not produce their
-  stimulus. The `COMMIT.GO` write is aimed from the retrain grant latency
-  measured once on the idle channel, while later grants vary from 13 to 56
-  cycles, so the write lands 12 to 77 cycles into the training. In every
-  attempt the switch waited for the training and finished within its bound.
 - The switch model finds that at the quarter refresh interval the refresh
   and power unit's own self-refresh can leave a debt above 8, since it may
   start at a debt of 4 to 5 and tXS spans more than four intervals. Not seen
