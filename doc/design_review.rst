@@ -323,6 +323,7 @@ tests are named as in the test list, unit tests by their unit.
        exchange registered training and switch flags, so whichever starts
        first finishes before the other begins.
      - ``train_switch_indep_20``, ``_30``, ``_40``, ``train_pd_indep``,
-       ``train_pd_merged``, ``train_pd_entry_indep``, ``train_sr_soft_indep``,
-       ``train_sr_idle_indep``, sequencer unit test (training races), stack
-       model check of tXP and tXS before the retrain acknowledge
+       ``train_pd_merged``, ``train_pd_entry_indep``, ``train_pd_entry_merged``,
+       ``train_sr_soft_indep``, ``train_sr_idle_indep``, sequencer unit test
+       (training races), stack model check of tXP and tXS before the retrain
+       acknowledge
