@@ -427,20 +427,24 @@ module lmc_scheduler
       .ref_joined_s0  (wr_ref_joined)
   );
 
-  // Bank policy from every queued entry, for the pick of the next cycle
+  // Bank policy from every queued entry, for the pick of the next cycle. Requests past the cap form one class
+  // served oldest first, whatever their QoS.
   logic [RD_ENTRIES-1:0][1:0] rd_class;
   logic [WR_ENTRIES-1:0][1:0] wr_class;
   logic [     BANKS-1:0]      col_hold_s0;
   logic [     BANKS-1:0]      pre_veto_s0;
   logic [     BANKS-1:0]      auto_pre_s0;
   logic [     BANKS-1:0]      hit_any_s0;
+  logic [     BANKS-1:0]      limit_closed;
+  logic [RD_ENTRIES-1:0]      rd_limit_hold;
+  logic [WR_ENTRIES-1:0]      wr_limit_hold;
 
   always_comb begin
     for (int i = 0; i < RD_ENTRIES; i++) begin
-      rd_class[i] = {rd_urgent[i], rd_qos[i]};
+      rd_class[i] = {rd_urgent[i], rd_qos[i] && !rd_urgent[i]};
     end
     for (int i = 0; i < WR_ENTRIES; i++) begin
-      wr_class[i] = {wr_urgent[i], wr_qos[i]};
+      wr_class[i] = {wr_urgent[i], wr_qos[i] && !wr_urgent[i]};
     end
   end
 
@@ -455,6 +459,8 @@ module lmc_scheduler
       .hit_limit      (cfg.sched.hit_limit),
       .cmd_s1         (cmd_s1),
       .bank_all_open  (bank_all_open),
+      .queue_sched_rd_older(queue_sched_rd_older),
+      .queue_sched_wr_older(queue_sched_wr_older),
       .rd_bank_s0     (rd_bank),
       .rd_hit_s0      (rd_hit),
       .rd_conflict_s0 (rd_conflict),
@@ -468,7 +474,10 @@ module lmc_scheduler
       .col_hold_s0    (col_hold_s0),
       .pre_veto_s0    (pre_veto_s0),
       .auto_pre_s0    (auto_pre_s0),
-      .hit_any_s0     (hit_any_s0)
+      .hit_any_s0     (hit_any_s0),
+      .limit_closed_s0(limit_closed),
+      .rd_limit_hold_s0(rd_limit_hold),
+      .wr_limit_hold_s0(wr_limit_hold)
   );
 
   // Readiness for the cycle after next, from the look-ahead vectors, with the bank policy and refresh holds
@@ -501,12 +510,12 @@ module lmc_scheduler
       logic act;
       act                    = queue_sched_rd_ent[i].row_state == LMC_ROWST_CLOSED;
       rd_stage_c[i].row_cand = rd_row_need[i] && (act ? act_ready_c[rd_bank[i]] : pre_ready_c[rd_bank[i]]);
-      rd_stage_c[i].col_cand = rd_col_c[i];
+      rd_stage_c[i].col_cand = rd_col_c[i] && !rd_limit_hold[i];
       rd_stage_c[i].head     = rd_dir_valid[i];
       rd_stage_c[i].act      = act;
       rd_stage_c[i].auto_pre = auto_pre_all || auto_pre_s0[rd_bank[i]];
       rd_stage_c[i].urgent   = rd_urgent[i];
-      rd_stage_c[i].qos      = rd_qos[i];
+      rd_stage_c[i].qos      = rd_class[i][0] && !limit_closed[rd_bank[i]];
       rd_stage_c[i].odd      = rd_odd[i];
       rd_stage_c[i].fill     = 1'b0;
       rd_stage_c[i].bank     = rd_bank[i];
@@ -517,12 +526,12 @@ module lmc_scheduler
       logic act;
       act                    = queue_sched_wr_ent[i].row_state == LMC_ROWST_CLOSED;
       wr_stage_c[i].row_cand = wr_row_need[i] && (act ? act_ready_c[wr_bank[i]] : pre_ready_c[wr_bank[i]]);
-      wr_stage_c[i].col_cand = wr_col_c[i];
+      wr_stage_c[i].col_cand = wr_col_c[i] && !wr_limit_hold[i];
       wr_stage_c[i].head     = wr_dir_valid[i];
       wr_stage_c[i].act      = act;
       wr_stage_c[i].auto_pre = auto_pre_all || auto_pre_s0[wr_bank[i]];
       wr_stage_c[i].urgent   = wr_urgent[i];
-      wr_stage_c[i].qos      = wr_qos[i];
+      wr_stage_c[i].qos      = wr_class[i][0] && !limit_closed[wr_bank[i]];
       wr_stage_c[i].odd      = wr_odd[i];
       wr_stage_c[i].fill     = queue_sched_wr_ent[i].fill;
       wr_stage_c[i].bank     = wr_bank[i];
@@ -899,6 +908,7 @@ module lmc_scheduler
       .rd_blocked_s0       (rd_blocked),
       .wr_blocked_s0       (wr_blocked),
       .col_issue_s0        (col_issue_s0),
+      .col_none_s0         (!(|(rd_col_c & ~rd_limit_hold)) && !(|(wr_col_c & ~wr_limit_hold))),
       .col_rd_sel_s0       (col_rd_sel),
       .col_wr_sel_s0       (col_wr_sel),
       .mode_write_s0       (mode_write_s0)

@@ -15,6 +15,9 @@ package tb_sched_ref_pkg;
   localparam int KEY_WQ = 256;
   localparam int KEYS = 2 * KEY_WQ;
 
+  // Cycles that the requests owed at an age switch hold the direction while the other direction is capped
+  localparam int OWED_HOLD = 96;
+
   // What the scheduler sees of one entry in one cycle
   typedef struct {
     bit             valid;
@@ -103,6 +106,9 @@ package tb_sched_ref_pkg;
     bit             mode_write;
     int             count;
     bit             owed           [    $];
+    int             hold_left;
+    bit             jump_now       [KEYS];
+    bit             jump_prev      [KEYS];
     int             served         [BANKS];
     bit             hit_any_q      [BANKS];
     bit             hit_any_next   [BANKS];
@@ -111,6 +117,8 @@ package tb_sched_ref_pkg;
     int             busy_bank      [    8];
     longint         r19_drops;
     longint         limit_blocks;
+    longint         limit_holds;
+    longint         hold_releases;
     int             idle_count     [BANKS];
     bit             idle_seen      [BANKS];
     int             serve_count    [    8];
@@ -177,6 +185,9 @@ package tb_sched_ref_pkg;
     bit             pol_pre_veto   [BANKS];
     bit             pol_auto_pre   [BANKS];
     bit             pol_hit_any    [BANKS];
+    bit             pol_full       [BANKS];
+    bit             col_none;
+    bit             limit_closed   [BANKS];
     int             served_next    [BANKS];
 
     function new();
@@ -187,7 +198,13 @@ package tb_sched_ref_pkg;
       mode_write = 0;
       count      = 0;
       owed.delete();
+      hold_left = 0;
+      foreach (jump_now[k]) begin
+        jump_now[k]   = 0;
+        jump_prev[k]  = 0;
+      end
       foreach (served[b]) begin
+        limit_closed[b]  = 0;
         served[b]        = 0;
         hit_any_q[b]     = 0;
         idle_count[b]    = 0;
@@ -197,6 +214,8 @@ package tb_sched_ref_pkg;
       end
       r19_drops    = 0;
       limit_blocks = 0;
+      limit_holds   = 0;
+      hold_releases = 0;
       foreach (serve_count[l]) begin
         serve_count[l] = 0;
       end
@@ -233,7 +252,8 @@ package tb_sched_ref_pkg;
     endfunction
 
     function int rank(ref_entry_t e);
-      return (urgent(e) ? 2 : 0) + (e.qos ? 1 : 0);
+      // Past the cap is one class, served oldest first whatever the QoS
+      return urgent(e) ? 2 : (e.qos ? 1 : 0);
     endfunction
 
     // An entry belongs to the current direction
@@ -428,6 +448,7 @@ package tb_sched_ref_pkg;
       bit conf_ge[BANKS][4];
       int hits   [BANKS];
       bit conf   [BANKS];
+      bit hit_free [BANKS];
       foreach (hits[b]) begin
         hits[b] = 0;
         conf[b] = 0;
@@ -447,23 +468,45 @@ package tb_sched_ref_pkg;
           end
         end
       end
+      // Hits that would pass an older request of their queue waiting for another row of their bank
+      foreach (jump_now[k]) jump_now[k] = 0;
+      foreach (ent[i]) begin
+        if (!(ent[i].valid && ent[i].state == LMC_ROWST_HIT && in_dir(ent[i]))) continue;
+        foreach (ent[j]) begin
+          if (ent[j].valid && ent[j].wq == ent[i].wq && ent[j].bank == ent[i].bank &&
+              ent[j].state == LMC_ROWST_CONFLICT && in_dir(ent[j]) && ent[j].seq < ent[i].seq) begin
+            jump_now[key(ent[i])] = 1;
+          end
+        end
+      end
+
+      foreach (hit_free[b]) hit_free[b] = 0;
+      foreach (ent[i]) begin
+        if (ent[i].valid && ent[i].state == LMC_ROWST_HIT && in_dir(ent[i]) && !jump_now[key(ent[i])]) begin
+          hit_free[ent[i].bank] = 1;
+        end
+      end
+
       for (int b = 0; b < BANKS; b++) begin
         bit conflict_wins;
         bit full;
         bit col_here;
-        col_here = in.cmd.col.valid && col_bank() == b;
+        col_here = in.cmd.col.valid && col_bank() == b &&
+                   jump_prev[(in.cmd.col_src != LMC_SRC_READ ? KEY_WQ : 0) + in.cmd.col_entry];
         if (!in.open[b] || !conf_ge[b][0]) served_next[b] = 0;
         else if (col_here && served[b] < 63) served_next[b] = served[b] + 1;
         else served_next[b] = served[b];
         full = !in_order && in.cfg.sched.hit_limit != 0 && served_next[b] >= in.cfg.sched.hit_limit;
         conflict_wins = 0;
         for (int r = 0; r < 4; r++) conflict_wins |= conf_ge[b][r] && !hit_ge[b][r];
-        pol_col_hold[b] = (!in_order && conflict_wins) || full;
-        pol_pre_veto[b] = !in_order && hit_ge[b][0] && !conflict_wins && !full;
+        pol_col_hold[b] = !in_order && conflict_wins;
+        pol_pre_veto[b] = !in_order && !conflict_wins && (full ? hit_free[b] : hit_ge[b][0]);
         pol_auto_pre[b] = conf[b] && hits[b] < 2;
         pol_hit_any[b]  = hits[b] > 0;
+        pol_full[b]     = full;
       end
     endfunction
+
 
     // Stage 1, for the pick of the next cycle
     function bit row_ready(ref_entry_t e);
@@ -482,6 +525,10 @@ package tb_sched_ref_pkg;
       b = e.bank;
       if (!in_dir(e) || e.state != LMC_ROWST_HIT) return 0;
       if (!(mode_write ? in.la_wr_ok[b] : in.la_rd_ok[b])) return 0;
+      if (jump_now[key(e)] && pol_full[b]) begin
+        limit_holds++;
+        return 0;
+      end
       return !pol_col_hold[b] && !closing_next(b) && slot_ok(e);
     endfunction
 
@@ -497,6 +544,7 @@ package tb_sched_ref_pkg;
         stage_next[k] = '{default: 0};
       end
       stage_any_next = 0;
+      col_none       = 1;
       foreach (ent[i]) begin
         ref_stage_t st;
         ref_stage_t nx;
@@ -515,12 +563,14 @@ package tb_sched_ref_pkg;
         nx.head     = in_dir(ent[i]);
         nx.act      = ent[i].state == LMC_ROWST_CLOSED;
         nx.auto_pre = in.cfg.sched.page_idle == 0 || pol_auto_pre[ent[i].bank];
-        nx.rank     = rank(ent[i]);
+        // A bank that reached its limit ranks its requests without QoS until its next ACT
+        nx.rank     = (limit_closed[ent[i].bank] || pol_full[ent[i].bank]) && !urgent(ent[i]) ? 0 : rank(ent[i]);
         nx.bank     = ent[i].bank;
         nx.erow     = ent[i].row;
         nx.ecol     = ent[i].col;
         nx.fill     = ent[i].fill;
         stage_next[key(ent[i])] = nx;
+        if (nx.col) col_none = 0;
         stage_any_next |= ent[i].valid;
       end
       stage_mode_next = mode_write;
@@ -929,6 +979,7 @@ package tb_sched_ref_pkg;
       bit read_capped;
       bit write_capped;
       bit hold;
+      bit owed_left;
       bit other_capped;
       bit age_switch;
       bit mark_switch;
@@ -961,13 +1012,19 @@ package tb_sched_ref_pkg;
         if (i < ent.size() && !ref_blocked(ent[i])) hold |= owed[i];
       end
       other_capped = mode_write ? read_capped : write_capped;
+      // The owed requests hold the direction for a bounded time once the other direction is capped
+      owed_left = hold;
+      hold = hold && (hold_left != 0 || !other_capped);
       age_switch   = other_capped && count >= in.cfg.sched.switch_after;
       if (mode_write) begin
-        mark_switch = !write_pending || (in.wr_count <= in.cfg.sched.wr_low_mark && read_pending);
+        // Below the low mark write mode stays while a write is past the cap and no read is
+        mark_switch = !write_pending ||
+                      (in.wr_count <= in.cfg.sched.wr_low_mark && read_pending && (read_capped || !write_capped));
       end else begin
         mark_switch = write_pending && (in.wr_count >= in.cfg.sched.wr_high_mark || !read_pending);
       end
       mode_change = !hold && (age_switch || mark_switch);
+      if (mode_change && owed_left) hold_releases++;
 
       // Urgent entries at an age switch are owed a column before the direction may change again
       if (owed.size() != ent.size()) begin
@@ -979,6 +1036,8 @@ package tb_sched_ref_pkg;
         new_dir = !mode_write ? (ent[i].wq && !ent[i].fill) : (!ent[i].wq || ent[i].fill);
         if (mode_change && age_switch) begin
           owed[i] = ent[i].valid && urgent(ent[i]) && new_dir && !ref_blocked(ent[i]);
+        end else if (mode_change) begin
+          owed[i] = 0;
         end else begin
           owed[i] = owed[i] && in_dir(ent[i]) &&
               !(exp_pick.valid && exp_pick.entry == ent[i].index &&
@@ -987,18 +1046,33 @@ package tb_sched_ref_pkg;
       end
       if (mode_change || !other_capped) begin
         count = 0;
-      end else if (exp_cmd.col.valid && count < 15) begin
+      end else if ((exp_cmd.col.valid || col_none) && count < 15) begin
+        // A cycle with no column candidate in the current direction counts like a column command
         count++;
       end
 
       // Hit-streak counts and the idle-close view
       for (int b = 0; b < BANKS; b++) begin
+        bit act_here;
+        act_here = 0;
+        for (int p = 0; p < 2; p++) begin
+          if (in.cmd.row[p].valid && in.cmd.row[p].op == LMC_ROW_ACT &&
+              (merged ? 0 : in.cmd.row[p].layer) * 16 + in.cmd.row[p].bank == b)
+            act_here = 1;
+        end
+        limit_closed[b] = (limit_closed[b] || pol_full[b]) && !act_here;
         served[b]    = served_next[b];
         hit_any_q[b] = pol_hit_any[b];
       end
       if (mode_change) begin
         mode_write = !mode_write;
       end
+      if (mode_change && age_switch) begin
+        hold_left = OWED_HOLD;
+      end else if (hold_left > 0) begin
+        hold_left--;
+      end
+      jump_prev = jump_now;
 
       // Idle timers count from the last access and stop from the cycle after PDE to the PDX cycle
       for (int b = 0; b < BANKS; b++) begin

@@ -15,7 +15,9 @@ module tb_scheduler #(
     PHASE_RANDOM,
     PHASE_R9,
     PHASE_IDLE,
-    PHASE_QUIESCE
+    PHASE_QUIESCE,
+    PHASE_LIMIT,
+    PHASE_OWED
   } phase_kind_e;
 
   // Settings of one phase
@@ -818,19 +820,58 @@ module tb_scheduler #(
     end
   endfunction
 
-  // Column commands to each bank while an in-direction request for another row of it waits, against
-  // HIT_LIMIT; and commands in the issue register that change a bank that the previous view had entries for
+  // Column commands to each bank that pass an older in-direction request of their queue for another row of it,
+  // against HIT_LIMIT; and commands in the issue register that change a bank that the previous view had entries
+  // for. Whether a hit passes is taken from the view of the cycle before its command is in the issue register.
   int     streak           [LMC_BANKS_MAX];
+  bit     rd_passes        [RD_ENTRIES];
+  bit     wr_passes        [WR_ENTRIES];
   int     streak_max;
   bit     prev_bank_used   [LMC_BANKS_MAX];
   longint stat_stale;
+
+  // Find the hits that pass an older in-direction request of their queue for another row of their bank. The
+  // entries are copied to queues first, so that the pairwise loops are not unrolled.
+  function automatic void mark_passes(bit rd_dir);
+    lmc_sched_ent_t view[$];
+    longint         seq [$];
+    for (int q = 0; q < 2; q++) begin
+      int count;
+      count = (q == 0) ? RD_ENTRIES : WR_ENTRIES;
+      view.delete();
+      seq.delete();
+      for (int i = 0; i < count; i++) begin
+        view.push_back((q == 0) ? rd_ent[i] : wr_ent[i]);
+        seq.push_back((q == 0) ? queue.rd[i].seq : queue.wr[i].seq);
+      end
+      foreach (view[i]) begin
+        bit in_dir_i;
+        bit passes;
+        in_dir_i = (q == 0) ? rd_dir : (rd_dir == view[i].fill);
+        passes   = 0;
+        if (view[i].valid && in_dir_i && view[i].row_state == LMC_ROWST_HIT) begin
+          foreach (view[j]) begin
+            bit in_dir_j;
+            in_dir_j = (q == 0) ? rd_dir : (rd_dir == view[j].fill);
+            if (view[j].valid && in_dir_j && view[j].row_state == LMC_ROWST_CONFLICT &&
+                view[j].bank == view[i].bank && seq[j] < seq[i])
+              passes = 1;
+          end
+        end
+        if (q == 0) rd_passes[i] = passes;
+        else wr_passes[i] = passes;
+      end
+    end
+  endfunction
 
   function automatic void policy_checks(lmc_cmd_issue_t c);
     bit conflict[LMC_BANKS_MAX];
     bit used    [LMC_BANKS_MAX];
     int allowed;
     int col_bank;
-    allowed  = ph.hit_limit + ((ph.merged && ph.t_ccd_l <= 1) ? 1 : 0);
+    bit passed;
+    bit rd_dir;
+    allowed  = ph.hit_limit + 1 + ((ph.merged && ph.t_ccd_l <= 1) ? 1 : 0);
     col_bank = c.col.valid ? (ph.merged ? 0 : int'(c.col.layer)) * 16 + int'(c.col.bank) : -1;
     foreach (conflict[b]) begin
       conflict[b] = 0;
@@ -849,15 +890,19 @@ module tb_scheduler #(
           conflict[wr_ent[i].bank] = 1;
       end
     end
+    passed = c.col.valid && ((c.col_src == LMC_SRC_READ) ? rd_passes[c.col_entry % RD_ENTRIES] :
+                                                            wr_passes[c.col_entry % WR_ENTRIES]);
+    rd_dir = !ref_model.mode_write;
+    mark_passes(rd_dir);
     for (int b = 0; b < LMC_BANKS_MAX; b++) begin
       if (!open_table[b] || !conflict[b] || ph.in_order) begin
         streak[b] = 0;
-      end else if (col_bank == b) begin
+      end else if (col_bank == b && passed) begin
         streak[b]++;
       end
       if (streak[b] > streak_max) streak_max = streak[b];
       if (ph.hit_limit > 0 && streak[b] > allowed) begin
-        fail($sformatf("bank %0d served %0d column commands while a conflict waited, HIT_LIMIT %0d", b,
+        fail($sformatf("bank %0d served %0d column commands that passed an older request, HIT_LIMIT %0d", b,
                        streak[b], ph.hit_limit));
       end
     end
@@ -1081,6 +1126,8 @@ module tb_scheduler #(
     wake_rounds             = 0;
     streak_max              = 0;
     stat_stale              = 0;
+    foreach (rd_passes[i]) rd_passes[i] = 0;
+    foreach (wr_passes[i]) wr_passes[i] = 0;
     foreach (streak[b]) begin
       streak[b]         = 0;
       prev_bank_used[b] = 0;
@@ -1150,13 +1197,23 @@ module tb_scheduler #(
       if (wake_rounds < 1) fail("no power-down exit on host wake");
       if (probe_done < 10) fail("too few idle fast-path probes");
     end
+    if (p.kind == PHASE_LIMIT) begin
+      $display("  limit by age: %0d stage-1 column candidates held for passing an older request at the limit",
+               ref_model.limit_holds);
+      if (use_reference && ref_model.limit_holds == 0) fail("no hit was held for passing an older request");
+    end
+    if (p.kind == PHASE_OWED) begin
+      $display("  owed hold: %0d direction changes with owed requests left after the hold ran out",
+               ref_model.hold_releases);
+      if (use_reference && ref_model.hold_releases == 0) fail("the owed hold never ran out");
+    end
     if (p.kind == PHASE_QUIESCE) begin
       $display("  quiesce rounds with SRE, SRX and MRW: %0d", maint_rounds);
       if (maint_rounds < 3) fail("too few quiesce rounds");
     end
     $display("  fast-path picks predicted by the reference: %0d, idle or refresh precharges held off a fast read: %0d",
              ref_model.fast_picks, ref_model.r19_drops);
-    $display("  longest column streak to a bank with a conflict waiting: %0d (HIT_LIMIT %0d); commands on a bank that the previous view held entries for: %0d",
+    $display("  longest column streak to a bank past an older waiting request: %0d (HIT_LIMIT %0d); commands on a bank that the previous view held entries for: %0d",
              streak_max, p.hit_limit, stat_stale);
     if (stat_stale < p.min_stale) fail("too few commands that change a bank under stage-1 policy bits");
     if (ref_model.r19_drops < p.min_r19) fail("no idle precharge met a fast-path read");
@@ -1387,8 +1444,41 @@ module tb_scheduler #(
     p.wr_pct       = 0;
     p.fill_pct     = 0;
     p.qos_pct      = 30;
-    p.hit_limit    = 4;
+    p.hit_limit    = 2;
     p.min_stale    = 1;
+    phases.push_back(p);
+
+    // A hot row with misses to its bank: only the hits younger than a waiting miss count toward the limit
+    p              = base_phase("limit-age", 2, 0);
+    p.kind         = PHASE_LIMIT;
+    p.throttle_pct = 0;
+    p.layers_used  = 1;
+    p.banks_used   = 1;
+    p.rows_used    = 4;
+    p.rd_pct       = 30;
+    p.wr_pct       = 0;
+    p.fill_pct     = 0;
+    p.qos_pct      = 50;
+    p.hit_limit    = 2;
+    p.age_cap      = 150;
+    phases.push_back(p);
+    p.name   = "limit-age-merged";
+    p.merged = 1;
+    phases.push_back(p);
+
+    // Both directions past the cap with piles on two banks, so the owed hold runs out
+    p              = base_phase("owed-hold", 2, 0);
+    p.kind         = PHASE_OWED;
+    p.throttle_pct = 0;
+    p.layers_used  = 1;
+    p.banks_used   = 2;
+    p.rows_used    = 3;
+    p.rd_pct       = 60;
+    p.wr_pct       = 60;
+    p.fill_pct     = 0;
+    p.qos_pct      = 30;
+    p.age_cap      = 60;
+    p.starve_limit = 10000;
     phases.push_back(p);
 
     // Policy bits one cycle older than the pick: back-to-back commands to one merged bank
@@ -1399,7 +1489,7 @@ module tb_scheduler #(
     p.rd_pct           = 80;
     p.wr_pct           = 30;
     p.t_ccd_l          = 1;
-    p.hit_limit        = 3;
+    p.hit_limit        = 2;
     p.min_stale        = 50;
     p.min_back_to_back = 50;
     phases.push_back(p);
