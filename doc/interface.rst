@@ -1250,16 +1250,17 @@ issued in cycle ``h+1`` opened does not count as open for this path.
 Priority
 --------
 
-Requests are ranked in four classes, highest first: past the age cap with high
-QoS, past the age cap, high QoS, and the rest. A request that is in the
-snapshot of a forced refresh and would pass the age cap before the refresh
-ends counts as past the cap. Within a class the oldest request of each queue
-wins, and a write-queue request (a write, or a fill read) wins over a read
-only when its class is higher. Row port 0 and row port 1 each pick the same
-way among their own row candidates. With ``SCHED.IN_ORDER`` set, only the
-oldest request of each queue in the current direction may issue, and the
-write queue's oldest is taken only when the write queue holds a request of a
-higher class than the read queue.
+Requests are ranked in three classes, highest first: past the age cap, high
+QoS, and the rest. QoS does not rank requests past the cap, so a high-QoS
+request that arrived later never passes an older request once both are past
+the cap. A request that is in the snapshot of a forced refresh and would pass
+the age cap before the refresh ends counts as past the cap. Within a class the
+oldest request of each queue wins, and a write-queue request (a write, or a
+fill read) wins over a read only when its class is higher. Row port 0 and row
+port 1 each pick the same way among their own row candidates. With
+``SCHED.IN_ORDER`` set, only the oldest request of each queue in the current
+direction may issue, and the write queue's oldest is taken only when the write
+queue holds a request of a higher class than the read queue.
 
 Bank policy
 -----------
@@ -1272,15 +1273,29 @@ least as high, the bank serves its hits and no request precharges it. Once a
 request for another row ranks higher, hits to the bank lose candidacy and the
 precharge goes ahead.
 
-``HIT_LIMIT`` bounds how long hits can keep a bank. The scheduler counts the
-column commands issued to a bank while a request of the current direction
-waits for that bank with another row. The count clears when the bank is
-precharged or when no such request waits. Once it reaches ``HIT_LIMIT``, hits
-to the bank lose candidacy and no longer hold off the precharge, until the
-bank is precharged. ``HIT_LIMIT`` of zero means no limit. The limit is exact
-except where two column commands to one bank may issue in consecutive cycles
-(the merged organization with tCCD_L of one cycle), where one more column
-command can issue. In-order scheduling ignores the bank policy and the limit.
+``HIT_LIMIT`` bounds how many hits can pass a request for another row. A hit
+passes a request when that request is older, is in the same queue and the
+current direction, and waits for the hit's bank with another row. The
+scheduler counts the column commands of such hits to each bank. The count
+clears when the bank is precharged or when no request of the current
+direction waits for the bank with another row. Once it reaches ``HIT_LIMIT``,
+the hits that would pass a request lose candidacy, and the precharge goes
+ahead as soon as no other hit to the bank is left. Hits older than every
+waiting request keep their candidacy, so the limit never reorders requests of
+one queue against their age.
+
+From the cycle a bank reaches the limit until its next ACT, QoS does not rank
+the requests to that bank, so the ACT that follows the precharge goes to the
+oldest request of the highest remaining class rather than back to a younger
+high-QoS request for the row just closed.
+
+``HIT_LIMIT`` of zero means no limit. Whether a hit passes a request is
+taken from the queue as it stands in the cycle before its column command is
+issued, and the hold from the cycle after that, so one more column command
+than ``HIT_LIMIT`` can pass a request. Where two column commands to one bank
+may issue in consecutive cycles (the merged organization with tCCD_L of one
+cycle), two more can. In-order scheduling ignores the bank policy and the
+limit.
 
 A column command carries auto-precharge when no other queued request hits its
 row and some queued request needs its bank for another row, in either
@@ -1307,11 +1322,17 @@ Read and write direction
 
 The scheduler enters write mode when the write-queue occupancy reaches
 ``WR_HIGH_MARK`` or when no read is ready and a write is, and leaves it at
-``WR_LOW_MARK`` or when no write is ready. It also changes direction once
-``SWITCH_AFTER`` column commands have issued in the current direction after a
-request of the other direction passed the age cap. Cycles without a column
-command do not count. It then keeps the new direction until every request
-that was past the cap at the switch has had its column command.
+``WR_LOW_MARK`` or when no write is ready. It does not leave at
+``WR_LOW_MARK`` while a write is past the age cap and no read is. It also
+changes direction once ``SWITCH_AFTER`` column commands have issued in the
+current direction after a request of the other direction passed the age cap.
+A cycle in which the current direction has no column candidate counts like a
+column command, so a direction that cannot issue never keeps a capped request
+waiting. It then keeps the new direction until every request that was past
+the cap at the switch has had its column command. While a request of the
+other direction is past the cap, that hold lasts at most 96 cycles from the
+switch, so requests piled on one bank cannot keep the other direction waiting
+until the whole pile has issued.
 
 A request that cannot issue because of a refresh neither turns nor holds the
 direction. That is a request to a bank that a forced refresh is closing, or to
@@ -1810,8 +1831,9 @@ Scheduler, refresh, power and scrub
      - 5:0
      - ``HIT_LIMIT``
      - 2
-     - Row hits and high-QoS column commands a bank may serve while an older
-       request waits for that bank with another row. Zero disables the limit
+     - Row hits that a bank may serve ahead of an older request of the same
+       queue that waits for that bank with another row (see `Bank policy`_).
+       Zero disables the limit
    * - 0x0A0
      - ``REFRESH``
      - 0
@@ -1899,13 +1921,16 @@ depth and the set 0 defaults so that no request waits longer than
 The age cap alone cannot give that bound. Requests that miss in one bank while
 another request streams hits to its open row are all held until they pass the
 cap, and they are then served one per tRC. ``HIT_LIMIT`` stops that pile-up.
-Once a request waits for a bank with another row, the bank serves at most
-``HIT_LIMIT`` more row hits and high-QoS column commands before that request's
-precharge. The limit is the number of column commands to one bank that fit in
-one tRC, so the hits let through cost a waiting miss no more than one more row
-cycle. With the limit in place, a request is served within the time the
-requests ahead of it take at the channel's service rate, and ``AGE_CAP`` is
-set so that this time is at most ``AGE_CAP`` + 64.
+Once a request waits for a bank with another row, at most ``HIT_LIMIT`` hits
+that are younger than it issue to that bank before its precharge, and hits
+that are older than it count among the requests ahead of it. The limit is the
+number of column commands to one bank that fit in one tRC, so the hits let
+through cost a waiting miss no more than one more row cycle. From the limit to
+the bank's next ACT, QoS does not rank its requests, so that ACT goes to the
+oldest waiting request and not back to a younger high-QoS hit. With the limit
+in place, a request is served within the time the requests ahead of it take at
+the channel's service rate, and ``AGE_CAP`` is set so that this time is at
+most ``AGE_CAP`` + 64.
 
 The service rate under random traffic is one access per cycle in the
 independent organization, where the column slot is the bottleneck, and one
@@ -2002,7 +2027,19 @@ One reset value serves all four organizations, so ``AGE_CAP`` resets to the
 largest of the smallest age caps (328) and ``HIT_LIMIT`` to the smallest hit
 limit (2). For one organization you can raise ``HIT_LIMIT`` and lower
 ``AGE_CAP`` to the values in its column and keep the bound. The wait after the
-cap stays within 64 cycles in every organization.
+cap stays within 64 cycles in every organization while only one direction has
+requests past the cap.
+
+The budget has no term for requests of both directions past the cap at once.
+That happens when one bank takes more requests than it can serve, for example
+the mirrored writes of a live row copy, which go to two rows of one bank. A
+request past the cap can then also wait for the owed hold of the other
+direction (96 cycles) and a turnaround, and a request in the pile waits for
+the requests of its bank ahead of it, one row cycle for every ``HIT_LIMIT``
+of them. A lower ``AGE_CAP`` does not shorten either wait, because it only
+puts more requests past the cap. The reset values are therefore not derived
+for that case, and the row-sparing test (see `Performance targets`_) measures
+it.
 
 Timing sets and mode-register tables
 ------------------------------------

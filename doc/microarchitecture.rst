@@ -92,12 +92,23 @@ that removes an entry from candidacy is decided in stage 1
 (``lmc_sched_policy``) from per-bank sums over both queues: the highest class
 of the hits and of the conflicting requests of the current direction, whether
 two requests hit the open row, whether any request conflicts with it, and the
-hit-streak count. The column hold, the precharge veto, the hit-streak limit
-and the forced-refresh close are ANDed into the per-bank readiness before each
-entry looks up its bank, and the snapshot rule into the entry's candidate bit,
-so a held entry is never picked and the next candidate gets the port in the
-same cycle. The auto-precharge choice
-is registered per entry and read through the grant.
+hit-streak count. The column hold, the precharge veto and the forced-refresh
+close are ANDed into the per-bank readiness before each entry looks up its
+bank, and the snapshot rule into the entry's candidate bit, so a held entry is
+never picked and the next candidate gets the port in the same cycle. The
+auto-precharge choice is registered per entry and read through the grant.
+
+The hit limit is decided per entry. A hit passes a request when an older
+entry of its own queue and direction waits for the same bank with another
+row, which stage 1 finds from the age matrix and a compare of bank indices per
+pair of entries. Only the column commands of such hits advance the hit-streak count,
+which looks up the passing bit of the issued entry as registered in the cycle
+before. At the limit, the hits that pass are held in their own candidate bit,
+and the precharge veto then comes only from hits that do not pass, so a bank
+still never has a column and a precharge candidate of one view. A per-bank
+flop keeps each bank that reached the limit until an ACT to it is in the
+issue register, and stage 1 registers the QoS bit of that bank's entries as
+clear meanwhile, so the pick of the ACT after the precharge goes by age.
 
 Because the column hold and the precharge veto come from one comparison per
 bank, a bank never has a column candidate and a precharge candidate of the
