@@ -186,10 +186,10 @@ Figures come from `make test`, printed by the top-level tests named below as
 | Same at half rate (reported only) | `perf_read_latency` | 12, 20, 7, 9 cycles | reported |
 | Worst read wait under a saturating write stream, age cap 128 | `sched_write_stream_age_cap` | 157 cycles | age cap + 64 = 192, met |
 | Worst wait of a request to the bank at the refresh pointer, reset values | `sched_refresh_age_cap` | 81 cycles | `AGE_CAP` + 64 = 392, met |
-| Worst waits around all-bank refreshes, four independent and four merged layers, reset values | `refresh_all_bank_mode` | reads 231 and 414, writes 373 and 562 cycles | 392, missed with merged layers |
-| Worst wait with a hot row on one bank, merged random traffic, reset values | `sched_hot_row_merged` | 495 cycles, slot use 18.1 % | 392, missed |
-| Worst wait of a miss to a bank under a hot-row stream, four independent and four merged layers, reset values | `sched_hot_row_bank_misses` | 855 and 913 cycles | 392, missed |
-| Worst wait of a snapshot read of a forced refresh with later high-QoS reads, age cap 32 | `sched_forced_refresh_late_qos` | 162 cycles, row port 0 idle at most 8 cycles | age cap + 64 = 96, missed; 30, met |
+| Worst waits around all-bank refreshes, four independent and four merged layers, reset values | `refresh_all_bank_mode` | reads 222 and 376, writes 356 and 390 cycles | 392, met |
+| Worst wait with a hot row on one bank, merged random traffic, reset values | `sched_hot_row_merged` | 408 cycles, slot use 20.9 % | 392, missed |
+| Worst wait of any request under a hot-row stream with misses to its bank, four independent and four merged layers, reset values | `sched_hot_row_bank_misses` | 421 and 428 cycles | 392, missed |
+| Worst wait of a snapshot read of a forced refresh with later high-QoS reads, age cap 32 | `sched_forced_refresh_late_qos` | 41 cycles, row port 0 idle at most 7 cycles | age cap + 64 = 96, met; 30, met |
 | Reads and writes outstanding together | `queue_outstanding_64_64` | 64 and 64 | 64 and 64, met |
 | Commands later than the timing rules and the request pipeline allow, directed pairs in both organizations | `timing_exact_pairs` | 0 of 133, none early | none, met |
 | Timing-set and rate switch under random traffic with 64 outstanding, set 0 to 1 and back, overhead beyond tCKESR + tXS | `switch_full_traffic` | 89 and 147 cycles | at most 300, met |
@@ -197,7 +197,7 @@ Figures come from `make test`, printed by the top-level tests named below as
 | Timing-set switch to set 1 at full rate with longer core timings, and back | `switch_same_rate` | 137 and 89 cycles | at most 300, met |
 | Timing-set switches committed with refresh owed, quarter refresh interval | `switch_refresh_owed` | 159 to 177 cycles, highest debt 8 | at most 300 and a debt of at most 8, met |
 | Same with the write queue above `WR_HIGH_MARK` at each commit | `switch_refresh_owed_drain` | 153 to 155 cycles, highest debt 8 | at most 300 and a debt of at most 8, met |
-| Longest wait of any request while a row is copied live, write queue full during the copy, reset values | `sparing_live` | 860 cycles | `AGE_CAP` + 64 = 392, missed |
+| Longest wait of any request while a row is copied live, write queue full during the copy, reset values | `sparing_live` | 466 cycles | `AGE_CAP` + 64 = 392, missed |
 | Copy reads of one column that a host writes every cycle during its copy | `sparing_restart_limit` | 0 reach the PHY, the copy completes | at most 5, met |
 | Sibling completions in 14 bins of 1,000 cycles while the other controller switches timing sets twice, commits a map and spares a row | `dual_sibling_throughput` | 4,459, equal to the quiet run in every bin | equal, met |
 | Switch overhead of the reconfigured controller in that run | `dual_sibling_throughput` | 29 and 132 cycles | at most 300, met |
@@ -637,35 +637,35 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   the 128 banks. Keeping the per-bank sums in the queue as entries arrive and
   leave would remove most of it, and is not built.
 - The wait bound of `AGE_CAP` + 64 (392 at the reset values) is missed in
-  five tests on the rebuilt scheduler, several of them by far more than on
-  the previous scheduler:
-  - `sparing_live` 860 cycles (441 before). The spare row shares the bank of
-    the source row, so mirrored writes pile on one bank. With `HIT_LIMIT` 2
-    that bank changes rows every two column commands, and after each forced
-    direction switch write mode is held until every write that was past the
-    cap has issued, so capped reads wait behind the pile. The derivation of
-    the defaults in the specification has no term for a pile of capped
-    requests on two rows of one bank.
-  - `refresh_all_bank_mode` with four merged layers, reads 414 and writes
-    562 cycles (349 and 365 before). A forced REFAB's serve window starts in
-    read mode while reads outside its snapshot, which may not activate,
-    still hold the direction. Four independent layers meet the bound (231
-    and 373).
-  - `sched_hot_row_merged` 495 cycles and `sched_hot_row_bank_misses` 855
-    (four independent layers) and 913 (four merged layers) cycles, against
-    418, 430 and 401 on the previous scheduler.
+  three tests:
+  - `sparing_live` 466 cycles, a write to the row under copy (860 before the
+    hit limit counted only hits that pass an older request and the hold for
+    owed requests was bounded, 441 on the previous scheduler). The spare row
+    shares the bank of the source row, so the mirrored writes pile on two
+    rows of one bank, and both directions are past the cap at once. The
+    derivation of the defaults in the specification covers neither that pile
+    nor the owed hold of 96 cycles that a capped request can then wait for.
+  - `sched_hot_row_merged` 408 cycles, a miss to the hot bank (495 before,
+    418 on the previous scheduler).
+  - `sched_hot_row_bank_misses` 421 cycles with four independent layers and
+    428 with four merged layers, both a hot-row read (855 and 913 before, 430
+    and 401 on the previous scheduler). The worst waits of the hot-row reads,
+    of the misses to the hot bank and of the writes to other banks all lie
+    between 402 and 428 cycles in that test.
   - Two changes were tried and are not in the design. Holding the direction
     after an age switch only until each owed request's bank has opened
-    another row made `sparing_live` worse (1,699 cycles, a write). Counting a
-    request that a forced refresh's serve window keeps from activating as
-    blocked by the refresh, together with that bound, brought the merged
-    reads of `refresh_all_bank_mode` to 382 and its writes to 528 cycles, but
-    `commit_sched_fields` then found no power-down in its idle gaps. The
-    second change has not been measured alone.
-  - `sched_forced_refresh_late_qos`: a read in the snapshot of a forced
-    refresh waits 162 cycles against 96 (the test sets `AGE_CAP` 32). It is
-    served after the REFPB and after high-QoS reads that arrived later. This
-    test passed on the previous scheduler.
+    another row made `sparing_live` worse (1,699 cycles, a write). Serving
+    first, after the limit closes a bank, every request that waited for it
+    at that moment made the hot-row tests far worse (up to 694 cycles),
+    because a low-class request then opened the bank while a request past
+    the cap held its hits.
+- `commit_sched_fields` finds no power-down in the idle gaps after
+  `PD_ENABLE` is committed, with the seed of the test list. Whether a gap
+  holds a PDE depends on the seed: the scheduler before the wait-bound
+  changes had one PDE in that phase with that seed and none with the next
+  two seeds, and the present scheduler has none with that seed and one with
+  each of the next two. The reason the gaps so rarely reach power-down has
+  not been diagnosed.
 - `perf_slot_use` measures 89.6 % against 90.3 % on the previous scheduler.
   It meets the requirement of 85 %, but the rebuild was to keep the figure.
 - Read latency with eight independent layers at half rate is 20 cycles beyond
