@@ -418,13 +418,14 @@ from its launching to its capturing register and the port budgets apply only
 at the pins of `lmc_top`.
 
 `make synth` gave these figures at WC, with slack in ps. `lmc_top` at full
-size (64+64 entries, eight layers) meets 3.0 ns on commit 5a8e5e9 with
-+209 ps, from register to register, with no failing endpoint and the port
-budgets of the SDC. Its worst path runs from the register block's timing-set
-select through the queue's write entries to a pin count (65 levels). Later
-commits changed the scheduler's stage-2 inputs, the queue's enqueue and grant
-selection, and the power unit's idle condition, and have not been
-synthesized at full size. The rows of commit 6dded72 predate the rebuilt
+size (64+64 entries, eight layers) meets 3.0 ns on commit e50ab2f with
++484 ps, from register to register, with no failing endpoint and the port
+budgets of the SDC. Its worst path runs from the scheduler's issue register
+through the queue's write entries to a pin count (47 levels). Later commits
+changed the scheduler's bank policy and mode (the hit limit per passing hit,
+the owed hold, the protected new row), registered `SCHED.IN_ORDER` for stage
+2 and took the retrain grant's exit time from the bank engine, and have not
+been synthesized at full size. The rows of commit 6dded72 predate the rebuilt
 scheduler, and the rows of commit 4b4283c predate the later changes to the
 read return, the power-state ownership and the address-map budgets. Minutes
 are the elapsed time of the synthesis steps, which depends on the load of
@@ -439,6 +440,8 @@ input through stage 2 to `sched_queue_pick` (51 levels, -679 ps). Within
 at registers and the scheduler's worst endpoint has +515 ps. Stage 2 has
 since read registered copies of the organization and the column-rule scopes
 instead of the configuration, and registered open rows on the fast path.
+Within `lmc_top` of commit e50ab2f the scheduler's worst endpoint has
++539 ps.
 
 <!-- synth table begin -->
 | Unit | Entries | Commit | Cells | Worst slack | Failing endpoints | Register to register | Minutes | Worst path |
@@ -458,31 +461,32 @@ instead of the configuration, and registered open rows on the fast path.
 | `lmc_scheduler` | 64+64 | 4b4283c | 555,740 | -679 | 11 | +478 | 112 | cfg[682] -> sched_queue_pick[9] (in2out, 51 levels) |
 | `lmc_top` | 16+16 | 4b4283c | 589,948 | +200 | 0 | +200 | 86 | u_regs/u_config/active_timing_sel_q$_DFFE_PN0P_/QN -> u_axi_host/u_read_tags/head_q[45]$_DFFE_PN0P_/D (reg2reg, 62 levels) |
 | `lmc_top` | 64+64 | 5a8e5e9 | 1,124,193 | +209 | 0 | +209 | 147 | u_regs/u_config/active_timing_sel_q$_DFFE_PN0P_/QN -> u_cmd_queue/u_wr_entries/wr_pin_count[6]$_DFFE_PN0P_/D (reg2reg, 65 levels) |
+| `lmc_top` | 64+64 | e50ab2f | 1,130,685 | +484 | 0 | +484 | 95 | u_scheduler/sched_all_cmd[5]$_DFF_PN0_/QN -> u_cmd_queue/u_wr_entries/wr_pin_count[446]$_DFFE_PN0P_/D (reg2reg, 47 levels) |
 <!-- synth table end -->
 
 On commit 6dded72, before the rebuilt scheduler, `lmc_top` missed 3.0 ns at
 full size by 1,605 ps, and by 832 ps from register to register, on 2,465
 endpoints in the scheduler and the queue. `lmc_axi_host` and
 `lmc_slot_engine` miss in their own synthesis only on paths between their
-ports, which the budgets split. Within `lmc_top` of commit 5a8e5e9 the host
-port has +738 ps and the slot engine +1,147 ps.
+ports, which the budgets split. Within `lmc_top` of commit e50ab2f the host
+port has +734 ps and the slot engine +1,111 ps.
 
 The first table below gives the worst path of each combinational crossing
-between units in the synthesis of `lmc_top` at full size (commit 5a8e5e9).
+between units in the synthesis of `lmc_top` at full size (commit e50ab2f).
 
 <!-- crossing table begin -->
 | Path | Slack | Levels | Startpoint | Endpoint |
 |---|---|---|---|---|
-| stage-2 issue to the queue | +218 | 58 | `u_scheduler/sched_all_cmd[3]$_DFF_PN0_/QN` | `u_cmd_queue/u_wr_entries/wr_pin_count[6]$_DFFE_PN0P_/D` |
-| stage-2 issue to the bank engine | +1,499 | 28 | `u_scheduler/sched_all_cmd[69]$_DFF_PN0_/QN` | `u_bank_timing/bank_all_closed$_DFF_PN0_/D` |
-| stage-2 issue to the slot engine | +1,664 | 20 | `u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN` | `u_slot_engine/layer_last_q[11]$_DFF_PN0_/D` |
-| idle fast path | +1,578 | 32 | `u_addr_map/map_queue_req[647]$_DFFE_PP_/Q` | `u_scheduler/u_mode/wr_owed_q[56]$_DFF_PN0_/D` |
-| queue view to stage 1 | +1,062 | 44 | `u_cmd_queue/u_rd_entries/rd_view_valid[16]$_DFF_PN0_/QN` | `u_scheduler/u_mode/wr_owed_q[29]$_DFF_PN0_/D` |
-| bank readiness to the scheduler | +1,686 | 31 | `u_bank_timing/limits_q[311]$_DFF_PN0_/QN` | `u_scheduler/rd_stage_q[455]$_DFF_PN0_/D` |
-| PHY read pins to the R register | +772 | 23 | `phy_rd_data[108]` | `u_axi_host/u_read_data/axi_rresp[1]$_DFFE_PP_/D` |
-| PHY read pins to the read capture | +1,147 | 14 | `phy_rd_data[73]` | `u_slot_engine/u_read/capture_decoded_q[131]$_DFFE_PP_/D` |
-| read completion to the R register | +998 | 36 | `u_slot_engine/cycle_count_q[0]$_DFF_PN0_/QN` | `u_axi_host/u_read_tags/early_q[17]$_DFFE_PP_/D` |
-| read completion to the queue | +1,901 | 23 | `u_slot_engine/u_read/read_expect_beat[5]$_DFF_PN0_/QN` | `u_cmd_queue/queue_map_rd_ready$_DFF_PN0_/D` |
+| stage-2 issue to the queue | +484 | 47 | `u_scheduler/sched_all_cmd[5]$_DFF_PN0_/QN` | `u_cmd_queue/u_wr_entries/wr_pin_count[446]$_DFFE_PN0P_/D` |
+| stage-2 issue to the bank engine | +1,524 | 28 | `u_scheduler/sched_all_cmd[69]$_DFF_PN0_/QN` | `u_bank_timing/bank_all_closed$_DFF_PN0_/D` |
+| stage-2 issue to the slot engine | +1,598 | 25 | `u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN` | `u_slot_engine/layer_last_q[67]$_DFF_PN1_/D` |
+| idle fast path | +1,682 | 26 | `u_addr_map/map_queue_req[644]$_DFFE_PP_/Q` | `u_scheduler/sched_all_cmd[69]$_DFF_PN0_/D` |
+| queue view to stage 1 | +1,080 | 41 | `u_cmd_queue/u_rd_entries/rd_view_valid[47]$_DFF_PN0_/QN` | `u_scheduler/sched_all_cmd[69]$_DFF_PN0_/D` |
+| bank readiness to the scheduler | +1,676 | 25 | `u_bank_timing/limits_q[25]$_DFF_PN0_/QN` | `u_scheduler/rd_stage_q[113]$_DFF_PN0_/D` |
+| PHY read pins to the R register | +746 | 24 | `phy_rd_data[108]` | `u_axi_host/u_read_data/axi_rresp[1]$_DFFE_PP_/D` |
+| PHY read pins to the read capture | +1,111 | 15 | `phy_rd_data[9]` | `u_slot_engine/u_read/capture_decoded_q[130]$_DFFE_PP_/D` |
+| read completion to the R register | +1,012 | 35 | `u_slot_engine/cycle_count_q[0]$_DFF_PN0_/QN` | `u_axi_host/u_read_tags/early_now[10]$_DFFE_PP_/D` |
+| read completion to the queue | +1,817 | 24 | `u_slot_engine/u_read/capture_expect_q[15]$_DFF_PN0_/QN` | `u_cmd_queue/queue_map_rd_ready$_DFF_PN0_/D` |
 <!-- crossing table end -->
 
 The second table gives the worst path that ends in each unit instance,
@@ -491,20 +495,20 @@ wherever it starts.
 <!-- top unit table begin -->
 | Unit instance | Slack | Levels | Startpoint | Endpoint |
 |---|---|---|---|---|
-| u_addr_map | +995 | 44 | `u_addr_map/copy_turn_q$_DFF_PN0_/QN` | `u_addr_map/map_queue_req[574]$_DFFE_PP_/D` |
-| u_apb_cdc | +2,737 | 6 | `apb_psel` | `u_apb_cdc.cdc_regs_wdata[22]$_DFFE_PP_/D` |
+| u_addr_map | +990 | 43 | `u_addr_map/copy_turn_q$_DFF_PN0_/QN` | `u_addr_map/map_queue_req[7]$_DFFE_PP_/D` |
+| u_apb_cdc | +2,768 | 6 | `apb_psel` | `u_apb_cdc.apb_prdata[18]$_DFFE_PN0P_/D` |
 | u_apb_rst_sync | +4,871 | 1 | `u_apb_rst_sync.meta$_DFF_PN0_/QN` | `u_apb_rst_sync.q$_DFF_PN0_/D` |
-| u_axi_host | +738 | 24 | `axi_arsize[1]` | `u_axi_host/u_read_split.burst_left_q[8]$_DFFE_PP_/D` |
-| u_bank_timing | +1,376 | 27 | `u_regs/u_config/regs_all_cfg[964]$_DFFE_PN0P_/QN` | `u_bank_timing/bank_all_closed$_DFF_PN0_/D` |
-| u_cmd_queue | +209 | 65 | `u_regs/u_config/active_timing_sel_q$_DFFE_PN0P_/QN` | `u_cmd_queue/u_wr_entries/wr_pin_count[6]$_DFFE_PN0P_/D` |
+| u_axi_host | +734 | 48 | `u_regs/u_config/active_timing_sel_q$_DFFE_PN0P_/QN` | `u_axi_host/u_read_tags/early_now[10]$_DFFE_PP_/D` |
+| u_bank_timing | +1,439 | 25 | `u_regs/u_config/active_timing_sel_q$_DFFE_PN0P_/QN` | `u_bank_timing/bank_all_closed$_DFF_PN0_/D` |
+| u_cmd_queue | +484 | 47 | `u_scheduler/sched_all_cmd[5]$_DFF_PN0_/QN` | `u_cmd_queue/u_wr_entries/wr_pin_count[446]$_DFFE_PN0P_/D` |
 | u_core_rst_sync | +2,871 | 1 | `u_core_rst_sync.meta$_DFF_PN0_/QN` | `u_core_rst_sync.q$_DFF_PN0_/D` |
-| u_phy_if | +868 | 19 | `axi_arvalid` | `u_phy_if.init_sched_cmd[10]$_DFF_PN0_/D` |
-| u_reconfig_seq | +828 | 22 | `axi_arvalid` | `u_reconfig_seq/seq_sched_cmd[44]$_DFF_PN0_/D` |
-| u_refresh_power | +865 | 24 | `axi_arvalid` | `u_refresh_power/pwr_sched_quiesce$_DFF_PN0_/D` |
+| u_phy_if | +1,098 | 17 | `axi_arvalid` | `u_phy_if/init_sched_cmd[10]$_DFF_PN0_/D` |
+| u_reconfig_seq | +1,126 | 16 | `axi_arvalid` | `u_reconfig_seq/seq_sched_cmd[10]$_DFF_PN0_/D` |
+| u_refresh_power | +882 | 22 | `axi_arvalid` | `u_refresh_power/pwr_sched_yield$_DFF_PN0_/D` |
 | u_regs | +1,876 | 18 | `u_regs/sel_q[40]$_DFFE_PN0P_/QN` | `u_regs/u_counters/err_count_q[96]$_DFFE_PN0P_/D` |
-| u_scheduler | +515 | 56 | `u_regs/u_config/active_timing_sel_q$_DFFE_PN0P_/QN` | `u_scheduler/u_mode/wr_owed_q[29]$_DFF_PN0_/D` |
-| u_scrub | +1,866 | 23 | `u_reconfig_seq/u_copy/out_write_q$_DFFE_PN0P_/QN` | `u_scrub/block_q[31]$_DFFE_PN0P_/D` |
-| u_slot_engine | +1,147 | 14 | `phy_rd_data[73]` | `u_slot_engine/u_read/capture_decoded_q[131]$_DFFE_PP_/D` |
+| u_scheduler | +539 | 44 | `u_scheduler/sched_all_cmd[5]$_DFF_PN0_/QN` | `u_scheduler/sched_all_cmd[69]$_DFF_PN0_/D` |
+| u_scrub | +1,754 | 25 | `u_reconfig_seq/u_copy/out_write_q$_DFFE_PN0P_/QN` | `u_scrub/block_q[2]$_DFFE_PN0P_/D` |
+| u_slot_engine | +1,111 | 15 | `phy_rd_data[9]` | `u_slot_engine/u_read/capture_decoded_q[130]$_DFFE_PP_/D` |
 <!-- top unit table end -->
 
 ### Layout
@@ -638,9 +642,11 @@ the power state), so the present tree needs a new netlist for both checks.
 
 Each failing check below is listed in `dv/tests/known_failures.txt`.
 
-- `lmc_top` meets 3.0 ns at full size on commit 5a8e5e9 (`make synth`,
-  +209 ps), but the scheduler, queue and power-unit changes committed after
-  it have not been synthesized at full size. The bank policy of stage 1
+- `lmc_top` meets 3.0 ns at full size on commit e50ab2f (`make synth`,
+  +484 ps), but the scheduler and power-unit changes committed after it have
+  not been synthesized at full size. The wait-bound changes add a compare of
+  bank indices for every pair of entries of each queue to stage 1. The bank
+  policy of stage 1
   (`lmc_sched_policy`) is most of the scheduler's 555,740 cells, because it
   sums hits, conflicts and four class thresholds over every entry for each of
   the 128 banks. Keeping the per-bank sums in the queue as entries arrive and
