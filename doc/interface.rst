@@ -1259,7 +1259,11 @@ only when its class is higher. Row port 0 and row port 1 each pick the same
 way among their own row candidates. With ``SCHED.IN_ORDER`` set, only the
 oldest request of each queue in the current direction may issue, and the
 write queue's oldest is taken only when the write queue holds a request of a
-higher class than the read queue.
+higher class than the read queue. A command issued in cycle ``k`` is picked
+under the value of ``SCHED.IN_ORDER`` that was active in cycle ``k-2``, the
+cycle in which its bank policy was decided. When a commit changes the active
+bit in cycle ``c``, commands issued up to cycle ``c+1`` follow the old value
+and commands from cycle ``c+2`` the new one.
 
 Bank policy
 -----------

@@ -133,10 +133,19 @@ leaves the entry. The wake reaches only row port 0 and the maintenance ready
 outputs, never the column slot or ``sched_queue_pick``.
 
 Stage 2 reads the organization and the column-rule scopes of the active
-timing set (the merged rank's tCCD_S, tCCD_L and half rate) from a copy that
-the scheduler registers every cycle. The boot fields are static from
-``INIT.START`` and ``TIMING_SEL`` changes only while the stack is in
-self-refresh, so the copy, which is one cycle late, never meets a command.
+timing set (the merged rank's tCCD_S, tCCD_L and half rate) from a registered
+copy, which loads whenever it differs from the configuration. The boot fields
+are static from ``INIT.START`` and ``TIMING_SEL`` changes only while the stack
+is in self-refresh, so the copy, which is one cycle late, never meets a
+command. The copy resets to zero, and that value lasts only for the first
+cycle after reset, in which nothing can be picked because the readiness copies
+and the stage-1 register reset empty.
+
+``SCHED.IN_ORDER`` commits at a cycle boundary under traffic, so it is not
+part of that copy. Stage 1 decides the bank policy with the active bit and
+registers the bit beside its candidates, and stage 2 picks with the registered
+bit. Both stages of one pick therefore use the same setting, and the
+configuration bus does not reach ``sched_queue_pick``.
 
 The readiness vectors of the bank engine (``bank_sched_*_ok``) and the slot
 engine (``slot_sched_rd_ok``, ``slot_sched_wr_ok``) look one cycle ahead. The

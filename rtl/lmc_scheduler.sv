@@ -66,10 +66,8 @@ module lmc_scheduler
   logic                             merged;
   logic                             eight_layers;
   logic        [LMC_LAYERS_MAX-1:0] layer_active;
-  logic                             in_order;
 
-  assign timing   = cfg.timing[cfg.timing_sel];
-  assign in_order = cfg.sched.in_order;
+  assign timing = cfg.timing[cfg.timing_sel];
 
   // Register the organization and the column-rule scopes of the active timing set for stage 2. The boot fields
   // are static from INIT.START and the timing-set select changes only in self-refresh, so a copy one cycle late
@@ -95,14 +93,34 @@ module lmc_scheduler
     static_d.col_group = cfg.boot.merged && (timing.t_ccd_l > 8'd1);
   end
 
-  // Load the copy in reset as well, so that it matches the configuration from the first cycle after reset
-  always_ff @(posedge clk) begin
-    static_q <= static_d;
+  // Reset the copy and load it when the configuration differs. The reset value lasts one cycle, in which nothing
+  // can be picked, because the readiness copies and the stage-1 register reset to empty.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      static_q <= '0;
+    end else if (static_d != static_q) begin
+      static_q <= static_d;
+    end
   end
 
   assign merged       = static_q.merged;
   assign eight_layers = static_q.eight_layers;
   assign layer_active = static_q.layer_active;
+
+  // Carry the in-order setting beside the stage-1 register, so that stage 2 picks under the setting that stage 1
+  // decided the bank policy with
+  logic in_order_s0;
+  logic in_order_q;
+
+  assign in_order_s0 = cfg.sched.in_order;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_order_q <= 1'b0;
+    end else if (in_order_s0 != in_order_q) begin
+      in_order_q <= in_order_s0;
+    end
+  end
 
   // Issue register
   lmc_cmd_issue_t cmd_s1;
@@ -451,7 +469,7 @@ module lmc_scheduler
       .clk            (clk),
       .rst_n          (rst_n),
       .merged         (merged),
-      .in_order       (in_order),
+      .in_order       (in_order_s0),
       .hit_limit      (cfg.sched.hit_limit),
       .cmd_s1         (cmd_s1),
       .bank_all_open  (bank_all_open),
@@ -675,10 +693,10 @@ module lmc_scheduler
   lmc_sched_pick #(
       .ENTRIES(RD_ENTRIES)
   ) u_col_rd_pick (
-      .cand_s0     (in_order ? rd_head : rd_col_cand),
+      .cand_s0     (in_order_q ? rd_head : rd_col_cand),
       .class_s0    (rd_class_q),
       .older_s0    (queue_sched_rd_older),
-      .class_enable(!in_order),
+      .class_enable(!in_order_q),
       .grant_s0    (col_rd_grant_s0),
       .found_s0    (col_rd_found),
       .class_top_s0(col_rd_class)
@@ -687,10 +705,10 @@ module lmc_scheduler
   lmc_sched_pick #(
       .ENTRIES(WR_ENTRIES)
   ) u_col_wr_pick (
-      .cand_s0     (in_order ? wr_head : wr_col_cand),
+      .cand_s0     (in_order_q ? wr_head : wr_col_cand),
       .class_s0    (wr_class_q),
       .older_s0    (queue_sched_wr_older),
-      .class_enable(!in_order),
+      .class_enable(!in_order_q),
       .grant_s0    (col_wr_grant_s0),
       .found_s0    (col_wr_found),
       .class_top_s0(col_wr_class)
@@ -759,7 +777,7 @@ module lmc_scheduler
   logic             [LMC_COL_W-1:0] col_col_s0;
 
   assign head_fast    = fast_hit && !head_found;
-  assign col_issue_s0 = (((in_order ? (head_found && head_col_ready) : head_found) && !entry_hold_s0) || head_fast) &&
+  assign col_issue_s0 = (((in_order_q ? (head_found && head_col_ready) : head_found) && !entry_hold_s0) || head_fast) &&
                         !bank_sched_powerdown;
   assign fast_take_s0 = head_fast && col_issue_s0;
   assign col_bank_s0  = head_fast ? fast_s0.bank : head_field.bank;
@@ -815,7 +833,7 @@ module lmc_scheduler
       .WR_ENTRIES(WR_ENTRIES)
   ) u_rows (
       .merged              (merged),
-      .in_order            (in_order),
+      .in_order            (in_order_q),
       .layer_active        (layer_active),
       .cmd_s1              (cmd_s1),
       .cmd_empty_s1        (cmd_empty_s1),

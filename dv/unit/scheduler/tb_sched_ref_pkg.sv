@@ -127,6 +127,7 @@ package tb_sched_ref_pkg;
     ref_stage_t     stage_next     [KEYS];
     bit             stage_mode;
     bit             stage_mode_next;
+    bit             stage_in_order;
     bit             stage_any;
     bit             stage_any_next;
     ref_fast_t      fast_q;
@@ -163,6 +164,7 @@ package tb_sched_ref_pkg;
     bit             eight;
     int             layers;
     bit             in_order;
+    bit             pick_in_order;
     bit             entry_hold;
     bit             cmd_empty;
     bit             live           [    8];
@@ -210,6 +212,7 @@ package tb_sched_ref_pkg;
         snap_next[k] = 0;
       end
       stage_mode = 0;
+      stage_in_order = 0;
       stage_any  = 0;
       fast_q     = '{default: 0};
       foreach (forced_q[l]) begin
@@ -626,6 +629,7 @@ package tb_sched_ref_pkg;
       eight = in.cfg.boot.layers_log2 == 3;
       layers = merged ? 1 : (1 << in.cfg.boot.layers_log2);
       in_order = in.cfg.sched.in_order;
+      pick_in_order = stage_in_order;
       n = ent.size();
       cmd_empty = !in.cmd.row[0].valid && !in.cmd.row[1].valid && !in.cmd.col.valid;
 
@@ -699,7 +703,7 @@ package tb_sched_ref_pkg;
       // Column pick: class, then the read queue, then age; in order, the oldest of each queue and the queue
       // with the higher class among its heads
       col_pick = -1;
-      if (in_order) begin
+      if (pick_in_order) begin
         int head_rd;
         int head_wr;
         int top_rd;
@@ -734,7 +738,7 @@ package tb_sched_ref_pkg;
       for (int p = 0; p < 2; p++) begin
         int best;
         best = -1;
-        if (in_order) begin
+        if (pick_in_order) begin
           if (col_pick >= 0 && cand_row[col_pick] && port_of(ent[col_pick].bank) == p) begin
             best = col_pick;
           end
@@ -850,7 +854,7 @@ package tb_sched_ref_pkg;
         block = issue_mask(f.bank, 0);
         found = 0;
         for (int i = 0; i < n; i++) begin
-          if (in_order ? cand_head[i] : cand_col[i]) found = 1;
+          if (pick_in_order ? cand_head[i] : cand_col[i]) found = 1;
         end
         if (f.valid && !found && !entry_hold && in.rd_ok[f.bank] && in.slot_rd_ok[slot] &&
             !closing_now(f.bank) && !block[0] && !(in.cmd.col.valid && in.cmd.col.write)) begin
@@ -1048,6 +1052,7 @@ package tb_sched_ref_pkg;
       // Stage-1 register, fast-path retry and refresh snapshot
       stage      = stage_next;
       stage_mode = stage_mode_next;
+      stage_in_order = in_order;
       stage_any  = stage_any_next;
       fast_q     = fast_next;
       snap_q     = snap_next;

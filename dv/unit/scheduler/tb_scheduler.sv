@@ -52,6 +52,7 @@ module tb_scheduler #(
     int          min_back_to_back;
     int          min_stale;
     int          min_r19;
+    int          order_period;
   } phase_t;
 
   logic clk;
@@ -190,6 +191,10 @@ module tb_scheduler #(
   longint         stat_rows;
   longint         stat_refresh;
   longint         stat_back_to_back;
+  longint         stat_order_flips;
+  longint         stat_order_picks;
+  bit             order_flip_now;
+  int             order_since;
   bit             prev_col;
   int             checks_passed;
 
@@ -850,7 +855,7 @@ module tb_scheduler #(
       end
     end
     for (int b = 0; b < LMC_BANKS_MAX; b++) begin
-      if (!open_table[b] || !conflict[b] || ph.in_order) begin
+      if (!open_table[b] || !conflict[b] || cfg.sched.in_order || order_since < 4) begin
         streak[b] = 0;
       end else if (col_bank == b) begin
         streak[b]++;
@@ -911,6 +916,16 @@ module tb_scheduler #(
     maint_hook();
     if (running) begin
       probe_hook();
+    end
+
+    // Change SCHED.IN_ORDER under traffic, as a commit at a cycle boundary does
+    order_flip_now = ph.order_period > 0 && running && now > 0 && now % ph.order_period == 0;
+    if (order_flip_now) begin
+      cfg.sched.in_order = !cfg.sched.in_order;
+      stat_order_flips++;
+      order_since = 0;
+    end else if (order_since < 1000) begin
+      order_since++;
     end
     drive_view();
     policy_checks(c);
@@ -995,6 +1010,7 @@ module tb_scheduler #(
       end
     end
     probe_check();
+    if (order_flip_now && pick.valid) stat_order_picks++;
     init_taken   = init_ready;
     seq_taken    = seq_ready;
     pwr_taken    = pwr_ready;
@@ -1070,6 +1086,10 @@ module tb_scheduler #(
     stat_rows               = 0;
     stat_refresh            = 0;
     stat_back_to_back       = 0;
+    stat_order_flips        = 0;
+    stat_order_picks        = 0;
+    order_flip_now          = 0;
+    order_since             = 1000;
     prev_col                = 0;
     probe_state             = 0;
     probe_done              = 0;
@@ -1162,6 +1182,11 @@ module tb_scheduler #(
     if (ref_model.r19_drops < p.min_r19) fail("no idle precharge met a fast-path read");
     if (p.kind == PHASE_RANDOM && p.min_stale > 0 && p.hit_limit > 0 && streak_max < p.hit_limit)
       fail("the hit-streak limit was never reached");
+    if (p.order_period > 0) begin
+      $display("  SCHED.IN_ORDER changed %0d times under traffic, %0d of them with a column pick in that cycle",
+               stat_order_flips, stat_order_picks);
+      if (stat_order_flips < 20 || stat_order_picks < 5) fail("too few in-order changes met a column pick");
+    end
     if (stat_back_to_back < p.min_back_to_back)
       fail("merged organization issued no back-to-back column commands");
     if (p.refresh_permille > 0 && stat_refresh == 0) fail("no refresh issued");
@@ -1201,6 +1226,7 @@ module tb_scheduler #(
     p.min_back_to_back = 0;
     p.min_stale        = 0;
     p.min_r19          = 0;
+    p.order_period     = 0;
     return p;
   endfunction
 
@@ -1243,6 +1269,9 @@ module tb_scheduler #(
     p.in_order = 1;
     p.rd_pct   = 10;
     p.wr_pct   = 6;
+    phases.push_back(p);
+    p              = base_phase("in-order-toggle", 2, 0);
+    p.order_period = 37;
     phases.push_back(p);
     p = base_phase("closed-page", 2, 0);
     p.page_idle = 0;

@@ -726,9 +726,8 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
     over 128 entries. It feeds only the issue register, not
     `sched_queue_pick`, but a one-hot lowest eligible bank per port,
     registered in stage 1, would leave stage 2 only the issue-register mask.
-  - `cfg.sched.in_order` still reaches `sched_queue_pick` combinationally
-    through the column enable, and the queue-view entry bits into the pick
-    have not been timed since the stage-2 inputs were registered.
+  - The queue-view entry bits into the pick have not been timed since the
+    stage-2 inputs were registered.
   - A grant of `lmc_host_read_tags` that is already one-hot goes through a
     priority chain and then 64:1 lookups. AND-OR selection of the fields
     would be shorter.
