@@ -1274,7 +1274,11 @@ class among the requests of the current direction that hit the open row with
 the highest class among those that need another row. While a hit ranks at
 least as high, the bank serves its hits and no request precharges it. Once a
 request for another row ranks higher, hits to the bank lose candidacy and the
-precharge goes ahead.
+precharge goes ahead. A row that has served no column command since its ACT
+is the exception. Its hits lose candidacy only to a request for another row
+that is past the age cap while no hit is. A request that outranks them by QoS
+alone waits for their first column command, so the activate is not thrown
+away.
 
 ``HIT_LIMIT`` bounds how long hits can keep a bank. The scheduler counts the
 column commands issued to a bank while a request of the current direction

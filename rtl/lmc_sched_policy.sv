@@ -141,14 +141,40 @@ module lmc_sched_policy
     end
   end
 
+  // Mark the open rows that have served a column command since their activate
+  logic [BANKS-1:0] row_used_q;
+  logic [BANKS-1:0] row_used_d;
+  logic [BANKS-1:0] row_used_en;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      row_used_d[b]  = bank_all_open[b] && (row_used_q[b] || col_to_bank[b]);
+      row_used_en[b] = row_used_d[b] != row_used_q[b];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_used_q <= '0;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        if (row_used_en[b]) begin
+          row_used_q[b] <= row_used_d[b];
+        end
+      end
+    end
+  end
+
   // Let the best class decide each bank: hits keep the row while a hit ranks at least as high as every
-  // waiting conflict, otherwise the hits are held and the precharge goes ahead
+  // waiting conflict, otherwise the hits are held and the precharge goes ahead. A row that has served no
+  // column command yet yields only to a conflict past the age cap, because closing it for QoS alone would
+  // throw its activate away.
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       logic conflict_wins;
-      conflict_wins = 1'b0;
+      conflict_wins = conflict_class_ge[2][b] && !hit_class_ge[2][b];
       for (int r = 0; r < 4; r++) begin
-        conflict_wins |= conflict_class_ge[r][b] && !hit_class_ge[r][b];
+        conflict_wins |= row_used_d[b] && conflict_class_ge[r][b] && !hit_class_ge[r][b];
       end
       col_hold_s0[b] = (!in_order && conflict_wins) || limit_full[b];
       pre_veto_s0[b] = !in_order && hit_class_ge[0][b] && !conflict_wins && !limit_full[b];

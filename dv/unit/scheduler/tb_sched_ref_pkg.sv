@@ -104,6 +104,7 @@ package tb_sched_ref_pkg;
     int             count;
     bit             owed           [    $];
     int             served         [BANKS];
+    bit             row_used       [BANKS];
     bit             hit_any_q      [BANKS];
     bit             hit_any_next   [BANKS];
     bit             close_q        [    8];
@@ -111,6 +112,7 @@ package tb_sched_ref_pkg;
     int             busy_bank      [    8];
     longint         r19_drops;
     longint         limit_blocks;
+    longint         fresh_keeps;
     int             idle_count     [BANKS];
     bit             idle_seen      [BANKS];
     int             serve_count    [    8];
@@ -180,6 +182,7 @@ package tb_sched_ref_pkg;
     bit             pol_auto_pre   [BANKS];
     bit             pol_hit_any    [BANKS];
     int             served_next    [BANKS];
+    bit             row_used_next  [BANKS];
 
     function new();
       reset();
@@ -191,6 +194,7 @@ package tb_sched_ref_pkg;
       owed.delete();
       foreach (served[b]) begin
         served[b]        = 0;
+        row_used[b]      = 0;
         hit_any_q[b]     = 0;
         idle_count[b]    = 0;
         idle_seen[b]     = 0;
@@ -199,6 +203,7 @@ package tb_sched_ref_pkg;
       end
       r19_drops    = 0;
       limit_blocks = 0;
+      fresh_keeps  = 0;
       foreach (serve_count[l]) begin
         serve_count[l] = 0;
       end
@@ -452,6 +457,7 @@ package tb_sched_ref_pkg;
       end
       for (int b = 0; b < BANKS; b++) begin
         bit conflict_wins;
+        bit outranked;
         bit full;
         bit col_here;
         col_here = in.cmd.col.valid && col_bank() == b;
@@ -459,8 +465,12 @@ package tb_sched_ref_pkg;
         else if (col_here && served[b] < 63) served_next[b] = served[b] + 1;
         else served_next[b] = served[b];
         full = !in_order && in.cfg.sched.hit_limit != 0 && served_next[b] >= in.cfg.sched.hit_limit;
-        conflict_wins = 0;
-        for (int r = 0; r < 4; r++) conflict_wins |= conf_ge[b][r] && !hit_ge[b][r];
+        // A row that has served no column command since its activate yields only to a conflict past the cap
+        row_used_next[b] = in.open[b] && (row_used[b] || col_here);
+        outranked = 0;
+        for (int r = 0; r < 4; r++) outranked |= conf_ge[b][r] && !hit_ge[b][r];
+        conflict_wins = (conf_ge[b][2] && !hit_ge[b][2]) || (row_used_next[b] && outranked);
+        if (outranked && !conflict_wins && hit_ge[b][0]) fresh_keeps++;
         pol_col_hold[b] = (!in_order && conflict_wins) || full;
         pol_pre_veto[b] = !in_order && hit_ge[b][0] && !conflict_wins && !full;
         pol_auto_pre[b] = conf[b] && hits[b] < 2;
@@ -998,6 +1008,7 @@ package tb_sched_ref_pkg;
       // Hit-streak counts and the idle-close view
       for (int b = 0; b < BANKS; b++) begin
         served[b]    = served_next[b];
+        row_used[b]  = row_used_next[b];
         hit_any_q[b] = pol_hit_any[b];
       end
       if (mode_change) begin

@@ -53,6 +53,7 @@ module tb_scheduler #(
     int          min_stale;
     int          min_r19;
     int          order_period;
+    int          min_fresh;
   } phase_t;
 
   logic clk;
@@ -1179,6 +1180,11 @@ module tb_scheduler #(
     $display("  longest column streak to a bank with a conflict waiting: %0d (HIT_LIMIT %0d); commands on a bank that the previous view held entries for: %0d",
              streak_max, p.hit_limit, stat_stale);
     if (stat_stale < p.min_stale) fail("too few commands that change a bank under stage-1 policy bits");
+    if (p.min_fresh > 0) begin
+      $display("  bank-cycles in which a row kept its hits for its first column against a request of higher QoS: %0d",
+               ref_model.fresh_keeps);
+      if (ref_model.fresh_keeps < p.min_fresh) fail("no new row kept its hits against a higher-QoS request");
+    end
     if (ref_model.r19_drops < p.min_r19) fail("no idle precharge met a fast-path read");
     if (p.kind == PHASE_RANDOM && p.min_stale > 0 && p.hit_limit > 0 && streak_max < p.hit_limit)
       fail("the hit-streak limit was never reached");
@@ -1227,6 +1233,7 @@ module tb_scheduler #(
     p.min_stale        = 0;
     p.min_r19          = 0;
     p.order_period     = 0;
+    p.min_fresh        = 0;
     return p;
   endfunction
 
@@ -1298,6 +1305,7 @@ module tb_scheduler #(
     p.qos_pct = 50;
     p.age_cap = 120;
     p.rows_used = 6;
+    p.min_fresh = 20;
     phases.push_back(p);
 
     // R4: exact readiness, back-to-back candidates to one layer and one bank

@@ -179,16 +179,16 @@ Figures come from `make test`, printed by the top-level tests named below as
 
 | Target | Test | Measured | Requirement |
 |---|---|---|---|
-| Slot use, four independent layers, random 64-byte reads, 64 outstanding, refresh on | `perf_slot_use` | 89.6 % | at least 85 %, met |
-| Slot use, four merged layers, random 64-byte reads across the capacity | `perf_slot_use_merged4` | 37.6 % | reported, tFAW bounds it at 40 % |
+| Slot use, four independent layers, random 64-byte reads, 64 outstanding, refresh on | `perf_slot_use` | 90.5 % | at least 85 %, met |
+| Slot use, four merged layers, random 64-byte reads across the capacity | `perf_slot_use_merged4` | 38.6 % | reported, tFAW bounds it at 40 % |
 | Same, random reads within one open row of each bank | `perf_slot_use_merged4` | 100.0 % | reported |
 | Idle row-hit read latency beyond RL from power-down, full rate: independent 4 and 8, merged 4 and 8 layers | `perf_read_latency` | 8, 12, 5, 6 cycles | at most 12, met |
 | Same at half rate (reported only) | `perf_read_latency` | 12, 20, 7, 9 cycles | reported |
 | Worst read wait under a saturating write stream, age cap 128 | `sched_write_stream_age_cap` | 157 cycles | age cap + 64 = 192, met |
 | Worst wait of a request to the bank at the refresh pointer, reset values | `sched_refresh_age_cap` | 81 cycles | `AGE_CAP` + 64 = 392, met |
-| Worst waits around all-bank refreshes, four independent and four merged layers, reset values | `refresh_all_bank_mode` | reads 231 and 414, writes 373 and 562 cycles | 392, missed with merged layers |
-| Worst wait with a hot row on one bank, merged random traffic, reset values | `sched_hot_row_merged` | 495 cycles, slot use 18.1 % | 392, missed |
-| Worst wait of a miss to a bank under a hot-row stream, four independent and four merged layers, reset values | `sched_hot_row_bank_misses` | 855 and 913 cycles | 392, missed |
+| Worst waits around all-bank refreshes, four independent and four merged layers, reset values | `refresh_all_bank_mode` | reads 275 and 456, writes 565 and 550 cycles | 392, missed |
+| Worst wait with a hot row on one bank, merged random traffic, reset values | `sched_hot_row_merged` | 446 cycles, slot use 18.7 % | 392, missed |
+| Worst wait of a miss to a bank under a hot-row stream, four independent and four merged layers, reset values | `sched_hot_row_bank_misses` | 731 and 713 cycles | 392, missed |
 | Worst wait of a snapshot read of a forced refresh with later high-QoS reads, age cap 32 | `sched_forced_refresh_late_qos` | 162 cycles, row port 0 idle at most 8 cycles | age cap + 64 = 96, missed; 30, met |
 | Reads and writes outstanding together | `queue_outstanding_64_64` | 64 and 64 | 64 and 64, met |
 | Commands later than the timing rules and the request pipeline allow, directed pairs in both organizations | `timing_exact_pairs` | 0 of 133, none early | none, met |
@@ -197,7 +197,7 @@ Figures come from `make test`, printed by the top-level tests named below as
 | Timing-set switch to set 1 at full rate with longer core timings, and back | `switch_same_rate` | 137 and 89 cycles | at most 300, met |
 | Timing-set switches committed with refresh owed, quarter refresh interval | `switch_refresh_owed` | 159 to 177 cycles, highest debt 8 | at most 300 and a debt of at most 8, met |
 | Same with the write queue above `WR_HIGH_MARK` at each commit | `switch_refresh_owed_drain` | 153 to 155 cycles, highest debt 8 | at most 300 and a debt of at most 8, met |
-| Longest wait of any request while a row is copied live, write queue full during the copy, reset values | `sparing_live` | 860 cycles | `AGE_CAP` + 64 = 392, missed |
+| Longest wait of any request while a row is copied live, write queue full during the copy, reset values | `sparing_live` | 1,272 cycles | `AGE_CAP` + 64 = 392, missed |
 | Copy reads of one column that a host writes every cycle during its copy | `sparing_restart_limit` | 0 reach the PHY, the copy completes | at most 5, met |
 | Sibling completions in 14 bins of 1,000 cycles while the other controller switches timing sets twice, commits a map and spares a row | `dual_sibling_throughput` | 4,459, equal to the quiet run in every bin | equal, met |
 | Switch overhead of the reconfigured controller in that run | `dual_sibling_throughput` | 29 and 132 cycles | at most 300, met |
@@ -639,20 +639,20 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
 - The wait bound of `AGE_CAP` + 64 (392 at the reset values) is missed in
   five tests on the rebuilt scheduler, several of them by far more than on
   the previous scheduler:
-  - `sparing_live` 860 cycles (441 before). The spare row shares the bank of
+  - `sparing_live` 1,272 cycles (441 before). The spare row shares the bank of
     the source row, so mirrored writes pile on one bank. With `HIT_LIMIT` 2
     that bank changes rows every two column commands, and after each forced
     direction switch write mode is held until every write that was past the
     cap has issued, so capped reads wait behind the pile. The derivation of
     the defaults in the specification has no term for a pile of capped
     requests on two rows of one bank.
-  - `refresh_all_bank_mode` with four merged layers, reads 414 and writes
-    562 cycles (349 and 365 before). A forced REFAB's serve window starts in
-    read mode while reads outside its snapshot, which may not activate,
-    still hold the direction. Four independent layers meet the bound (231
-    and 373).
-  - `sched_hot_row_merged` 495 cycles and `sched_hot_row_bank_misses` 855
-    (four independent layers) and 913 (four merged layers) cycles, against
+  - `refresh_all_bank_mode` with four merged layers, reads 456 and writes
+    550 cycles (349 and 365 before), and with four independent layers writes
+    565 cycles, while reads (275) meet the bound. A forced REFAB's serve
+    window starts in read mode while reads outside its snapshot, which may
+    not activate, still hold the direction.
+  - `sched_hot_row_merged` 446 cycles and `sched_hot_row_bank_misses` 731
+    (four independent layers) and 713 (four merged layers) cycles, against
     418, 430 and 401 on the previous scheduler.
   - Two changes were tried and are not in the design. Holding the direction
     after an age switch only until each owed request's bank has opened
@@ -666,8 +666,6 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
     refresh waits 162 cycles against 96 (the test sets `AGE_CAP` 32). It is
     served after the REFPB and after high-QoS reads that arrived later. This
     test passed on the previous scheduler.
-- `perf_slot_use` measures 89.6 % against 90.3 % on the previous scheduler.
-  It meets the requirement of 85 %, but the rebuild was to keep the figure.
 - Read latency with eight independent layers at half rate is 20 cycles beyond
   RL, because the spread of the burst alone is 12 to 15 cycles. The target
   applies at full rate, where all four configurations meet it.
