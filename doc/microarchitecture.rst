@@ -93,13 +93,13 @@ that removes an entry from candidacy is decided in stage 1
 of the hits and of the conflicting requests of the current direction, whether
 two requests hit the open row, whether any request conflicts with it, the
 hit-streak count and whether the open row has served a column command since
-its ACT. A new row keeps its hits against a request that outranks them by
-QoS alone, so such a request does not throw away an activate. The column hold, the precharge veto, the hit-streak limit
-and the forced-refresh close are ANDed into the per-bank readiness before each
-entry looks up its bank, and the snapshot rule into the entry's candidate bit,
-so a held entry is never picked and the next candidate gets the port in the
-same cycle. The auto-precharge choice
-is registered per entry and read through the grant.
+its ACT. A new row keeps its hits against a request that outranks them by QoS
+alone, so such a request does not throw away an activate. The column hold, the
+precharge veto, the hit-streak limit and the forced-refresh close are ANDed
+into the per-bank readiness before each entry looks up its bank, and the
+snapshot rule into the entry's candidate bit, so a held entry is never picked
+and the next candidate gets the port in the same cycle. The auto-precharge
+choice is registered per entry and read through the grant.
 
 Because the column hold and the precharge veto come from one comparison per
 bank, a bank never has a column candidate and a precharge candidate of the
