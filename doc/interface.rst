@@ -1260,7 +1260,11 @@ fill read) wins over a read only when its class is higher. Row port 0 and row
 port 1 each pick the same way among their own row candidates. With
 ``SCHED.IN_ORDER`` set, only the oldest request of each queue in the current
 direction may issue, and the write queue's oldest is taken only when the write
-queue holds a request of a higher class than the read queue.
+queue holds a request of a higher class than the read queue. A command issued
+in cycle ``k`` is picked under the value of ``SCHED.IN_ORDER`` that was active
+in cycle ``k-2``, the cycle in which its bank policy was decided. When a
+commit changes the active bit in cycle ``c``, commands issued up to cycle
+``c+1`` follow the old value and commands from cycle ``c+2`` the new one.
 
 Bank policy
 -----------
@@ -1271,7 +1275,11 @@ class among the requests of the current direction that hit the open row with
 the highest class among those that need another row. While a hit ranks at
 least as high, the bank serves its hits and no request precharges it. Once a
 request for another row ranks higher, hits to the bank lose candidacy and the
-precharge goes ahead.
+precharge goes ahead. A row that has served no column command since its ACT
+is the exception. Its hits lose candidacy only to a request for another row
+that is past the age cap while no hit is. A request that outranks them by QoS
+alone waits for their first column command, so the activate is not thrown
+away.
 
 ``HIT_LIMIT`` bounds how many hits can pass a request for another row. A hit
 passes a request when that request is older, is in the same queue and the

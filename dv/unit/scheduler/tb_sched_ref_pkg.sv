@@ -110,6 +110,7 @@ package tb_sched_ref_pkg;
     bit             jump_now       [KEYS];
     bit             jump_prev      [KEYS];
     int             served         [BANKS];
+    bit             row_used       [BANKS];
     bit             hit_any_q      [BANKS];
     bit             hit_any_next   [BANKS];
     bit             close_q        [    8];
@@ -118,6 +119,7 @@ package tb_sched_ref_pkg;
     longint         r19_drops;
     longint         limit_blocks;
     longint         limit_holds;
+    longint         fresh_keeps;
     longint         hold_releases;
     int             idle_count     [BANKS];
     bit             idle_seen      [BANKS];
@@ -135,6 +137,7 @@ package tb_sched_ref_pkg;
     ref_stage_t     stage_next     [KEYS];
     bit             stage_mode;
     bit             stage_mode_next;
+    bit             stage_in_order;
     bit             stage_any;
     bit             stage_any_next;
     ref_fast_t      fast_q;
@@ -171,6 +174,7 @@ package tb_sched_ref_pkg;
     bit             eight;
     int             layers;
     bit             in_order;
+    bit             pick_in_order;
     bit             entry_hold;
     bit             cmd_empty;
     bit             live           [    8];
@@ -189,6 +193,7 @@ package tb_sched_ref_pkg;
     bit             col_none;
     bit             limit_closed   [BANKS];
     int             served_next    [BANKS];
+    bit             row_used_next  [BANKS];
 
     function new();
       reset();
@@ -206,6 +211,7 @@ package tb_sched_ref_pkg;
       foreach (served[b]) begin
         limit_closed[b]  = 0;
         served[b]        = 0;
+        row_used[b]      = 0;
         hit_any_q[b]     = 0;
         idle_count[b]    = 0;
         idle_seen[b]     = 0;
@@ -215,6 +221,7 @@ package tb_sched_ref_pkg;
       r19_drops    = 0;
       limit_blocks = 0;
       limit_holds   = 0;
+      fresh_keeps   = 0;
       hold_releases = 0;
       foreach (serve_count[l]) begin
         serve_count[l] = 0;
@@ -229,6 +236,7 @@ package tb_sched_ref_pkg;
         snap_next[k] = 0;
       end
       stage_mode = 0;
+      stage_in_order = 0;
       stage_any  = 0;
       fast_q     = '{default: 0};
       foreach (forced_q[l]) begin
@@ -489,6 +497,7 @@ package tb_sched_ref_pkg;
 
       for (int b = 0; b < BANKS; b++) begin
         bit conflict_wins;
+        bit outranked;
         bit full;
         bit col_here;
         col_here = in.cmd.col.valid && col_bank() == b &&
@@ -497,8 +506,12 @@ package tb_sched_ref_pkg;
         else if (col_here && served[b] < 63) served_next[b] = served[b] + 1;
         else served_next[b] = served[b];
         full = !in_order && in.cfg.sched.hit_limit != 0 && served_next[b] >= in.cfg.sched.hit_limit;
-        conflict_wins = 0;
-        for (int r = 0; r < 4; r++) conflict_wins |= conf_ge[b][r] && !hit_ge[b][r];
+        // A row that has served no column command since its activate yields only to a conflict past the cap
+        row_used_next[b] = in.open[b] && (row_used[b] || (in.cmd.col.valid && col_bank() == b));
+        outranked = 0;
+        for (int r = 0; r < 4; r++) outranked |= conf_ge[b][r] && !hit_ge[b][r];
+        conflict_wins = (conf_ge[b][2] && !hit_ge[b][2]) || (row_used_next[b] && outranked);
+        if (outranked && !conflict_wins && hit_ge[b][0]) fresh_keeps++;
         pol_col_hold[b] = !in_order && conflict_wins;
         pol_pre_veto[b] = !in_order && !conflict_wins && (full ? hit_free[b] : hit_ge[b][0]);
         pol_auto_pre[b] = conf[b] && hits[b] < 2;
@@ -676,6 +689,7 @@ package tb_sched_ref_pkg;
       eight = in.cfg.boot.layers_log2 == 3;
       layers = merged ? 1 : (1 << in.cfg.boot.layers_log2);
       in_order = in.cfg.sched.in_order;
+      pick_in_order = stage_in_order;
       n = ent.size();
       cmd_empty = !in.cmd.row[0].valid && !in.cmd.row[1].valid && !in.cmd.col.valid;
 
@@ -749,7 +763,7 @@ package tb_sched_ref_pkg;
       // Column pick: class, then the read queue, then age; in order, the oldest of each queue and the queue
       // with the higher class among its heads
       col_pick = -1;
-      if (in_order) begin
+      if (pick_in_order) begin
         int head_rd;
         int head_wr;
         int top_rd;
@@ -784,7 +798,7 @@ package tb_sched_ref_pkg;
       for (int p = 0; p < 2; p++) begin
         int best;
         best = -1;
-        if (in_order) begin
+        if (pick_in_order) begin
           if (col_pick >= 0 && cand_row[col_pick] && port_of(ent[col_pick].bank) == p) begin
             best = col_pick;
           end
@@ -900,7 +914,7 @@ package tb_sched_ref_pkg;
         block = issue_mask(f.bank, 0);
         found = 0;
         for (int i = 0; i < n; i++) begin
-          if (in_order ? cand_head[i] : cand_col[i]) found = 1;
+          if (pick_in_order ? cand_head[i] : cand_col[i]) found = 1;
         end
         if (f.valid && !found && !entry_hold && in.rd_ok[f.bank] && in.slot_rd_ok[slot] &&
             !closing_now(f.bank) && !block[0] && !(in.cmd.col.valid && in.cmd.col.write)) begin
@@ -1062,6 +1076,7 @@ package tb_sched_ref_pkg;
         end
         limit_closed[b] = (limit_closed[b] || pol_full[b]) && !act_here;
         served[b]    = served_next[b];
+        row_used[b]  = row_used_next[b];
         hit_any_q[b] = pol_hit_any[b];
       end
       if (mode_change) begin
@@ -1122,6 +1137,7 @@ package tb_sched_ref_pkg;
       // Stage-1 register, fast-path retry and refresh snapshot
       stage      = stage_next;
       stage_mode = stage_mode_next;
+      stage_in_order = in_order;
       stage_any  = stage_any_next;
       fast_q     = fast_next;
       snap_q     = snap_next;

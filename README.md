@@ -179,8 +179,8 @@ Figures come from `make test`, printed by the top-level tests named below as
 
 | Target | Test | Measured | Requirement |
 |---|---|---|---|
-| Slot use, four independent layers, random 64-byte reads, 64 outstanding, refresh on | `perf_slot_use` | 89.6 % | at least 85 %, met |
-| Slot use, four merged layers, random 64-byte reads across the capacity | `perf_slot_use_merged4` | 37.6 % | reported, tFAW bounds it at 40 % |
+| Slot use, four independent layers, random 64-byte reads, 64 outstanding, refresh on | `perf_slot_use` | 90.5 % | at least 85 %, met |
+| Slot use, four merged layers, random 64-byte reads across the capacity | `perf_slot_use_merged4` | 38.6 % | reported, tFAW bounds it at 40 % |
 | Same, random reads within one open row of each bank | `perf_slot_use_merged4` | 100.0 % | reported |
 | Idle row-hit read latency beyond RL from power-down, full rate: independent 4 and 8, merged 4 and 8 layers | `perf_read_latency` | 8, 12, 5, 6 cycles | at most 12, met |
 | Same at half rate (reported only) | `perf_read_latency` | 12, 20, 7, 9 cycles | reported |
@@ -716,9 +716,8 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
     over 128 entries. It feeds only the issue register, not
     `sched_queue_pick`, but a one-hot lowest eligible bank per port,
     registered in stage 1, would leave stage 2 only the issue-register mask.
-  - `cfg.sched.in_order` still reaches `sched_queue_pick` combinationally
-    through the column enable, and the queue-view entry bits into the pick
-    have not been timed since the stage-2 inputs were registered.
+  - The queue-view entry bits into the pick have not been timed since the
+    stage-2 inputs were registered.
   - A grant of `lmc_host_read_tags` that is already one-hot goes through a
     priority chain and then 64:1 lookups. AND-OR selection of the fields
     would be shorter.
