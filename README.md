@@ -186,9 +186,9 @@ Figures come from `make test`, printed by the top-level tests named below as
 | Same at half rate (reported only) | `perf_read_latency` | 12, 20, 7, 9 cycles | reported |
 | Worst read wait under a saturating write stream, age cap 128 | `sched_write_stream_age_cap` | 157 cycles | age cap + 64 = 192, met |
 | Worst wait of a request to the bank at the refresh pointer, reset values | `sched_refresh_age_cap` | 81 cycles | `AGE_CAP` + 64 = 392, met |
-| Worst waits around all-bank refreshes, four independent and four merged layers, reset values | `refresh_all_bank_mode` | reads 222 and 376, writes 356 and 390 cycles | 392, met |
-| Worst wait with a hot row on one bank, merged random traffic, reset values | `sched_hot_row_merged` | 408 cycles, slot use 20.9 % | 392, missed |
-| Worst wait of any request under a hot-row stream with misses to its bank, four independent and four merged layers, reset values | `sched_hot_row_bank_misses` | 421 and 428 cycles | 392, missed |
+| Worst waits around all-bank refreshes, four independent and four merged layers, reset values | `refresh_all_bank_mode` | reads 190 and 383, writes 358 and 387 cycles | 392, met |
+| Worst wait with a hot row on one bank, merged random traffic, reset values | `sched_hot_row_merged` | 359 cycles, slot use 28.7 % | 392, met |
+| Worst wait of any request under a hot-row stream with misses to its bank, four independent and four merged layers, reset values | `sched_hot_row_bank_misses` | 440 and 373 cycles | 392, missed with independent layers |
 | Worst wait of a snapshot read of a forced refresh with later high-QoS reads, age cap 32 | `sched_forced_refresh_late_qos` | 41 cycles, row port 0 idle at most 7 cycles | age cap + 64 = 96, met; 30, met |
 | Reads and writes outstanding together | `queue_outstanding_64_64` | 64 and 64 | 64 and 64, met |
 | Commands later than the timing rules and the request pipeline allow, directed pairs in both organizations | `timing_exact_pairs` | 0 of 133, none early | none, met |
@@ -197,7 +197,7 @@ Figures come from `make test`, printed by the top-level tests named below as
 | Timing-set switch to set 1 at full rate with longer core timings, and back | `switch_same_rate` | 137 and 89 cycles | at most 300, met |
 | Timing-set switches committed with refresh owed, quarter refresh interval | `switch_refresh_owed` | 159 to 177 cycles, highest debt 8 | at most 300 and a debt of at most 8, met |
 | Same with the write queue above `WR_HIGH_MARK` at each commit | `switch_refresh_owed_drain` | 153 to 155 cycles, highest debt 8 | at most 300 and a debt of at most 8, met |
-| Longest wait of any request while a row is copied live, write queue full during the copy, reset values | `sparing_live` | 466 cycles | `AGE_CAP` + 64 = 392, missed |
+| Longest wait of any request while a row is copied live, write queue full during the copy, reset values | `sparing_live` | 484 cycles | `AGE_CAP` + 64 = 392, missed |
 | Copy reads of one column that a host writes every cycle during its copy | `sparing_restart_limit` | 0 reach the PHY, the copy completes | at most 5, met |
 | Sibling completions in 14 bins of 1,000 cycles while the other controller switches timing sets twice, commits a map and spares a row | `dual_sibling_throughput` | 4,459, equal to the quiet run in every bin | equal, met |
 | Switch overhead of the reconfigured controller in that run | `dual_sibling_throughput` | 29 and 132 cycles | at most 300, met |
@@ -646,21 +646,23 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   the 128 banks. Keeping the per-bank sums in the queue as entries arrive and
   leave would remove most of it, and is not built.
 - The wait bound of `AGE_CAP` + 64 (392 at the reset values) is missed in
-  three tests:
-  - `sparing_live` 466 cycles, a write to the row under copy (860 before the
-    hit limit counted only hits that pass an older request and the hold for
-    owed requests was bounded, 441 on the previous scheduler). The spare row
-    shares the bank of the source row, so the mirrored writes pile on two
-    rows of one bank, and both directions are past the cap at once. The
-    derivation of the defaults in the specification covers neither that pile
-    nor the owed hold of 96 cycles that a capped request can then wait for.
-  - `sched_hot_row_merged` 408 cycles, a miss to the hot bank (495 before,
-    418 on the previous scheduler).
-  - `sched_hot_row_bank_misses` 421 cycles with four independent layers and
-    428 with four merged layers, both a hot-row read (855 and 913 before, 430
-    and 401 on the previous scheduler). The worst waits of the hot-row reads,
-    of the misses to the hot bank and of the writes to other banks all lie
-    between 402 and 428 cycles in that test.
+  two tests:
+  - `sparing_live` 484 cycles (860 before the hit limit counted only hits
+    that pass an older request and the hold for owed requests was bounded,
+    441 on the previous scheduler). The spare row shares the bank of the
+    source row, so the mirrored writes pile on two rows of one bank, and both
+    directions are past the cap at once. The derivation of the defaults in
+    the specification covers neither that pile nor the owed hold of 96 cycles
+    that a capped request can then wait for.
+  - `sched_hot_row_bank_misses` with four independent layers, 440 cycles, a
+    hot-row read (855 before, 430 on the previous scheduler). With four merged
+    layers the same test meets the bound (373).
+  - The protected new row (a row that has served no column command keeps its
+    hits against a request that outranks them by QoS alone) raised
+    `perf_slot_use` from 89.6 % to 90.5 % and brought `sched_hot_row_merged`
+    within the bound (408 to 359 cycles), but moved `sparing_live` from 466
+    to 484 cycles and the independent `sched_hot_row_bank_misses` from 421 to
+    440 cycles.
   - Two changes were tried and are not in the design. Holding the direction
     after an age switch only until each owed request's bank has opened
     another row made `sparing_live` worse (1,699 cycles, a write). Serving
@@ -675,8 +677,6 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   two seeds, and the present scheduler has none with that seed and one with
   each of the next two. The reason the gaps so rarely reach power-down has
   not been diagnosed.
-- `perf_slot_use` measures 89.6 % against 90.3 % on the previous scheduler.
-  It meets the requirement of 85 %, but the rebuild was to keep the figure.
 - Read latency with eight independent layers at half rate is 20 cycles beyond
   RL, because the spread of the burst alone is 12 to 15 cycles. The target
   applies at full rate, where all four configurations meet it.
