@@ -114,21 +114,30 @@ module lmc_sched_policy
   logic [RD_ENTRIES-1:0] rd_jump_q;
   logic [WR_ENTRIES-1:0] wr_jump_q;
 
-  always_comb begin
-    for (int i = 0; i < RD_ENTRIES; i++) begin
-      logic [RD_ENTRIES-1:0] waiting;
+  // Compare each entry with the others in a generate loop of its own, because one procedural loop over
+  // every pair of 64 entries passes the unroll limit of the synthesis front end
+  for (genvar i = 0; i < RD_ENTRIES; i++) begin : g_rd_jump
+    logic [RD_ENTRIES-1:0] waiting;
+
+    always_comb begin
       for (int j = 0; j < RD_ENTRIES; j++) begin
         waiting[j] = rd_conflict_s0[j] && rd_dir_valid_s0[j] && (rd_bank_s0[j] == rd_bank_s0[i]);
       end
-      rd_jump[i] = rd_hit_s0[i] && rd_dir_valid_s0[i] && |(queue_sched_rd_older[i] & waiting);
     end
-    for (int i = 0; i < WR_ENTRIES; i++) begin
-      logic [WR_ENTRIES-1:0] waiting;
+
+    assign rd_jump[i] = rd_hit_s0[i] && rd_dir_valid_s0[i] && |(queue_sched_rd_older[i] & waiting);
+  end
+
+  for (genvar i = 0; i < WR_ENTRIES; i++) begin : g_wr_jump
+    logic [WR_ENTRIES-1:0] waiting;
+
+    always_comb begin
       for (int j = 0; j < WR_ENTRIES; j++) begin
         waiting[j] = wr_conflict_s0[j] && wr_dir_valid_s0[j] && (wr_bank_s0[j] == wr_bank_s0[i]);
       end
-      wr_jump[i] = wr_hit_s0[i] && wr_dir_valid_s0[i] && |(queue_sched_wr_older[i] & waiting);
     end
+
+    assign wr_jump[i] = wr_hit_s0[i] && wr_dir_valid_s0[i] && |(queue_sched_wr_older[i] & waiting);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
