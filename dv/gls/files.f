@@ -16,6 +16,7 @@ dv/tests/lmc_timing_tests.sv
 dv/tests/lmc_conformance_tests.sv
 dv/tests/lmc_reconfig_tests.sv
 dv/tests/lmc_power_switch_tests.sv
+dv/tests/lmc_power_window_tests.sv
 dv/tests/lmc_target_tests.sv
 dv/tests/lmc_policy_tests.sv
 dv/tests/lmc_tests.sv
