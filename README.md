@@ -566,14 +566,16 @@ request and the scrub's write-back request need output registers.
 ### Gate level
 
 `make gls` checks the netlist of `lmc_top` at 16 read and 16 write entries,
-because the full-size netlist of about 800,000 cells is too large to simulate
-in reasonable time. If `build/synth` holds no such netlist, the target first
-synthesizes it (`LMC_UNITS=lmc_top_RD_ENTRIES_16_WR_ENTRIES_16 bash syn/run
-synth build/synth`). To check a netlist synthesized elsewhere, run
+because the full-size netlist is too large to simulate in reasonable time. If
+`build/synth` holds no such netlist, the target first synthesizes it
+(`LMC_UNITS=lmc_top_RD_ENTRIES_16_WR_ENTRIES_16 bash syn/run synth
+build/synth`). To check a netlist synthesized elsewhere, run
 `bash syn/gls <synthesis folder> <build folder>`. The script refuses a
 netlist whose synthesis log has not closed, and one that was synthesized from
 RTL other than that of the checkout or with uncommitted changes.
-`LMC_GLS_NETLIST` names a netlist file and skips both checks.
+`LMC_GLS_NETLIST` names a netlist file and skips both refusals. The queue
+depth that the testbench expects is read from the design name
+(`LMC_GLS_DESIGN`), so set it to match a netlist named this way.
 
 Two checks run one after the other, because each needs several GB:
 
@@ -582,48 +584,47 @@ Two checks run one after the other, because each needs several GB:
   readies, `irq`, the PHY handshakes) and every field qualified by a valid must
   be known at each falling clock edge, through initialization and 3,000 further
   cycles.
-- Verilator builds the top-level testbench around the netlist, with cell
-  models that Yosys writes from the PDK's Liberty functions, and runs
+- Verilator builds the top-level testbench around the netlist and runs
   `ordering_read_after_b` (seed 21, random initial state) against the
-  scoreboard and the stack model.
+  scoreboard and the stack model. The script passes `+rd_entries` and
+  `+wr_entries` from the design name, so that the boot read of `REG_QUEUES`
+  expects the depth that the netlist was synthesized with.
 
-Before compiling, the script removes the specify blocks and the gates that
-only feed timing checks from a copy of the cell models, and connects each
-delayed copy of a pin to the pin. Every delay and timing limit in those
-models is zero and Icarus performs no timing checks, so the functional gates
-and UDP tables give the same values with far fewer events to simulate.
+Before compiling for Icarus, the script removes the specify blocks and the
+gates that only feed timing checks from a copy of the cell models, and
+connects each delayed copy of a pin to the pin. Every delay and timing limit
+in those models is zero and Icarus performs no timing checks, so the
+functional gates and UDP tables give the same values with far fewer events to
+simulate.
+
+Verilator does not read the UDP tables, and its front end needs about 18 kB
+for each cell instance that it inlines, which would put this netlist near
+11 GB. Before Verilator reads the netlist, `dv/gls/expand_cells.py` writes
+each combinational cell as an assignment of its Liberty function, and each
+flip-flop as a register with the clock edge, clear and preset of its Liberty
+`ff` group. Latches, clock gates and the register-file macros stay instances,
+modeled by Yosys from the same libraries and by `dv/gls/fakeregfile_64x64.v`.
+The expanded netlist needs about 7 kB per cell in the front end. Its C++ is
+compiled file by file at `-O0` after Verilator has exited.
 
 A missing netlist, tool or log, a check that does not compile and a check
 that passes its time limit are failures, and so is a check left out with
-`LMC_GLS_CHECKS` (`reset test` by default). Each simulation runs under a
-memory limit, `LMC_GLS_ICARUS_GB` (10 by default) for Icarus and
-`LMC_GLS_VERILATOR_GB` (20 by default) for Verilator.
+`LMC_GLS_CHECKS` (`reset test` by default). Each step runs under a memory
+limit, `LMC_GLS_ICARUS_GB` (10 by default) for Icarus and
+`LMC_GLS_VERILATOR_GB` (8 by default) for Verilator and the compiler.
 
 `syn/gls`, the script behind `make gls`, gave these results on the netlist
-of commit 4b4283c (589,948 cell instances, of which 52,780 flops and 33
-register-file macros, 86 minutes of synthesis on a loaded machine):
+of commit e50ab2f (594,027 cell instances, of which 55,047 flops and 33
+register-file macros, 88 minutes of synthesis on a loaded machine). The two
+checks were run one at a time, with `LMC_GLS_CHECKS` set to each.
 
 | Check | Result | Time | Peak memory |
 |---|---|---|---|
-| Reset from an unknown state (Icarus) | passed: 3,095 cycles checked, 353 row commands, no unknown control output | 115 s compile, 729 s run | 6.0 GB compile, 2.1 GB run |
-| `ordering_read_after_b` (Verilator) | not run | | |
+| Reset from an unknown state (Icarus) | passed: 3,095 cycles checked, 353 row commands, no unknown control output | 91 s compile, 544 s run | 6.1 GB compile, 2.2 GB run |
+| `ordering_read_after_b` (Verilator) | passed: 240 line reads and 272 write bursts checked, no stack-model violation | 548 s Verilator, 639 s compile, 27 s run | 4.7 GB Verilator, 1.7 GB compile, 43 MB run |
 
-The netlist test was not run, for two reasons. The front end of Verilator
-needs about 25 kB per cell instance on the netlist of `lmc_regs`, which points
-to about 15 GB for this netlist, more than a machine shared with other builds
-can give. No choice of build jobs, file splitting or C++ optimization changes
-that part. A front-end run on this netlist alone, stopped after 17 minutes,
-had reached 5.9 GB without finishing.
-Building the units of the netlist as separate Verilator libraries
-(`--lib-create`) would bound it by the largest unit, and is not built. Also,
-the boot sequence of every top-level test reads `REG_QUEUES` and expects 64
-read and 64 write entries, while the reduced netlist reports 16 and 16, so the
-test fails at that read whatever the netlist does. With the RTL at 16+16
-entries, `ordering_read_after_b` reports that read as its only error. The
-testbench must take the expected depth from the design it runs.
-
-The RTL has changed since commit 4b4283c (the read return and the owner of
-the power state), so the present tree needs a new netlist for both checks.
+The results hold for commit e50ab2f only. Any later change to `rtl/` needs a
+new netlist, because the script refuses one of other RTL.
 
 ## Known issues
 
@@ -690,8 +691,8 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
 - In its own synthesis `lmc_slot_engine` misses by 158 ps only on the early
   completion from the PHY read pins through SECDED decode and line assembly
   (20 levels), a path between its ports that passes within `lmc_top`.
-- `make gls`: the reset check passes, but the netlist test has not run and
-  would fail at the boot check of the queue depth (see "Gate level").
+- `make gls` has passed on the netlist of commit e50ab2f only. A later change
+  to `rtl/` needs a new netlist of about 90 minutes (see "Gate level").
 - `.ci/run` took 1,396 s on eight cores against a limit of 2,100 s. On a
   machine with fewer cores it takes longer in proportion to its CPU work (see
   "Continuous integration").
