@@ -620,6 +620,13 @@ modeled by Yosys from the same libraries and by `dv/gls/fakeregfile_64x64.v`.
 The expanded netlist needs about 7 kB per cell in the front end. Its C++ is
 compiled file by file at `-O0` after Verilator has exited.
 
+The expansion was compared with the original cells only on the netlist of
+`lmc_regs`, by Yosys over four cycles from an all-zero state, which found no
+difference. That netlist has no flip-flop without reset, so the flip-flop
+without reset that is most common in the top was not in the comparison. The
+netlist test on the top, which gives the same command counts as the RTL, is
+the only evidence for it.
+
 A missing netlist, tool or log, a check that does not compile and a check
 that passes its time limit are failures, and so is a check left out with
 `LMC_GLS_CHECKS` (`reset test` by default). Each step runs under a memory
