@@ -57,9 +57,11 @@ CLEAN_ENV = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLA
 
 # Each check runs in a session of its own, and the kernel shares the cores between sessions
 # first. The top-level testbench build, which every top-level test and most mutants wait
-# for, and the proofs, whose limit is wall-clock time, keep the default weight, and every
-# other session gets a lower one. Without autogroup scheduling this changes nothing.
+# for, the proofs, whose limit is wall-clock time, and the scheduler unit test, the longest
+# check and the one its mutant rows wait for, keep the default weight, and every other
+# session gets a lower one. Without autogroup scheduling this changes nothing.
 CHECK_NICE = 10
+LEAD_CHECKS = {"unit_scheduler"}
 
 
 def session_nice(nice):
@@ -409,7 +411,7 @@ def execute(group, checks, after=None):
             path.parent.mkdir(parents=True, exist_ok=True)
             path.write_text("testbench did not build\n")
             return name, False, "0 s"
-        code, elapsed = run(cmd, path, timeout, nice=0 if group == "formal" else CHECK_NICE)
+        code, elapsed = run(cmd, path, timeout, nice=0 if group == "formal" or name in LEAD_CHECKS else CHECK_NICE)
         text = path.read_text(errors="replace")
         ok = code == 0 and (needle is None or needle in text)
         if ok and re.search(r"TEST FAILED|%Error|ERROR:", text):

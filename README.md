@@ -108,10 +108,10 @@ offsets from the start of the checks.
 Each check runs in a session of its own, and the kernel shares the cores
 between sessions first (autogroup scheduling), so a build with eight compile
 jobs gets no more than a one-job test. The top-level testbench build, which
-every top-level test and most mutant rows wait for, and the proofs, whose
-limit is wall-clock time, therefore keep the default weight, while every
-other check and the one session that holds all mutant copies run at the
-weight of nice 10. Once the build has ended, the other sessions share the
+every top-level test and most mutant rows wait for, the proofs, whose limit
+is wall-clock time, and the scheduler unit test, the longest check, therefore
+keep the default weight, while every other check and the one session that
+holds all mutant copies run at the weight of nice 10. Once the build has ended, the other sessions share the
 machine equally.
 
 The testbenches that a mutant row runs (the top-level testbench and the unit
@@ -684,6 +684,13 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
     at that moment made the hot-row tests far worse (up to 694 cycles),
     because a low-class request then opened the bank while a request past
     the cap held its hits.
+- `switch_pde_indep_5` does not produce its stimulus on the present
+  scheduler. With `PD_IDLE` 64 a per-bank refresh falls in nearly every
+  window from the trigger read to the PDE, so the test predicts the PDE from
+  the shortest of four disturbed windows. After the first attempt the PDE
+  came later than predicted every time and the `COMMIT.GO` write completed
+  before it. Every switch finished within its bound. The other power-switch
+  tests reach their offsets.
 - `commit_sched_fields` finds no power-down in the idle gaps after
   `PD_ENABLE` is committed, with the seed of the test list. Whether a gap
   holds a PDE depends on the seed: the scheduler before the wait-bound
