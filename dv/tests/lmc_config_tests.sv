@@ -9,6 +9,9 @@ package lmc_config_tests_pkg;
   // of the new behaviour start this many cycles after the commit cycle.
   localparam int unsigned COMMIT_SLACK = 4;
 
+  // PDE is presented once the idle count is reached and issued from the issue register a cycle later
+  localparam int unsigned PDE_SLACK = 2;
+
   // Background traffic, commit and PHY log helpers
   class lmc_config_test extends lmc_test;
     bit     traffic_stop;
@@ -60,20 +63,6 @@ package lmc_config_tests_pkg;
       traffic_stop = 1'b1;
       wait (traffic_done);
       env.wait_idle();
-    endtask
-
-    // Run traffic for a number of cycles with idle gaps, so the channel can power down in them
-    task traffic_with_gaps(input int unsigned cycles, input int unsigned gap);
-      longint start;
-      start = core_cycle;
-      while (core_cycle - start < cycles) begin
-        env.board.core_cycles(1200);
-        if (gap != 0) begin
-          traffic_pause = 1'b1;
-          env.board.core_cycles(gap);
-          traffic_pause = 1'b0;
-        end
-      end
     endtask
 
     // Wait until every burst handed to the master has finished its address and data handshakes
@@ -184,6 +173,146 @@ package lmc_config_tests_pkg;
     lmc_axi_txn  stream_reads [$];
     lmc_watch    stream_watches [$];
 
+    longint      gap_first [$];
+    longint      gap_last [$];
+    string       forced_at [longint];
+
+    // Run traffic in bursts with idle gaps, and note the gap cycles in which a refresh is forced
+    task traffic_with_gaps(input int unsigned cycles, input int unsigned busy, input int unsigned gap);
+      longint start;
+      start = core_cycle;
+      while (core_cycle - start < cycles) begin
+        env.board.core_cycles(busy);
+        traffic_pause = 1'b1;
+        gap_first.push_back(core_cycle);
+        repeat (gap) begin
+          for (int layer = 0; layer < 4; layer++) begin
+            if (env.stack.refresh_debt(layer) >= 5) begin
+              forced_at[core_cycle] = $sformatf("%0d %0d %0d %0d", env.stack.refresh_debt(0),
+                                                env.stack.refresh_debt(1), env.stack.refresh_debt(2),
+                                                env.stack.refresh_debt(3));
+            end
+          end
+          env.board.core_cycles(1);
+        end
+        gap_last.push_back(core_cycle);
+        traffic_pause = 1'b0;
+      end
+    endtask
+
+    // Find the cycle by which each gap must hold a PDE, and check that one came by then
+    function int unsigned check_gaps(input longint first, input bit required);
+      lmc_timing_t timing;
+      int unsigned span;
+      int unsigned entered;
+      timing  = env.cfg.timing[0];
+      span    = (3 * 4) / 4;
+      entered = 0;
+      foreach (gap_first[index]) begin
+        longint      last_col;
+        longint      lanes_free;
+        longint      pde_cycle;
+        longint      due;
+        longint      busy_until;
+        longint      refresh_cycle [$];
+        longint      refresh_end [$];
+        int unsigned run;
+        int unsigned next_refresh;
+        string       refresh_text;
+        if (gap_first[index] < first) continue;
+
+        // Find when the last burst left the data lanes
+        last_col   = -1;
+        lanes_free = gap_first[index];
+        foreach (env.monitor.col_log[entry]) begin
+          lmc_col_record_t record;
+          record = env.monitor.col_log[entry];
+          if (record.cycle >= first && record.cycle <= gap_last[index]) begin
+            last_col   = record.cycle;
+            lanes_free = record.cycle + (record.write ? timing.wl : timing.rl) + span + 1;
+          end
+        end
+
+        // Collect the refreshes ahead of the PDE
+        pde_cycle    = -1;
+        refresh_text = "";
+        foreach (env.monitor.row_log[entry]) begin
+          lmc_row_record_t record;
+          record = env.monitor.row_log[entry];
+          if (record.cycle < gap_first[index] || record.cycle > gap_last[index] || pde_cycle >= 0) continue;
+          if (record.op == LMC_ROW_PDE) begin
+            pde_cycle = record.cycle;
+          end else if (record.op == LMC_ROW_REFAB || record.op == LMC_ROW_REFPB) begin
+            refresh_cycle.push_back(record.cycle);
+            refresh_end.push_back(record.cycle + (record.op == LMC_ROW_REFAB ? timing.t_rfcab : timing.t_rfcpb));
+            refresh_text = {refresh_text, $sformatf(" %0d/L%0d", record.cycle, record.layer)};
+          end
+        end
+
+        // Walk the gap for the first cycle with PD_IDLE idle cycles behind it and PDE legal
+        due          = -1;
+        busy_until   = 0;
+        run          = 0;
+        next_refresh = 0;
+        for (longint cycle = gap_first[index]; cycle <= gap_last[index]; cycle++) begin
+          while (next_refresh < refresh_cycle.size() && refresh_cycle[next_refresh] <= cycle) begin
+            if (refresh_end[next_refresh] > busy_until) begin
+              busy_until = refresh_end[next_refresh];
+            end
+            next_refresh++;
+          end
+          // Judge each cycle by the forced state of the cycle before, in which its PDE was presented
+          run = (cycle >= lanes_free && !forced_at.exists(cycle - 1)) ? run + 1 : 0;
+          if (due < 0 && run >= env.cfg.pd_idle + 2 && cycle >= busy_until) begin
+            due = cycle;
+          end
+
+          // Start again if a refresh is forced or issued before the PDE could be issued
+          if (due >= 0 && cycle > due && (pde_cycle < 0 || pde_cycle > cycle) &&
+              (forced_at.exists(cycle - 1) || cycle < busy_until)) begin
+            due = -1;
+          end
+          if (due >= 0 && cycle >= due + PDE_SLACK) break;
+        end
+        note($sformatf("gap %0d: cycles %0d to %0d, last column command %0d, lanes free from %0d, refresh forced in %0d cycles (last %0d), refreshes%s, PDE due by %0d, PDE at %0d",
+                       index, gap_first[index], gap_last[index], last_col, lanes_free,
+                       forced_count(gap_first[index], gap_last[index]), last_forced(gap_first[index], pde_cycle < 0 ? gap_last[index] : pde_cycle),
+                       refresh_text, due < 0 ? longint'(-1) : due + PDE_SLACK, pde_cycle));
+        entered += pde_cycle >= 0;
+        if (!required) continue;
+
+        // Check the PDE against its due cycle
+        if (pde_cycle >= 0 && forced_at.exists(pde_cycle - 1)) begin
+          report_error($sformatf("PDE in gap %0d at cycle %0d while the model has a refresh forced (debts %s)", index,
+                                 pde_cycle, forced_at[pde_cycle - 1]));
+        end else if (due < 0 || due + PDE_SLACK > gap_last[index]) begin
+          report_error($sformatf("gap %0d ends in cycle %0d before a PDE is due", index, gap_last[index]));
+        end else if (pde_cycle < 0) begin
+          report_error($sformatf("no PDE in gap %0d, due by cycle %0d", index, due + PDE_SLACK));
+        end else if (pde_cycle > due + PDE_SLACK) begin
+          report_error($sformatf("PDE in gap %0d at cycle %0d, due by cycle %0d", index, pde_cycle,
+                                 due + PDE_SLACK));
+        end
+      end
+      return entered;
+    endfunction
+
+    function longint last_forced(input longint first, input longint last);
+      last_forced = -1;
+      for (longint cycle = first; cycle <= last; cycle++) begin
+        if (forced_at.exists(cycle)) last_forced = cycle;
+      end
+    endfunction
+
+    function int unsigned forced_count(input longint first, input longint last);
+      int unsigned count;
+      count = 0;
+      for (longint cycle = first; cycle <= last; cycle++) begin
+        count += forced_at.exists(cycle);
+      end
+      return count;
+    endfunction
+
     virtual function void commit_seen();
       if (refresh_change) begin
         env.stack.change_refresh(refresh_enable, refresh_all_bank);
@@ -281,7 +410,7 @@ package lmc_config_tests_pkg;
       write_shadow(REG_REFRESH, 32'h3);
       write_shadow(REG_POWER, {6'd0, 10'(env.cfg.pd_idle), 14'd0, 2'b01});
       phase_start = core_cycle;
-      traffic_with_gaps(3000, 400);
+      traffic_with_gaps(3000, 1200, 400);
       phase_end = core_cycle;
       column_counts(phase_start, phase_end, total, kept_open);
       note($sformatf("sched: before the commit %0d column commands, %0d left the row open, %0d REFPB, %0d REFAB, %0d PDE",
@@ -305,8 +434,9 @@ package lmc_config_tests_pkg;
       refresh_all_bank = 1'b1;
       commit(commit_cycle);
       phase_start = core_cycle;
-      traffic_with_gaps(8000, 400);
+      traffic_with_gaps(8000, 1200, 1600);
       phase_end = core_cycle;
+      void'(check_gaps(commit_cycle, 1'b1));
       column_counts(commit_cycle + COMMIT_SLACK, phase_end, total, kept_open);
       note($sformatf("sched: after the commit %0d column commands, %0d left the row open, %0d REFPB, %0d REFAB, %0d PDE",
                      total, kept_open, row_count(LMC_ROW_REFPB, commit_cycle + COMMIT_SLACK, phase_end),
