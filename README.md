@@ -668,13 +668,12 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
     at that moment made the hot-row tests far worse (up to 694 cycles),
     because a low-class request then opened the bank while a request past
     the cap held its hits.
-- `commit_sched_fields` finds no power-down in the idle gaps after
-  `PD_ENABLE` is committed, with the seed of the test list. Whether a gap
-  holds a PDE depends on the seed: the scheduler before the wait-bound
-  changes had one PDE in that phase with that seed and none with the next
-  two seeds, and the present scheduler has none with that seed and one with
-  each of the next two. The reason the gaps so rarely reach power-down has
-  not been diagnosed.
+- In `commit_sched_fields` the controller and the reference model disagree
+  by one on every layer's refresh debt after the commit to all-bank refresh.
+  With some seeds the channel therefore enters power-down in an idle gap
+  while the model has a refresh forced on two or three layers, and the test
+  fails. The specification keeps the debt across the commit but does not say
+  in which unit the interval that runs across it ends.
 - `perf_slot_use` measures 89.6 % against 90.3 % on the previous scheduler.
   It meets the requirement of 85 %, but the rebuild was to keep the figure.
 - Read latency with eight independent layers at half rate is 20 cycles beyond
