@@ -691,13 +691,14 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   came later than predicted every time and the `COMMIT.GO` write completed
   before it. Every switch finished within its bound. The other power-switch
   tests reach their offsets.
-- `commit_sched_fields` finds no power-down in the idle gaps after
-  `PD_ENABLE` is committed, with the seed of the test list. Whether a gap
-  holds a PDE depends on the seed: the scheduler before the wait-bound
-  changes had one PDE in that phase with that seed and none with the next
-  two seeds, and the present scheduler has none with that seed and one with
-  each of the next two. The reason the gaps so rarely reach power-down has
-  not been diagnosed.
+- In `commit_sched_fields` the controller and the reference model disagree
+  by one on every layer's refresh debt after the commit to all-bank refresh.
+  With seeds 72 and 73 (the test list runs seed 71, which passes) the
+  channel therefore enters power-down in an idle gap while the model has a
+  refresh forced on two or three layers, and the test fails. The
+  specification keeps the debt across the commit but does not say in which
+  unit the interval that runs across it ends, so it is not decided whether
+  the model or the design is wrong.
 - Read latency with eight independent layers at half rate is 20 cycles beyond
   RL, because the spread of the burst alone is 12 to 15 cycles. The target
   applies at full rate, where all four configurations meet it.
