@@ -171,6 +171,35 @@ def markdown(header, rows):
     return "\n".join(lines)
 
 
+def table_rows(readme, mode):
+    """Read the rows of one table of the README, keyed by their first two cells."""
+    begin, end = MARKERS[mode]
+    text = readme.read_text()
+    body = re.search(re.escape(begin) + r"\n(.*?)" + re.escape(end), text, re.S)
+    if not body:
+        raise ReportError(f"{readme}: no {begin} marker")
+    rows = {}
+    for line in body.group(1).splitlines()[2:]:
+        cells = [cell.strip() for cell in line.strip().strip("|").split("|")]
+        rows[(cells[0], cells[1])] = cells
+    return rows
+
+
+def merge_rows(readme, mode, units, rows):
+    """Keep the rows of units that were not read, in the order of the run script."""
+    kept = table_rows(readme, mode)
+    for row in rows:
+        kept[(row[0], row[1])] = row
+    order = {}
+    for index, unit in enumerate(units):
+        words = unit.split()
+        params = ", ".join(f"{words[i]} {words[i + 1]}" for i in range(1, len(words) - 1, 2))
+        if mode == "synth":
+            params = f"{words[2]}+{words[4]}" if len(words) >= 5 else ""
+        order[(f"`{words[0]}`", params)] = index
+    return sorted(kept.values(), key=lambda row: order.get((row[0], row[1]), len(order)))
+
+
 def update_readme(readme, mode, table):
     begin, end = MARKERS[mode]
     text = readme.read_text()
@@ -189,6 +218,7 @@ def main():
     args = parser.parse_args()
 
     units = run_units(args.mode)
+    all_units = list(units)
 
     # Take the reduced top, which only a named run builds, when it is named
     if args.units and args.mode == "synth":
@@ -205,6 +235,14 @@ def main():
         print(f"table: reading {nickname(unit)}", file=sys.stderr)
         try:
             rows.append((synth_row if args.mode == "synth" else pnr_row)(args.build, unit))
+        except ReportError as error:
+            errors.append(str(error))
+            print(f"table: {error}", file=sys.stderr)
+
+    # Keep the other rows of the README table when only some units are named
+    if args.units and args.readme:
+        try:
+            rows = merge_rows(args.readme, args.mode, all_units, rows)
         except ReportError as error:
             errors.append(str(error))
             print(f"table: {error}", file=sys.stderr)

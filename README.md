@@ -356,7 +356,8 @@ slack are not negative at WC and BC. Each build records the commit it ran on.
 `python3 syn/table.py synth build/synth --readme README.md` and
 `python3 syn/table.py pnr build/pnr --readme README.md` rewrite the tables
 below from the flow reports, and fail on a report that is missing or that they
-cannot parse.
+cannot parse. Units named after the build folder replace only their own rows
+and keep the others.
 
 ### Timing constraints
 
