@@ -522,19 +522,21 @@ utilization, or larger where the ports need more edge than that gives (about
 
 `make pnr` gives these figures, with slack in ps. The row of `lmc_apb_cdc`
 comes from a merge of commits 32a62a1, ff2f82f, d7db6fc and f3ae0a6. Of the
-rows below, those of `lmc_apb_cdc`, `lmc_phy_if` and `lmc_host_read_split`
-match the RTL of the present tree. `lmc_refresh_power` has changed since its
-row (the power-down flag now comes from the bank engine), and `lmc_scrub`
-has a tighter budget on its request into the address map since its row.
+rows below, those of `lmc_apb_cdc`, `lmc_phy_if`, `lmc_host_read_split` and
+`lmc_host_read_tags` match the RTL of the present tree. `lmc_refresh_power`
+has changed since its row (the power-down flag now comes from the bank
+engine), and `lmc_scrub` has a tighter budget on its request into the address
+map since its row.
 
 <!-- pnr table begin -->
 | Unit | Parameters | Commit | Cells | Cell area (um^2) | Setup WC | Setup BC | Hold WC | Hold BC | Unrouted nets | DRC | Check |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `lmc_refresh_power` |  | d87dad6 | 2,621 | 296 | +120 | +220 | +24 | +21 | 0 | 0 | passed |
-| `lmc_apb_cdc` |  | 32a62a1+ff2f82f+d7db6fc+f3ae0a6 | 531 | 69 | +1,625 | +1,722 | +21 | +17 | 0 | 0 | passed |
 | `lmc_phy_if` |  | 6683d56 | 1,148 | 112 | +50 | +104 | +20 | +16 | 0 | 0 | passed |
+| `lmc_apb_cdc` |  | 32a62a1+ff2f82f+d7db6fc+f3ae0a6 | 531 | 69 | +1,625 | +1,722 | +21 | +17 | 0 | 0 | passed |
 | `lmc_scrub` |  | 6dded72 | 4,595 | 577 | +114 | +215 | +41 | +24 | 0 | 0 | passed |
 | `lmc_host_read_split` |  | d87dad6 | 1,369 | 174 | +49 | +213 | +21 | +18 | 0 | 0 | passed |
+| `lmc_host_read_tags` |  | e50ab2f | 15,653 | 2,050 | +101 | +305 | +37 | +26 | 0 | 0 | passed |
 <!-- pnr table end -->
 
 `lmc_phy_if` places each feedthrough input pin beside the output that it
@@ -543,6 +545,10 @@ about 1,260 feedthrough bits and nothing else tied the two pins together. Its
 detailed route had grown past 5 GB with the pins apart, and peaks at 2.1 GB
 with them paired.
 
+Detailed route of `lmc_host_read_tags` took 76 minutes with two threads on a
+loaded machine and peaked at 5.4 GB. Its first pass left 4,207 violations,
+about half of them end-of-line keep-out on M2, and the seventh pass none.
+
 Every other layout unit has not been run to the end on the present design.
 These runs gave partial results, none of them a finished layout:
 
@@ -550,7 +556,6 @@ These runs gave partial results, none of them a finished layout:
 |---|---|---|---|---|---|---|
 | `lmc_bank_layer` (tCCD logic) | 592605e | global route | +0.4 ps | +457 ps | +28, +21 ps | With `closed_next` at its own budget. After placement it missed by 9 ps from `row_cmd` to `refab_ok`. Detailed route was stopped unfinished to free the machine |
 | `lmc_regs` | 5364b5d | global route | +93 ps | +202 ps | +23, +17 ps | Detailed route was killed when the machine ran out of memory, at 5.4 GB, after showing 980 violations 40 % into its first pass |
-| `lmc_host_read_tags` | 5a8e5e9 | global route | +85 ps | +287 ps | +44, +31 ps | The worst path runs from `split_tags_id` to the head flags (14 levels). The first detailed-route pass of its 15,653 cells ended with 4,207 violations, most of them end-of-line keep-out on M2, at a peak of 4.9 GB against a limit of 6 GB. The run ended during the second optimization pass without a result. The file has changed since only by giving the early tag a signal of its own |
 | `lmc_host_read_data` | 5a8e5e9 | global route | +376 ps | +497 ps | +51, +26 ps | The worst path runs from `slot_all_cpl` to the output `data_tags_bypass_fire` (5 levels). Detailed route was paused to keep memory free and ended without a result |
 | `lmc_reconfig_seq` | 4b4283c | detailed route, stopped | +26.7 ps | +330 ps | +28.6, +19.6 ps | Global route figures. The first detailed-route pass ended with 3,341 violations at 6.2 GB, and the run was stopped 70 % into the first optimization pass (1,651 violations) after 2 h 13 min on a loaded machine. The later budget of 30 % for `seq_map_copy_req` asks 183 ps more of its copy-request path than this run had |
 | `lmc_addr_map` | 4b4283c | placement | -282 ps, 2,291 endpoints | | | With the default budget of 40 % on every input. Timed again with the present budgets (host accesses 10 %, scrub and copy requests 30 %, sparing-table read 10 % in and 80 % back), the same placement has +82 ps at WC. Not laid out since |
