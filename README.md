@@ -556,7 +556,7 @@ These runs gave partial results, none of them a finished layout:
 |---|---|---|---|---|---|---|
 | `lmc_bank_layer` (tCCD logic) | 592605e | global route | +0.4 ps | +457 ps | +28, +21 ps | With `closed_next` at its own budget. After placement it missed by 9 ps from `row_cmd` to `refab_ok`. Detailed route was stopped unfinished to free the machine |
 | `lmc_regs` | 5364b5d | global route | +93 ps | +202 ps | +23, +17 ps | Detailed route was killed when the machine ran out of memory, at 5.4 GB, after showing 980 violations 40 % into its first pass |
-| `lmc_host_read_data` | 5a8e5e9 | global route | +376 ps | +497 ps | +51, +26 ps | The worst path runs from `slot_all_cpl` to the output `data_tags_bypass_fire` (5 levels). Detailed route was paused to keep memory free and ended without a result |
+| `lmc_host_read_data` | 12e8ba7 | detailed route, stopped | +376 ps | +497 ps | +51, +26 ps | Global route figures, the same as on the earlier commit. The worst path runs from `slot_all_cpl` to the output `data_tags_bypass_fire`. The first detailed-route pass of its 15,959 cells (8 macros) took 32 minutes and ended with 4,046 violations, a third of them end-of-line keep-out on M2, at a peak of 6.1 GB. The run was stopped unfinished halfway through the second pass (2,999 violations), with 6.8 GB of virtual memory against its limit of 7 GB |
 | `lmc_reconfig_seq` | 4b4283c | detailed route, stopped | +26.7 ps | +330 ps | +28.6, +19.6 ps | Global route figures. The first detailed-route pass ended with 3,341 violations at 6.2 GB, and the run was stopped 70 % into the first optimization pass (1,651 violations) after 2 h 13 min on a loaded machine. The later budget of 30 % for `seq_map_copy_req` asks 183 ps more of its copy-request path than this run had |
 | `lmc_addr_map` | 4b4283c | placement | -282 ps, 2,291 endpoints | | | With the default budget of 40 % on every input. Timed again with the present budgets (host accesses 10 %, scrub and copy requests 30 %, sparing-table read 10 % in and 80 % back), the same placement has +82 ps at WC. Not laid out since |
 | `lmc_slot_write`, `lmc_slot_read`, `lmc_host_write` | | not run | | | | |
