@@ -734,6 +734,14 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   "Continuous integration").
 - Layout (see "Layout"): only the units in the layout table have been laid
   out on the present design.
+- The PHY interface takes the retrain grant's exit time (tXP after PDX, tXS
+  after SRX) from the bank engine's PDE readiness, and
+  `lmc_phy_if_checker` and the stack model count both times on their own. A
+  copy of the design with that wait removed still passed `train_pd_indep`,
+  `train_sr_idle_indep` and `train_sr_soft_indep`, because every test uses
+  tXP 3, which the power unit's active flag already covers. The
+  `train_pd_entry_*` tests catch a grant two cycles after PDX on an earlier
+  design and have not been run against such a copy of the present one.
 - The switch model finds that at the quarter refresh interval the refresh
   and power unit's own self-refresh can leave a debt above 8, since it may
   start at a debt of 4 to 5 and tXS spans more than four intervals. Not seen
