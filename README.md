@@ -130,27 +130,30 @@ ROWS="M47"`), and `python3 dv/mutants/draw.py --repoint` moves rows whose
 line has moved after an RTL change. Both are described in
 [doc/coverage.rst](doc/coverage.rst).
 
-The last `.ci/run`, on a clean clone of commit c81948a with an empty `HOME`,
-took 1,396 s (23 minutes) for its checks and ended with 236 passed and 5
-failed. The five were the four power-switch tests that are now listed as
-known failures and the coverage check that no test run failed, which counts
-them again. The mutants end last, because each row waits
-for its own test, and the rows of the top-level tests start only once the
-top-level testbench is built and their test has passed. The compiler cache of
-the test builds served 95 % of the compiles of the mutant copies.
+The last `.ci/run`, on a clean clone of commit ef452a7 with an empty `HOME`,
+took 1,607 s (27 minutes) for its checks and ended with 248 passed and 0
+failed. A full-size synthesis ran beside it on the same machine. The
+mutants end last, because each row waits for its own test, and the rows of
+the top-level tests start only once the top-level testbench is built and
+their test has passed. The compiler cache of the test builds served 95 % of
+the compiles of the mutant copies.
 
-| Stage (commit c81948a) | Jobs on 8 cores | Start | Time |
+| Stage (commit ef452a7) | Jobs on 8 cores | Start | Time |
 |---|---|---|---|
-| lint | 1 | +0 s | 230 s |
-| elab | 1 | +0 s | 178 s |
-| test | 7 | +0 s | 945 s |
-| coverage | 1 | +945 s | 9 s |
-| formal | 2 | +406 s | 517 s |
-| mutants | 8 | +0 s | 1,396 s |
+| lint | 1 | +0 s | 345 s |
+| elab | 1 | +0 s | 251 s |
+| test | 7 | +0 s | 1,081 s |
+| coverage | 1 | +1,081 s | 6 s |
+| formal | 2 | +541 s | 466 s |
+| mutants | 8 | +0 s | 1,607 s |
 
-The top-level testbench was built at +398 s and the two-instance testbench at
-+842 s. The run before this layout (commit 092057a) took 2,045 s, with the
-coverage builds and runs as a stage of their own. Measured on a loaded machine
+The top-level testbench was built at +530 s and the two-instance testbench at
++1,056 s. The scheduler unit test, the longest check, took 793 s. The run
+before this one, on commit 20c1b06 while a synthesis and a layout ran beside
+it, took 2,608 s, and its scheduler unit test passed its limit of 1,500 s at
+the lower weight, which is why that test now keeps the default weight. The
+run on commit c81948a, on a quieter machine, took 1,396 s.
+Measured on a loaded machine
 with the flags of the test build, the top-level testbench takes 2,260 s of CPU
 to compile with the coverage counters, and the Verilator front end of a mutant
 copy takes 37 s of CPU. A trial that built the two-instance bench into the
@@ -220,8 +223,8 @@ there.
 
 ## Coverage and mutants
 
-`make coverage` measured, in the last `.ci/run` (commit c81948a), 99.2 % of
-the design's lines (of 4,017) and 98.3 % of its branches (of 10,505) over the
+`make coverage` measured, in the last `.ci/run` (commit ef452a7), 99.2 % of
+the design's lines (of 4,074) and 98.4 % of its branches (of 10,657) over the
 unit tests and the top-level suite, against a target of 90 % for each.
 Checkers and cover modules are excluded, each with its reason in
 `dv/coverage/exclusions.vlt`. All 59 cover points of the test plan are hit.
@@ -252,7 +255,7 @@ urgent bit is clear take the urgent candidates). M22's line reads the bank
 engine's self-refresh flag since the sequencer lost its own copy, and the
 row applies the same operator to the new operand.
 
-The last `.ci/run` (commit c81948a) ran all 45 rows, each against the one
+The last `.ci/run` (commit ef452a7) ran all 45 rows, each against the one
 test it names, and printed this count:
 
 | Result | Rows | Count |
@@ -278,8 +281,8 @@ holds only up to its depth. Each harness also has a cover run that must reach
 every cover point. A run that fails, ends undecided or passes the time limit
 (`FORMAL_TIMEOUT`, 600 s) counts as failed. The times below come from the
 formal stage of the `.ci/run` on commit 092057a, with two jobs beside the
-other stages. In the last run (commit c81948a) all 20 runs passed, in 517 s
-for the stage, and the four placement runs took 128 to 230 s.
+other stages. In the last run (commit ef452a7) all 20 runs passed, in 466 s
+for the stage.
 
 | Property | Runs | Engine | Result | Time |
 |---|---|---|---|---|
@@ -729,7 +732,8 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   (20 levels), a path between its ports that passes within `lmc_top`.
 - `make gls` has passed on the netlist of commit e50ab2f only. A later change
   to `rtl/` needs a new netlist of about 90 minutes (see "Gate level").
-- `.ci/run` took 1,396 s on eight cores against a limit of 2,100 s. On a
+- `.ci/run` took 1,607 s on eight cores beside a full-size synthesis, and
+  2,608 s beside a synthesis and a layout, against a limit of 2,100 s. On a
   machine with fewer cores it takes longer in proportion to its CPU work (see
   "Continuous integration").
 - Layout (see "Layout"): only the units in the layout table have been laid
