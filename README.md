@@ -738,6 +738,11 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   "Continuous integration").
 - Layout (see "Layout"): only the units in the layout table have been laid
   out on the present design.
+- A bank can serve one column command more than `HIT_LIMIT` (two more with
+  merged layers at tCCD_L 1) before its hits are held, because the count and
+  the hold read views a cycle apart. The specification states it, and the
+  scheduler unit test's streak check allows it, while its cycle-by-cycle
+  comparison with the reference model is unchanged.
 - The PHY interface takes the retrain grant's exit time (tXP after PDX, tXS
   after SRX) from the bank engine's PDE readiness, and
   `lmc_phy_if_checker` and the stack model count both times on their own. A
