@@ -150,6 +150,16 @@ module lmc_sched_policy
     end
   end
 
+  // Decode the bank of the column command in the issue register
+  logic [BANKS-1:0] col_any_to_bank;
+
+  always_comb begin
+    col_any_to_bank = '0;
+    if (cmd_s1.col.valid) begin
+      col_any_to_bank[{merged ? 3'b000 : cmd_s1.col.layer, cmd_s1.col.bank}] = 1'b1;
+    end
+  end
+
   // Count the column commands to each bank that passed an older request for another row
   logic [BANKS-1:0][5:0] served_q;
   logic [BANKS-1:0][5:0] served_d;
@@ -161,10 +171,7 @@ module lmc_sched_policy
     logic jumped;
     jumped = (cmd_s1.col_src == LMC_SRC_READ) ? rd_jump_q[cmd_s1.col_entry[RD_IDX_W-1:0]] :
                                                  wr_jump_q[cmd_s1.col_entry[WR_IDX_W-1:0]];
-    col_to_bank = '0;
-    if (cmd_s1.col.valid && jumped) begin
-      col_to_bank[{merged ? 3'b000 : cmd_s1.col.layer, cmd_s1.col.bank}] = 1'b1;
-    end
+    col_to_bank = jumped ? col_any_to_bank : '0;
   end
 
   always_comb begin
@@ -196,16 +203,11 @@ module lmc_sched_policy
   end
 
   // Mark the open rows that have served a column command since their activate
-  logic [BANKS-1:0] col_any_to_bank;
   logic [BANKS-1:0] row_used_q;
   logic [BANKS-1:0] row_used_d;
   logic [BANKS-1:0] row_used_en;
 
   always_comb begin
-    col_any_to_bank = '0;
-    if (cmd_s1.col.valid) begin
-      col_any_to_bank[{merged ? 3'b000 : cmd_s1.col.layer, cmd_s1.col.bank}] = 1'b1;
-    end
     for (int b = 0; b < BANKS; b++) begin
       row_used_d[b]  = bank_all_open[b] && (row_used_q[b] || col_any_to_bank[b]);
       row_used_en[b] = row_used_d[b] != row_used_q[b];
