@@ -37,6 +37,9 @@ module lmc_queue_formal
   logic [WR_ENTRIES-1:0]                          queue_sched_wr_due;
   logic [RD_ENTRIES-1:0][RD_ENTRIES-1:0]          queue_sched_rd_older;
   logic [WR_ENTRIES-1:0][WR_ENTRIES-1:0]          queue_sched_wr_older;
+  logic [RD_ENTRIES-1:0][RD_ENTRIES-1:0]          queue_sched_rd_same;
+  logic [WR_ENTRIES-1:0][WR_ENTRIES-1:0]          queue_sched_wr_same;
+  logic [RD_ENTRIES-1:0][WR_ENTRIES-1:0]          queue_sched_rw_same;
   logic [6:0]                                     queue_sched_wr_count;
   lmc_cmd_issue_t                                 sched_all_cmd;
   lmc_wr_line_t                                   queue_slot_wline;
@@ -67,6 +70,9 @@ module lmc_queue_formal
     .queue_sched_wr_due   (queue_sched_wr_due),
     .queue_sched_rd_older (queue_sched_rd_older),
     .queue_sched_wr_older (queue_sched_wr_older),
+    .queue_sched_rd_same  (queue_sched_rd_same),
+    .queue_sched_wr_same  (queue_sched_wr_same),
+    .queue_sched_rw_same  (queue_sched_rw_same),
     .queue_sched_rd_count (queue_sched_rd_count),
     .queue_sched_wr_count (queue_sched_wr_count),
     .queue_sched_rd_free  (queue_sched_rd_free),

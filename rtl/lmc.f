@@ -22,6 +22,7 @@ rtl/lmc_map_copy_window.sv
 rtl/lmc_addr_map.sv
 rtl/lmc_queue_rr_arbiter.sv
 rtl/lmc_queue_age_matrix.sv
+rtl/lmc_queue_bank_matrix.sv
 rtl/lmc_queue_row_track.sv
 rtl/lmc_queue_rd_entries.sv
 rtl/lmc_queue_wr_entries.sv

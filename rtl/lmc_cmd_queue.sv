@@ -27,6 +27,9 @@ module lmc_cmd_queue
     output logic           [   WR_ENTRIES-1:0]                 queue_sched_wr_due,
     output logic           [   RD_ENTRIES-1:0][RD_ENTRIES-1:0] queue_sched_rd_older,
     output logic           [   WR_ENTRIES-1:0][WR_ENTRIES-1:0] queue_sched_wr_older,
+    output logic           [   RD_ENTRIES-1:0][RD_ENTRIES-1:0] queue_sched_rd_same,
+    output logic           [   WR_ENTRIES-1:0][WR_ENTRIES-1:0] queue_sched_wr_same,
+    output logic           [   RD_ENTRIES-1:0][WR_ENTRIES-1:0] queue_sched_rw_same,
     output logic           [              6:0]                 queue_sched_rd_count,
     output logic           [              6:0]                 queue_sched_wr_count,
     output logic           [     RD_IDX_W-1:0]                 queue_sched_rd_free,
@@ -635,6 +638,43 @@ module lmc_cmd_queue
       .queue_sched_wr_due  (queue_sched_wr_due),
       .cfg_due_window      (due_window_q),
       .queue_sched_wr_older(queue_sched_wr_older)
+  );
+
+  // Same-bank relations of the scheduler, beside the age matrices
+  logic [RD_ENTRIES-1:0][LMC_BANK_IDX_W-1:0] rd_sched_bank;
+  logic [WR_ENTRIES-1:0][LMC_BANK_IDX_W-1:0] wr_sched_bank;
+  logic [RD_ENTRIES-1:0]                     rd_bank_load;
+  logic [WR_ENTRIES-1:0]                     wr_bank_load;
+
+  assign rd_bank_load = rd_alloc_valid ? rd_first_free : '0;
+  assign wr_bank_load = wr_alloc_valid ? wr_first_free : '0;
+
+  always_comb begin
+    for (int entry = 0; entry < RD_ENTRIES; entry++) begin
+      rd_sched_bank[entry] = queue_sched_rd_ent[entry].bank;
+    end
+    for (int entry = 0; entry < WR_ENTRIES; entry++) begin
+      wr_sched_bank[entry] = queue_sched_wr_ent[entry].bank;
+    end
+  end
+
+  lmc_queue_bank_matrix #(
+      .RD_ENTRIES(RD_ENTRIES),
+      .WR_ENTRIES(WR_ENTRIES)
+  ) u_bank_matrix (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_alloc_q  (rd_alloc),
+      .wr_alloc_q  (wr_alloc),
+      .rd_load     (rd_bank_load),
+      .wr_load     (wr_bank_load),
+      .rd_load_bank(enq_bank),
+      .wr_load_bank(enq_bank),
+      .rd_bank_q   (rd_sched_bank),
+      .wr_bank_q   (wr_sched_bank),
+      .rd_same     (queue_sched_rd_same),
+      .wr_same     (queue_sched_wr_same),
+      .rw_same     (queue_sched_rw_same)
   );
 
   // Fill holding lines

@@ -21,6 +21,9 @@ module lmc_cmd_queue_checker
     input logic                            host_queue_fwd_ready,
     input lmc_sched_ent_t [RD_ENTRIES-1:0] queue_sched_rd_ent,
     input lmc_sched_ent_t [WR_ENTRIES-1:0] queue_sched_wr_ent,
+    input logic [RD_ENTRIES-1:0][RD_ENTRIES-1:0] queue_sched_rd_same,
+    input logic [WR_ENTRIES-1:0][WR_ENTRIES-1:0] queue_sched_wr_same,
+    input logic [RD_ENTRIES-1:0][WR_ENTRIES-1:0] queue_sched_rw_same,
     input lmc_pick_t                       sched_queue_pick,
     input logic           [WR_ENTRIES-1:0] sched_queue_wr_closed,
     input logic           [           6:0] queue_sched_rd_count,
@@ -519,6 +522,41 @@ module lmc_cmd_queue_checker
   a_enqueue_source :
   assert property (@(posedge clk) disable iff (!rst_n)
     (rd_alloc_valid || wr_alloc_valid || enq_wr_merge) |-> enq_valid);
+
+  // Same-bank matrices agree with the banks of every allocated pair
+  logic same_bank_ok;
+
+  always_comb begin
+    same_bank_ok = 1'b1;
+    for (int entry = 0; entry < RD_ENTRIES; entry++) begin
+      for (int other = 0; other < RD_ENTRIES; other++) begin
+        if (rd_alloc[entry] && rd_alloc[other] && (queue_sched_rd_same[entry][other] !=
+                                                   (queue_sched_rd_ent[entry].bank ==
+                                                    queue_sched_rd_ent[other].bank))) begin
+          same_bank_ok = 1'b0;
+        end
+      end
+      for (int other = 0; other < WR_ENTRIES; other++) begin
+        if (rd_alloc[entry] && wr_alloc[other] && (queue_sched_rw_same[entry][other] !=
+                                                   (queue_sched_rd_ent[entry].bank ==
+                                                    queue_sched_wr_ent[other].bank))) begin
+          same_bank_ok = 1'b0;
+        end
+      end
+    end
+    for (int entry = 0; entry < WR_ENTRIES; entry++) begin
+      for (int other = 0; other < WR_ENTRIES; other++) begin
+        if (wr_alloc[entry] && wr_alloc[other] && (queue_sched_wr_same[entry][other] !=
+                                                   (queue_sched_wr_ent[entry].bank ==
+                                                    queue_sched_wr_ent[other].bank))) begin
+          same_bank_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_same_bank_matrix :
+  assert property (@(posedge clk) disable iff (!rst_n) same_bank_ok);
 
 endmodule
 

@@ -1,6 +1,7 @@
 rtl/lmc_pkg.sv
 rtl/lmc_ram_1r1w.sv
 rtl/lmc_queue_age_matrix.sv
+rtl/lmc_queue_bank_matrix.sv
 rtl/lmc_queue_rr_arbiter.sv
 rtl/lmc_queue_row_track.sv
 rtl/lmc_queue_rd_entries.sv

@@ -58,6 +58,9 @@ module tb_cmd_queue;
   lmc_sched_ent_t [   WR_ENTRIES-1:0]                 queue_sched_wr_ent;
   logic           [   RD_ENTRIES-1:0][RD_ENTRIES-1:0] queue_sched_rd_older;
   logic           [   WR_ENTRIES-1:0][WR_ENTRIES-1:0] queue_sched_wr_older;
+  logic           [   RD_ENTRIES-1:0][RD_ENTRIES-1:0] queue_sched_rd_same;
+  logic           [   WR_ENTRIES-1:0][WR_ENTRIES-1:0] queue_sched_wr_same;
+  logic           [   RD_ENTRIES-1:0][WR_ENTRIES-1:0] queue_sched_rw_same;
   logic           [              6:0]                 queue_sched_wr_count;
   lmc_pick_t                                          sched_queue_pick;
   lmc_cmd_issue_t                                     sched_all_cmd;
@@ -90,6 +93,9 @@ module tb_cmd_queue;
       .queue_sched_wr_ent   (queue_sched_wr_ent),
       .queue_sched_rd_older (queue_sched_rd_older),
       .queue_sched_wr_older (queue_sched_wr_older),
+      .queue_sched_rd_same  (queue_sched_rd_same),
+      .queue_sched_wr_same  (queue_sched_wr_same),
+      .queue_sched_rw_same  (queue_sched_rw_same),
       .queue_sched_rd_count (queue_sched_rd_count),
       .queue_sched_wr_count (queue_sched_wr_count),
       .queue_sched_rd_free  (queue_sched_rd_free),
@@ -178,6 +184,7 @@ module tb_cmd_queue;
   int unsigned count_order_checks;
   int unsigned count_fast_picks;
   int unsigned count_age_checks;
+  int unsigned count_same_bank_checks;
 
   // Requests whose age flags are followed in the view
   typedef struct {
@@ -776,6 +783,38 @@ module tb_cmd_queue;
             fail("write age matrix is not an order");
           end
         end
+      end
+    end
+
+    // Same-bank matrices agree with the banks of the view, across both queues
+    if (cycle % 8 == 4) begin
+      for (int first = 0; first < RD_ENTRIES; first++) begin
+        if (!queue_sched_rd_ent[first].valid) continue;
+        for (int second = 0; second < RD_ENTRIES; second++) begin
+          if (queue_sched_rd_ent[second].valid && (queue_sched_rd_same[first][second] !=
+                                                   (queue_sched_rd_ent[first].bank ==
+                                                    queue_sched_rd_ent[second].bank))) begin
+            fail("read same-bank matrix disagrees with the entry banks");
+          end
+        end
+        for (int second = 0; second < WR_ENTRIES; second++) begin
+          if (queue_sched_wr_ent[second].valid && (queue_sched_rw_same[first][second] !=
+                                                   (queue_sched_rd_ent[first].bank ==
+                                                    queue_sched_wr_ent[second].bank))) begin
+            fail("read-write same-bank matrix disagrees with the entry banks");
+          end
+        end
+      end
+      for (int first = 0; first < WR_ENTRIES; first++) begin
+        if (!queue_sched_wr_ent[first].valid) continue;
+        for (int second = 0; second < WR_ENTRIES; second++) begin
+          if (queue_sched_wr_ent[second].valid && (queue_sched_wr_same[first][second] !=
+                                                   (queue_sched_wr_ent[first].bank ==
+                                                    queue_sched_wr_ent[second].bank))) begin
+            fail("write same-bank matrix disagrees with the entry banks");
+          end
+        end
+        count_same_bank_checks++;
       end
     end
 
@@ -1766,13 +1805,13 @@ module tb_cmd_queue;
         cycle, count_accepted, count_forward, count_forward_slverr, count_dram_reads, count_fills,
         count_wlines, count_scrub_drop, count_poison_events, model.dropped_write_backs,
         count_ready_low);
-    $display("[%0d] %0d age order checks, %0d fast picks, %0d age flag checks", cycle,
-             count_order_checks, count_fast_picks, count_age_checks);
+    $display("[%0d] %0d age order checks, %0d fast picks, %0d age flag checks, %0d same-bank rows checked",
+             cycle, count_order_checks, count_fast_picks, count_age_checks, count_same_bank_checks);
     $display(
         "[%0d] covered: %0d copy fills, %0d merge read-modify-writes, %0d mirror halves, %0d write-after-read waits, %0d write-after-write waits",
         cycle, cover_copy_fill, cover_rmw_merge, cover_mirror_half, cover_war_wait, cover_waw_wait);
     if (count_forward == 0 || count_fills == 0 || count_scrub_drop == 0 || count_wlines == 0 ||
-        count_order_checks == 0 || count_fast_picks == 0) begin
+        count_order_checks == 0 || count_fast_picks == 0 || count_same_bank_checks == 0) begin
       fail("random traffic did not reach forwards, fills, scrub drops and writes");
     end
     $display("TEST PASSED");
