@@ -29,4 +29,13 @@ package lmc_sched_pkg;
     logic [LMC_COL_W-1:0]      col;
   } lmc_sched_field_t;
 
+  // Bank policy of one entry, decided in stage 1
+  typedef struct packed {
+    logic col_hold;
+    logic pre_veto;
+    logic auto_pre;
+    logic limit_hold;
+    logic limit_closed;
+  } lmc_sched_policy_t;
+
 endpackage

@@ -15,6 +15,9 @@ module lmc_scheduler
     input  lmc_sched_ent_t [    WR_ENTRIES-1:0]                 queue_sched_wr_ent,
     input  logic           [    RD_ENTRIES-1:0][RD_ENTRIES-1:0] queue_sched_rd_older,
     input  logic           [    WR_ENTRIES-1:0][WR_ENTRIES-1:0] queue_sched_wr_older,
+    input  logic           [    RD_ENTRIES-1:0][RD_ENTRIES-1:0] queue_sched_rd_same,
+    input  logic           [    WR_ENTRIES-1:0][WR_ENTRIES-1:0] queue_sched_wr_same,
+    input  logic           [    RD_ENTRIES-1:0][WR_ENTRIES-1:0] queue_sched_rw_same,
     input  logic           [               6:0]                 queue_sched_rd_count,
     input  logic           [               6:0]                 queue_sched_wr_count,
     input  logic           [      RD_IDX_W-1:0]                 queue_sched_rd_free,
@@ -445,17 +448,15 @@ module lmc_scheduler
       .ref_joined_s0  (wr_ref_joined)
   );
 
-  // Bank policy from every queued entry, for the pick of the next cycle. Requests past the cap form one class
-  // served oldest first, whatever their QoS.
-  logic [RD_ENTRIES-1:0][1:0] rd_class;
-  logic [WR_ENTRIES-1:0][1:0] wr_class;
-  logic [     BANKS-1:0]      col_hold_s0;
-  logic [     BANKS-1:0]      pre_veto_s0;
-  logic [     BANKS-1:0]      auto_pre_s0;
-  logic [     BANKS-1:0]      hit_any_s0;
-  logic [     BANKS-1:0]      limit_closed;
-  logic [RD_ENTRIES-1:0]      rd_limit_hold;
-  logic [WR_ENTRIES-1:0]      wr_limit_hold;
+  // Bank policy of each entry from its same-bank peers, for the pick of the next cycle. Requests past the cap form
+  // one class served oldest first, whatever their QoS.
+  logic              [RD_ENTRIES-1:0][1:0] rd_class;
+  logic              [WR_ENTRIES-1:0][1:0] wr_class;
+  lmc_sched_policy_t [RD_ENTRIES-1:0]      rd_policy;
+  lmc_sched_policy_t [WR_ENTRIES-1:0]      wr_policy;
+  logic              [     BANKS-1:0]      hit_any_s0;
+  logic              [RD_ENTRIES-1:0]      rd_col_allowed;
+  logic              [WR_ENTRIES-1:0]      wr_col_allowed;
 
   always_comb begin
     for (int i = 0; i < RD_ENTRIES; i++) begin
@@ -479,6 +480,9 @@ module lmc_scheduler
       .bank_all_open  (bank_all_open),
       .queue_sched_rd_older(queue_sched_rd_older),
       .queue_sched_wr_older(queue_sched_wr_older),
+      .queue_sched_rd_same(queue_sched_rd_same),
+      .queue_sched_wr_same(queue_sched_wr_same),
+      .queue_sched_rw_same(queue_sched_rw_same),
       .rd_bank_s0     (rd_bank),
       .rd_hit_s0      (rd_hit),
       .rd_conflict_s0 (rd_conflict),
@@ -489,26 +493,30 @@ module lmc_scheduler
       .wr_conflict_s0 (wr_conflict),
       .wr_dir_valid_s0(wr_dir_valid),
       .wr_class_s0    (wr_class),
-      .col_hold_s0    (col_hold_s0),
-      .pre_veto_s0    (pre_veto_s0),
-      .auto_pre_s0    (auto_pre_s0),
-      .hit_any_s0     (hit_any_s0),
-      .limit_closed_s0(limit_closed),
-      .rd_limit_hold_s0(rd_limit_hold),
-      .wr_limit_hold_s0(wr_limit_hold)
+      .rd_policy_s0   (rd_policy),
+      .wr_policy_s0   (wr_policy),
+      .hit_any_s0     (hit_any_s0)
   );
 
-  // Readiness for the cycle after next, from the look-ahead vectors, with the bank policy and refresh holds
+  // Column candidates that the bank policy does not hold
+  always_comb begin
+    for (int i = 0; i < RD_ENTRIES; i++) begin
+      rd_col_allowed[i] = rd_col_c[i] && !rd_policy[i].col_hold && !rd_policy[i].limit_hold;
+    end
+    for (int i = 0; i < WR_ENTRIES; i++) begin
+      wr_col_allowed[i] = wr_col_c[i] && !wr_policy[i].col_hold && !wr_policy[i].limit_hold;
+    end
+  end
+
+  // Readiness for the cycle after next, from the look-ahead vectors, with the refresh holds
   logic [BANKS-1:0] act_ready_c;
-  logic [BANKS-1:0] pre_ready_c;
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       logic col_ok;
       col_ok = mode_write_s0 ? bank_sched_wr_ok[b] : bank_sched_rd_ok[b];
       act_ready_c[b] = bank_sched_act_ok[b] && !ref_close_next_s0[b];
-      pre_ready_c[b] = bank_sched_pre_ok[b] && !pre_veto_s0[b];
-      col_ready_c[b] = col_ok && !col_hold_s0[b] && !ref_close_next_s0[b];
+      col_ready_c[b] = col_ok && !ref_close_next_s0[b];
     end
   end
 
@@ -527,13 +535,14 @@ module lmc_scheduler
     for (int i = 0; i < RD_ENTRIES; i++) begin
       logic act;
       act                    = queue_sched_rd_ent[i].row_state == LMC_ROWST_CLOSED;
-      rd_stage_c[i].row_cand = rd_row_need[i] && (act ? act_ready_c[rd_bank[i]] : pre_ready_c[rd_bank[i]]);
-      rd_stage_c[i].col_cand = rd_col_c[i] && !rd_limit_hold[i];
+      rd_stage_c[i].row_cand = rd_row_need[i] && (act ? act_ready_c[rd_bank[i]] :
+                                                         bank_sched_pre_ok[rd_bank[i]] && !rd_policy[i].pre_veto);
+      rd_stage_c[i].col_cand = rd_col_allowed[i];
       rd_stage_c[i].head     = rd_dir_valid[i];
       rd_stage_c[i].act      = act;
-      rd_stage_c[i].auto_pre = auto_pre_all || auto_pre_s0[rd_bank[i]];
+      rd_stage_c[i].auto_pre = auto_pre_all || rd_policy[i].auto_pre;
       rd_stage_c[i].urgent   = rd_urgent[i];
-      rd_stage_c[i].qos      = rd_class[i][0] && !limit_closed[rd_bank[i]];
+      rd_stage_c[i].qos      = rd_class[i][0] && !rd_policy[i].limit_closed;
       rd_stage_c[i].odd      = rd_odd[i];
       rd_stage_c[i].fill     = 1'b0;
       rd_stage_c[i].bank     = rd_bank[i];
@@ -543,13 +552,14 @@ module lmc_scheduler
     for (int i = 0; i < WR_ENTRIES; i++) begin
       logic act;
       act                    = queue_sched_wr_ent[i].row_state == LMC_ROWST_CLOSED;
-      wr_stage_c[i].row_cand = wr_row_need[i] && (act ? act_ready_c[wr_bank[i]] : pre_ready_c[wr_bank[i]]);
-      wr_stage_c[i].col_cand = wr_col_c[i] && !wr_limit_hold[i];
+      wr_stage_c[i].row_cand = wr_row_need[i] && (act ? act_ready_c[wr_bank[i]] :
+                                                         bank_sched_pre_ok[wr_bank[i]] && !wr_policy[i].pre_veto);
+      wr_stage_c[i].col_cand = wr_col_allowed[i];
       wr_stage_c[i].head     = wr_dir_valid[i];
       wr_stage_c[i].act      = act;
-      wr_stage_c[i].auto_pre = auto_pre_all || auto_pre_s0[wr_bank[i]];
+      wr_stage_c[i].auto_pre = auto_pre_all || wr_policy[i].auto_pre;
       wr_stage_c[i].urgent   = wr_urgent[i];
-      wr_stage_c[i].qos      = wr_class[i][0] && !limit_closed[wr_bank[i]];
+      wr_stage_c[i].qos      = wr_class[i][0] && !wr_policy[i].limit_closed;
       wr_stage_c[i].odd      = wr_odd[i];
       wr_stage_c[i].fill     = queue_sched_wr_ent[i].fill;
       wr_stage_c[i].bank     = wr_bank[i];
@@ -926,7 +936,7 @@ module lmc_scheduler
       .rd_blocked_s0       (rd_blocked),
       .wr_blocked_s0       (wr_blocked),
       .col_issue_s0        (col_issue_s0),
-      .col_none_s0         (!(|(rd_col_c & ~rd_limit_hold)) && !(|(wr_col_c & ~wr_limit_hold))),
+      .col_none_s0         (!(|rd_col_allowed) && !(|wr_col_allowed)),
       .col_rd_sel_s0       (col_rd_sel),
       .col_wr_sel_s0       (col_wr_sel),
       .mode_write_s0       (mode_write_s0)

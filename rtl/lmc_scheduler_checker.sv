@@ -39,6 +39,7 @@ module lmc_scheduler_checker
     input logic           [   WR_ENTRIES-1:0]                     wr_col_cand,
     input lmc_sched_pkg::lmc_sched_stage_t [RD_ENTRIES-1:0]        rd_stage_q,
     input lmc_sched_pkg::lmc_sched_stage_t [WR_ENTRIES-1:0]        wr_stage_q,
+    input logic                                                   in_order_s1,
     input logic           [LMC_LAYERS_MAX-1:0]                    slot_sched_rd_ok,
     input logic           [LMC_LAYERS_MAX-1:0]                    slot_sched_wr_ok
 );
@@ -90,6 +91,28 @@ module lmc_scheduler_checker
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(row_rd_grant_s0[1]));
   a_row1_wr_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(row_wr_grant_s0[1]));
+
+  // Find the banks with a column and with a precharge candidate in the stage-1 register
+  logic [LMC_BANKS_MAX-1:0] stage_col_bank;
+  logic [LMC_BANKS_MAX-1:0] stage_pre_bank;
+
+  always_comb begin
+    stage_col_bank = '0;
+    stage_pre_bank = '0;
+    for (int i = 0; i < RD_ENTRIES; i++) begin
+      stage_col_bank[rd_stage_q[i].bank] |= rd_stage_q[i].col_cand;
+      stage_pre_bank[rd_stage_q[i].bank] |= rd_stage_q[i].row_cand && !rd_stage_q[i].act;
+    end
+    for (int i = 0; i < WR_ENTRIES; i++) begin
+      stage_col_bank[wr_stage_q[i].bank] |= wr_stage_q[i].col_cand;
+      stage_pre_bank[wr_stage_q[i].bank] |= wr_stage_q[i].row_cand && !wr_stage_q[i].act;
+    end
+  end
+
+  // Check that the bank policy never offers a bank a column command and a precharge together. In order, only the
+  // head may issue, so the policy is off there.
+  a_stage_col_pre_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !in_order_s1 |-> ((stage_col_bank & stage_pre_bank) == '0));
 
   // Never pick an entry that is not valid
   a_pick_read_valid :
@@ -346,6 +369,7 @@ bind lmc_scheduler lmc_scheduler_checker #(
     .wr_col_cand       (wr_col_cand),
     .rd_stage_q        (rd_stage_q),
     .wr_stage_q        (wr_stage_q),
+    .in_order_s1       (in_order_q),
     .slot_sched_rd_ok  (slot_sched_rd_ok),
     .slot_sched_wr_ok  (slot_sched_wr_ok)
 );

@@ -218,6 +218,9 @@ module lmc_top
   logic [WR_ENTRIES-1:0]                             queue_sched_wr_due;
   logic [RD_ENTRIES-1:0][RD_ENTRIES-1:0]             queue_sched_rd_older;
   logic [WR_ENTRIES-1:0][WR_ENTRIES-1:0]             queue_sched_wr_older;
+  logic [RD_ENTRIES-1:0][RD_ENTRIES-1:0]             queue_sched_rd_same;
+  logic [WR_ENTRIES-1:0][WR_ENTRIES-1:0]             queue_sched_wr_same;
+  logic [RD_ENTRIES-1:0][WR_ENTRIES-1:0]             queue_sched_rw_same;
   logic [6:0]                                        queue_sched_wr_count;
   lmc_pick_t                                         sched_queue_pick;
   logic [WR_ENTRIES-1:0]                             sched_queue_wr_closed;
@@ -477,6 +480,9 @@ module lmc_top
     .queue_sched_wr_due    (queue_sched_wr_due),
     .queue_sched_rd_older  (queue_sched_rd_older),
     .queue_sched_wr_older  (queue_sched_wr_older),
+    .queue_sched_rd_same   (queue_sched_rd_same),
+    .queue_sched_wr_same   (queue_sched_wr_same),
+    .queue_sched_rw_same   (queue_sched_rw_same),
     .queue_sched_rd_count  (queue_sched_rd_count),
     .queue_sched_wr_count  (queue_sched_wr_count),
     .queue_sched_rd_free   (queue_sched_rd_free),
@@ -509,6 +515,9 @@ module lmc_top
     .queue_sched_wr_due   (queue_sched_wr_due),
     .queue_sched_rd_older (queue_sched_rd_older),
     .queue_sched_wr_older (queue_sched_wr_older),
+    .queue_sched_rd_same  (queue_sched_rd_same),
+    .queue_sched_wr_same  (queue_sched_wr_same),
+    .queue_sched_rw_same  (queue_sched_rw_same),
     .queue_sched_rd_count (queue_sched_rd_count),
     .queue_sched_wr_count (queue_sched_wr_count),
     .queue_sched_rd_free  (queue_sched_rd_free),

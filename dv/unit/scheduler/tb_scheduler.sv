@@ -72,6 +72,9 @@ module tb_scheduler #(
   lmc_sched_ent_t [    WR_ENTRIES-1:0]                 wr_ent;
   logic           [    RD_ENTRIES-1:0][RD_ENTRIES-1:0] rd_older;
   logic           [    WR_ENTRIES-1:0][WR_ENTRIES-1:0] wr_older;
+  logic           [    RD_ENTRIES-1:0][RD_ENTRIES-1:0] rd_same;
+  logic           [    WR_ENTRIES-1:0][WR_ENTRIES-1:0] wr_same;
+  logic           [    RD_ENTRIES-1:0][WR_ENTRIES-1:0] rw_same;
   logic           [               6:0]                 wr_count;
   logic           [    RD_ENTRIES-1:0]                 rd_due;
   logic           [    WR_ENTRIES-1:0]                 wr_due;
@@ -134,6 +137,9 @@ module tb_scheduler #(
       .queue_sched_wr_ent  (wr_ent),
       .queue_sched_rd_older(rd_older),
       .queue_sched_wr_older(wr_older),
+      .queue_sched_rd_same (rd_same),
+      .queue_sched_wr_same (wr_same),
+      .queue_sched_rw_same (rw_same),
       .queue_sched_wr_count(wr_count),
       .queue_sched_rd_count(rd_count),
       .queue_sched_rd_free (rd_free),
@@ -528,6 +534,7 @@ module tb_scheduler #(
       end
       wr_older[i] = older_wr;
     end
+    drive_same_bank();
     wr_count = 7'(queue.wr_count());
     rd_count = 7'(queue.rd_count());
 
@@ -544,6 +551,29 @@ module tb_scheduler #(
       map_req.addr.row            = LMC_ROW_W'(probe_row);
       map_req.addr.col            = LMC_COL_W'(probe_col);
       rd_free                     = RD_IDX_W'(probe_entry);
+    end
+  endfunction
+
+  // Same-bank matrices from the banks that the queue model allocated. A pair with a free entry gets an arbitrary
+  // bit, like the stale bits that a freed entry leaves in the queue.
+  function automatic void drive_same_bank();
+    bit stale;
+    stale = now[0];
+    for (int i = 0; i < RD_ENTRIES; i++) begin
+      for (int j = 0; j < RD_ENTRIES; j++) begin
+        rd_same[i][j] = (queue.rd[i].alloc && queue.rd[j].alloc) ? (queue.rd[i].bank == queue.rd[j].bank) :
+                                                                    stale ^ i[0] ^ j[1];
+      end
+      for (int j = 0; j < WR_ENTRIES; j++) begin
+        rw_same[i][j] = (queue.rd[i].alloc && queue.wr[j].alloc) ? (queue.rd[i].bank == queue.wr[j].bank) :
+                                                                    stale ^ i[1] ^ j[0];
+      end
+    end
+    for (int i = 0; i < WR_ENTRIES; i++) begin
+      for (int j = 0; j < WR_ENTRIES; j++) begin
+        wr_same[i][j] = (queue.wr[i].alloc && queue.wr[j].alloc) ? (queue.wr[i].bank == queue.wr[j].bank) :
+                                                                    stale ^ i[0] ^ j[0];
+      end
     end
   endfunction
 
@@ -1080,6 +1110,9 @@ module tb_scheduler #(
     wr_ent       = '0;
     rd_older     = '0;
     wr_older     = '0;
+    rd_same      = '0;
+    wr_same      = '0;
+    rw_same      = '0;
     rd_due       = '0;
     wr_due       = '0;
     wr_count     = '0;
