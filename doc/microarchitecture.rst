@@ -89,36 +89,144 @@ Stage 2 contains only these steps, in this order:
 
 Nothing in stage 2 compares the picked entry with other entries. Every policy
 that removes an entry from candidacy is decided in stage 1
-(``lmc_sched_policy``) from per-bank sums over both queues: the highest class
-of the hits and of the conflicting requests of the current direction, whether
-two requests hit the open row, whether any request conflicts with it, the
-hit-streak count and whether the open row has served a column command since
-its ACT. A new row keeps its hits against a request that outranks them by QoS
-alone, so such a request does not throw away an activate. The column hold, the
-precharge veto and the forced-refresh close are ANDed into the per-bank
-readiness before each entry looks up its bank, and the snapshot rule into the
-entry's candidate bit, so a held entry is never picked and the next candidate
-gets the port in the same cycle. The auto-precharge choice is registered per
-entry and read through the grant.
+(``lmc_sched_policy``) for each entry, from the other requests to its bank.
+The policy compares the highest class of the hits and of the conflicting
+requests of the current direction, and it also uses whether another request
+hits the open row, whether any request conflicts with it, the hit-streak
+count and whether the open row has served a column command since its ACT. A
+new row keeps its hits against a request that outranks them by QoS alone, so
+such a request does not throw away an activate. The column hold, the
+precharge veto and the hit-limit hold are ANDed into the entry's candidate
+bit, and the forced-refresh close and the snapshot rule likewise, so a held
+entry is never picked and the next candidate gets the port in the same cycle.
+The auto-precharge choice is registered per entry and read through the grant.
+
+Same-bank matrices
+------------------
+
+A queued entry never changes bank, so the command queue decides once, at
+allocation, which entries share a bank. It keeps three same-bank matrices
+beside its age matrices (``lmc_queue_bank_matrix``), and the scheduler reads
+them as registered queue outputs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Signal
+     - Size
+     - Bit ``[i][j]`` is set when
+   * - ``queue_sched_rd_same``
+     - reads by reads
+     - read entries ``i`` and ``j`` have the same bank
+   * - ``queue_sched_wr_same``
+     - writes by writes
+     - write entries ``i`` and ``j`` have the same bank
+   * - ``queue_sched_rw_same``
+     - reads by writes
+     - read entry ``i`` and write entry ``j`` have the same bank
+
+In the allocation cycle the new entry's bank index, as the scheduler indexes
+it (layer bits zero in the merged rank), is compared with every allocated
+entry of both queues. The entry's row and column are written in each matrix
+that it belongs to, with its own diagonal bit set. A read and a write
+allocated in the same cycle are compared with each other directly. A freed
+entry leaves stale bits behind, which are rewritten when the entry is
+allocated again and are never read, because every policy term is ANDed with a
+valid peer. The queue checker asserts in every cycle that the bit of every
+allocated pair equals the compare of the two bank indices
+(``a_same_bank_matrix``).
+
+Policy bits
+-----------
+
+Each policy bit of an entry is an AND-OR of its matrix rows with registered
+per-entry bits (row state, class, direction and age-matrix row). The peers of
+each bit are chosen so that every entry of a bank sees the same set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 42 30
+
+   * - Term
+     - Peers
+     - Used by
+   * - Class of hits and conflicts
+     - Every request of the current direction in both queues and the entry
+       itself. Fill reads of the write queue count in read mode.
+     - Column hold, precharge veto
+   * - Hits free of the limit
+     - As above, hits that pass no older request
+     - Precharge veto at the limit
+   * - Waiting conflict
+     - As above, conflicts of any class
+     - Hit limit
+   * - Another hit, any conflict
+     - Every request of both queues and both directions. The entry itself is
+       left out of the hit term.
+     - Auto-precharge
+   * - Passing hit (jump)
+     - Older requests of the entry's own queue and direction
+     - Hit limit
+
+A conflict wins the bank when it is past the age cap and no hit of that class
+is queued, or when the open row has served a column command and a conflict
+outranks every hit. The hits of that bank are then column-held. Otherwise the
+precharge is vetoed while an in-direction hit is queued. Auto-precharge is
+chosen when a conflict is queued and no other request hits the row.
+
+Per-bank state
+--------------
+
+State whose subject is the bank itself stays per bank. It is updated from the
+issue register, and every entry reads it through one lookup by its registered
+bank index, so an entry allocated after an update sees it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - State
+     - Rule
+   * - Hit-streak count
+     - Counts the column commands to the bank whose entry passed an older
+       request in the cycle before issue. It restarts whenever the bank is
+       closed or has no waiting conflict in the current direction.
+   * - Used-row flag
+     - Set by a column command to the open row and cleared when the bank is
+       closed.
+   * - Limit-closed flag
+     - Set when the count reaches ``HIT_LIMIT`` while a conflict waits, and
+       cleared by an ACT to the bank in the issue register.
+
+The restart of the count and the idle close both need a per-bank OR over
+every entry: the waiting conflicts of the current direction and the queued
+hits. These two sums load only the count register and the registered
+``hit_any`` of the idle close. An entry never reads them directly. It takes
+the count through its lookup and qualifies it with its own waiting-conflict
+term, so no bank decoder and no sum over all banks lies in the per-entry path.
 
 The hit limit is decided per entry. A hit passes a request when an older
 entry of its own queue and direction waits for the same bank with another
-row, which stage 1 finds from the age matrix and a compare of bank indices per
-pair of entries. Only the column commands of such hits advance the hit-streak count,
-which looks up the passing bit of the issued entry as registered in the cycle
-before. At the limit, the hits that pass are held in their own candidate bit,
-and the precharge veto then comes only from hits that do not pass, so a bank
-still never has a column and a precharge candidate of one view. A per-bank
-flop keeps each bank that reached the limit until an ACT to it is in the
-issue register, and stage 1 registers the QoS bit of that bank's entries as
-clear meanwhile, so the pick of the ACT after the precharge goes by age.
+row, which stage 1 finds from the age matrix and the same-bank matrix of that
+queue. At the limit, the hits that pass are held in their own candidate bit,
+and the precharge veto then comes only from hits that do not pass. The
+limit-closed flag keeps each bank that reached the limit until its next ACT,
+and stage 1 registers the QoS bit of that bank's entries as clear meanwhile,
+so the pick of the ACT after the precharge goes by age.
 
-Because the column hold and the precharge veto come from one comparison per
-bank, a bank never has a column candidate and a precharge candidate of the
-same view. A forced refresh closes only banks that stage 1 has already
-removed from column candidacy, a polite refresh only banks with nothing
-queued, and an idle close only banks that had no hit in the previous view. The
-row ports therefore never need to be checked against the column command, and
+Every entry of a bank sees the same peers, so the column hold and the
+precharge veto agree across the bank, and a bank never has a column candidate
+and a precharge candidate of the same view. The scheduler checker asserts it
+on the stage-1 register whenever the in-order policy is off
+(``a_stage_col_pre_exclusive``).
+
+Row ports and the column slot
+-----------------------------
+
+A forced refresh closes only banks that stage 1 has already removed from
+column candidacy, a polite refresh only banks with nothing queued, and an idle
+close only banks that had no hit in the previous view. The row ports therefore never need to be checked against the column command, and
 the checker asserts that they never meet (``a_row_col_apart0``,
 ``a_row_col_apart1``). The forced-refresh closing phase is registered with the
 refresh request it belongs to, so stage 1 and stage 2 act on the same

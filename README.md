@@ -661,13 +661,21 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
 
 - `lmc_top` meets 3.0 ns at full size on commit e50ab2f (`make synth`,
   +484 ps), but the scheduler and power-unit changes committed after it have
-  not been synthesized at full size. The wait-bound changes add a compare of
-  bank indices for every pair of entries of each queue to stage 1. The bank
-  policy of stage 1
-  (`lmc_sched_policy`) is most of the scheduler's 555,740 cells, because it
-  sums hits, conflicts and four class thresholds over every entry for each of
-  the 128 banks. Keeping the per-bank sums in the queue as entries arrive and
-  leave would remove most of it, and is not built.
+  not been synthesized at full size. The bank policy of stage 1
+  (`lmc_sched_policy`) now reads same-bank matrices that the queue keeps, in
+  place of a bank decoder per entry and a compare of bank indices for every
+  pair of entries. Alone at 64+64 entries it has 474,659 generic Yosys cells
+  (`synth -flatten -noabc`), against 557,219 for the per-bank version it
+  replaces. Nine reductions over 128 peers per entry are most of it and
+  cannot go, because each policy quantity still spans every entry against
+  every entry.
+- Two per-bank sums over every entry remain in `lmc_sched_policy`, outside
+  the per-entry path: the waiting conflicts of the current direction, which
+  restart the hit-streak count, and the queued hits, which the idle close
+  reads. The restart has no exact equivalent from the issue register,
+  because a write entry leaves and rejoins the scheduler view on a merge or a
+  pin without any command to its bank, and the direction switch changes the
+  set for every bank at once.
 - The wait bound of `AGE_CAP` + 64 (392 at the reset values) is missed in
   two tests:
   - `sparing_live` 484 cycles (860 before the hit limit counted only hits
@@ -769,9 +777,9 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   - A polite refresh reads the live queue view (`ref_queued_s0`, an OR over
     128 entries and the address-map request) in the cycle it is decided, so
     this stage-2 input is not a flop.
-  - The per-bank class sums of `lmc_sched_policy` are 128-step OR chains,
-    where the same file uses a tree for the pair counts, and the fast path
-    looks up the bank state by bank over 128 entries in stage 2.
+  - The two per-bank sums of `lmc_sched_policy` are 128-step OR chains, and
+    the fast path looks up the bank state by bank over 128 entries in
+    stage 2.
   - The issue-register scope rules are written twice (`lmc_scheduler`,
     `lmc_sched_mask`) and must stay equal. The burst span, the layer enable,
     the read kind, the one-hot index, the free-entry search and the
