@@ -786,31 +786,29 @@ module tb_cmd_queue;
       end
     end
 
-    // Same-bank matrices agree with the banks of the view, across both queues
+    // Same-bank matrices agree with the banks of the view, across both queues. The lists keep the loops
+    // dynamic, since unrolled loops over every pair make the testbench slow to compile.
     if (cycle % 8 == 4) begin
-      for (int first = 0; first < RD_ENTRIES; first++) begin
-        if (!queue_sched_rd_ent[first].valid) continue;
-        for (int second = 0; second < RD_ENTRIES; second++) begin
-          if (queue_sched_rd_ent[second].valid && (queue_sched_rd_same[first][second] !=
-                                                   (queue_sched_rd_ent[first].bank ==
-                                                    queue_sched_rd_ent[second].bank))) begin
+      int queued_writes[$];
+      queued_writes = {writes, fill_entries};
+      foreach (reads[first]) begin
+        foreach (reads[second]) begin
+          if (queue_sched_rd_same[reads[first]][reads[second]] !=
+              (queue_sched_rd_ent[reads[first]].bank == queue_sched_rd_ent[reads[second]].bank)) begin
             fail("read same-bank matrix disagrees with the entry banks");
           end
         end
-        for (int second = 0; second < WR_ENTRIES; second++) begin
-          if (queue_sched_wr_ent[second].valid && (queue_sched_rw_same[first][second] !=
-                                                   (queue_sched_rd_ent[first].bank ==
-                                                    queue_sched_wr_ent[second].bank))) begin
+        foreach (queued_writes[second]) begin
+          if (queue_sched_rw_same[reads[first]][queued_writes[second]] !=
+              (queue_sched_rd_ent[reads[first]].bank == queue_sched_wr_ent[queued_writes[second]].bank)) begin
             fail("read-write same-bank matrix disagrees with the entry banks");
           end
         end
       end
-      for (int first = 0; first < WR_ENTRIES; first++) begin
-        if (!queue_sched_wr_ent[first].valid) continue;
-        for (int second = 0; second < WR_ENTRIES; second++) begin
-          if (queue_sched_wr_ent[second].valid && (queue_sched_wr_same[first][second] !=
-                                                   (queue_sched_wr_ent[first].bank ==
-                                                    queue_sched_wr_ent[second].bank))) begin
+      foreach (queued_writes[first]) begin
+        foreach (queued_writes[second]) begin
+          if (queue_sched_wr_same[queued_writes[first]][queued_writes[second]] !=
+              (queue_sched_wr_ent[queued_writes[first]].bank == queue_sched_wr_ent[queued_writes[second]].bank)) begin
             fail("write same-bank matrix disagrees with the entry banks");
           end
         end
