@@ -148,7 +148,7 @@ outputs, never the column slot or ``sched_queue_pick``.
 
 Stage 2 reads the organization and the column-rule scopes of the active
 timing set (the merged rank's tCCD_S, tCCD_L and half rate) from a registered
-copy, which loads whenever it differs from the configuration. The boot fields
+copy, which loads every cycle and has no enable. The boot fields
 are static from ``INIT.START`` and ``TIMING_SEL`` changes only while the stack
 is in self-refresh, so the copy, which is one cycle late, never meets a
 command. The copy resets to zero, and that value lasts only for the first

@@ -476,23 +476,14 @@ module lmc_cmd_queue
 
   assign due_window_next = 12'(cfg.timing[cfg.timing_sel].t_rfcab) + 12'd16;
 
-  // Load the copies when the configuration changes, at INIT.START or a commit.
-  // No apply strobe reaches the queue, so each copy is compared with its source.
+  // Follow a commit one cycle late, the age cap together with the due window
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       due_window_q <= '0;
-    end else if (due_window_next != due_window_q) begin
+      age_cap_q    <= '0;
+    end else begin
       due_window_q <= due_window_next;
-    end
-  end
-
-  // Register the age cap, so that it follows a commit one cycle late
-  // together with the due window
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      age_cap_q <= '0;
-    end else if (cfg.sched.age_cap != age_cap_q) begin
-      age_cap_q <= cfg.sched.age_cap;
+      age_cap_q    <= cfg.sched.age_cap;
     end
   end
 

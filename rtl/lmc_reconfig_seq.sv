@@ -360,7 +360,7 @@ module lmc_reconfig_seq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       exit_paid_q <= 1'b0;
-    end else if (exit_paid_d != exit_paid_q) begin
+    end else begin
       exit_paid_q <= exit_paid_d;
     end
   end

@@ -93,12 +93,12 @@ module lmc_scheduler
     static_d.col_group = cfg.boot.merged && (timing.t_ccd_l > 8'd1);
   end
 
-  // Reset the copy and load it when the configuration differs. The reset value lasts one cycle, in which nothing
-  // can be picked, because the readiness copies and the stage-1 register reset to empty.
+  // The reset value lasts one cycle, in which nothing can be picked, because the readiness copies and the
+  // stage-1 register reset to empty
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       static_q <= '0;
-    end else if (static_d != static_q) begin
+    end else begin
       static_q <= static_d;
     end
   end
@@ -117,7 +117,7 @@ module lmc_scheduler
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_order_q <= 1'b0;
-    end else if (in_order_s0 != in_order_q) begin
+    end else begin
       in_order_q <= in_order_s0;
     end
   end
