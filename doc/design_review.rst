@@ -94,7 +94,8 @@ tests are named as in the test list, unit tests by their unit.
        watermark, so a queued read never issues.
      - Hang, target missed
      - An entry of the other direction past the age cap forces a switch after
-       at most ``SWITCH_AFTER`` more column commands.
+       at most ``SWITCH_AFTER`` more column commands or cycles without a
+       column candidate.
      - ``sched_write_stream_age_cap``, scheduler unit test
    * - R10
      - With eight independent layers the burst spread plus a seven-cycle path

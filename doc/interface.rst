@@ -1331,16 +1331,21 @@ Read and write direction
 The scheduler enters write mode when the write-queue occupancy reaches
 ``WR_HIGH_MARK`` or when no read is ready and a write is, and leaves it at
 ``WR_LOW_MARK`` or when no write is ready. It does not leave at
-``WR_LOW_MARK`` while a write is past the age cap and no read is. It also
-changes direction once ``SWITCH_AFTER`` column commands have issued in the
-current direction after a request of the other direction passed the age cap.
-A cycle in which the current direction has no column candidate counts like a
-column command, so a direction that cannot issue never keeps a capped request
-waiting. It then keeps the new direction until every request that was past
-the cap at the switch has had its column command. While a request of the
-other direction is past the cap, that hold lasts at most 96 cycles from the
-switch, so requests piled on one bank cannot keep the other direction waiting
-until the whole pile has issued.
+``WR_LOW_MARK`` while a write is past the age cap and no read is.
+
+While a request of the other direction is past the age cap, the scheduler
+counts the cycles of the current direction in which a column command issues
+and the cycles in which the current direction has no column candidate. It
+changes direction once that count reaches ``SWITCH_AFTER``, so a direction
+that cannot issue never keeps a capped request waiting. The count restarts
+at zero at every change of direction and in every cycle in which no request
+of the other direction is past the cap.
+
+After such a switch the scheduler keeps the new direction until every request
+that was past the cap at the switch has had its column command. While a
+request of the other direction is past the cap, that hold lasts at most 96
+cycles from the switch, so requests piled on one bank cannot keep the other
+direction waiting until the whole pile has issued.
 
 A request that cannot issue because of a refresh neither turns nor holds the
 direction. That is a request to a bank that a forced refresh is closing, or to
@@ -1811,9 +1816,9 @@ Scheduler, refresh, power and scrub
      - 27:24
      - ``SWITCH_AFTER``
      - 4
-     - Column commands still allowed in the current direction once an entry
-       of the other direction is past the age cap (see `Read and write
-       direction`_)
+     - Counted cycles (a column command, or no column candidate) still
+       allowed in the current direction once an entry of the other direction
+       is past the age cap (see `Read and write direction`_)
    * -
      -
      - 31:28
@@ -1955,7 +1960,7 @@ issue register take 3 more.
 
 The requests that the age cap catches (a saturating stream of the other
 direction, a high-QoS stream to other banks) wait after the cap only for the
-forced switch after ``SWITCH_AFTER`` column commands, the turnaround, the
+forced switch after ``SWITCH_AFTER`` counted cycles, the turnaround, the
 close of the open row, tFAW and tRCD. A refresh does not add to that, because
 a forced refresh first serves the requests that would pass the cap before it
 ends. That residual must fit in 64 cycles.
