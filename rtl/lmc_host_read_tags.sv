@@ -62,9 +62,10 @@ module lmc_host_read_tags
   // Round-robin pick among heads whose data is in the buffer
   logic [TAGS-1:0]          eligible;
   logic [TAGS-1:0]          eligible_upper;
+  logic [TAGS-1:0]          grant_upper;
+  logic [TAGS-1:0]          grant_any;
+  logic [TAGS-1:0]          pick_grant;
   logic [LMC_TAG_IDX_W-1:0] pick_pointer_q;
-  logic [LMC_TAG_IDX_W-1:0] pick_upper;
-  logic [LMC_TAG_IDX_W-1:0] pick_any;
 
   assign eligible = head_q & done_q;
 
@@ -74,25 +75,45 @@ module lmc_host_read_tags
     end
   end
 
+  // Keep the lowest eligible tag at or above the pointer, else the lowest one
+  assign grant_upper = eligible_upper & ~(eligible_upper - TAGS'(1));
+  assign grant_any   = eligible & ~(eligible - TAGS'(1));
+  assign pick_grant  = (|eligible_upper) ? grant_upper : grant_any;
+
+  // Select the fields of the one-hot grant
+  logic                        pick_next_valid;
+  logic [LMC_TAG_IDX_W-1:0]    pick_next_tag;
+  logic [LMC_AXI_ID_WIDTH-1:0] pick_id;
+  logic [7:0]                  pick_last_beat;
+  logic                        pick_burst_end;
+  logic [1:0]                  pick_resp;
+
   always_comb begin
-    pick_upper = '0;
-    pick_any   = '0;
-    for (int index = TAGS - 1; index >= 0; index--) begin
-      if (eligible_upper[index]) begin
-        pick_upper = LMC_TAG_IDX_W'(index);
-      end
-      if (eligible[index]) begin
-        pick_any = LMC_TAG_IDX_W'(index);
+    tags_data_pick_tag = '0;
+    pick_next_valid = 1'b0;
+    pick_next_tag   = '0;
+    pick_id         = '0;
+    pick_last_beat  = '0;
+    pick_burst_end  = 1'b0;
+    pick_resp       = '0;
+    for (int index = 0; index < TAGS; index++) begin
+      if (pick_grant[index]) begin
+        tags_data_pick_tag |= LMC_TAG_IDX_W'(index);
+        pick_next_valid |= next_valid_q[index];
+        pick_next_tag |= next_tag_q[index];
+        pick_id |= id_q[index];
+        pick_last_beat |= last_beat_q[index];
+        pick_burst_end |= burst_end_q[index];
+        pick_resp |= resp_q[index];
       end
     end
   end
 
   assign tags_data_pick_valid     = |eligible;
-  assign tags_data_pick_tag       = (|eligible_upper) ? pick_upper : pick_any;
-  assign tags_data_pick_id        = id_q[tags_data_pick_tag];
-  assign tags_data_pick_last_beat = last_beat_q[tags_data_pick_tag];
-  assign tags_data_pick_burst_end = burst_end_q[tags_data_pick_tag];
-  assign tags_data_pick_resp      = resp_q[tags_data_pick_tag];
+  assign tags_data_pick_id        = pick_id;
+  assign tags_data_pick_last_beat = pick_last_beat;
+  assign tags_data_pick_burst_end = pick_burst_end;
+  assign tags_data_pick_resp      = lmc_resp_e'(pick_resp);
 
   // Retire a tag when its line leaves for the R channel
   logic select_fire;
@@ -113,23 +134,17 @@ module lmc_host_read_tags
   logic [LMC_TAG_IDX_W-1:0] bypass_tag;
   logic                     bypass_next_valid;
   logic [LMC_TAG_IDX_W-1:0] bypass_next_tag;
-  logic                     pick_next_valid;
-  logic [LMC_TAG_IDX_W-1:0] pick_next_tag;
   logic [TAGS-1:0]          bypass_hit;
-  logic [TAGS-1:0]          pick_hit;
   logic [TAGS-1:0]          retire_hit;
   logic [TAGS-1:0]          promote_hit;
 
   assign bypass_next_valid = next_valid_q[bypass_tag];
   assign bypass_next_tag   = next_tag_q[bypass_tag];
-  assign pick_next_valid   = next_valid_q[tags_data_pick_tag];
-  assign pick_next_tag     = next_tag_q[tags_data_pick_tag];
 
   for (genvar tag = 0; tag < TAGS; tag++) begin : g_retire
     assign bypass_hit[tag]  = bypass_tag == LMC_TAG_IDX_W'(tag);
-    assign pick_hit[tag]    = tags_data_pick_tag == LMC_TAG_IDX_W'(tag);
     assign retire_hit[tag]  = data_tags_bypass_fire ? bypass_hit[tag]
-                              : (select_fire && pick_hit[tag]);
+                              : (select_fire && pick_grant[tag]);
     assign promote_hit[tag] = data_tags_bypass_fire
                               ? (bypass_next_valid && (bypass_next_tag == LMC_TAG_IDX_W'(tag)))
                               : (select_fire && pick_next_valid
@@ -230,7 +245,7 @@ module lmc_host_read_tags
   end
 
   assign tail_bypass = |(tail_match & bypass_hit);
-  assign tail_pick   = |(tail_match & pick_hit);
+  assign tail_pick   = |(tail_match & pick_grant);
   assign tail_retire = data_tags_bypass_fire ? tail_bypass : (select_fire && tail_pick);
   assign link_behind = split_tags_alloc && (|tail_match) && !tail_retire;
 
