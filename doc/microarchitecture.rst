@@ -75,6 +75,8 @@ Stage 2 contains only these steps, in this order:
 
 #. The mask of each registered candidate against the issue register and the
    entry just issued, as compares of registered fields (``lmc_sched_mask``).
+   The same compares give, for every bank, whether an ACT or a PRE is held,
+   and refresh and the idle close use those vectors.
 #. The oldest-first pick. Each of the four classes gets its own age-matrix
    pick over its own candidates, side by side, and the highest class that has
    a candidate is taken afterwards (``lmc_sched_pick``).

@@ -42,10 +42,6 @@ module lmc_addr_map
   localparam int unsigned SCRUB_WAIT_MAX = 8;
   localparam int unsigned SCRUB_WAIT_W   = $clog2(SCRUB_WAIT_MAX + 1);
 
-  function automatic logic is_read_kind(lmc_req_kind_e kind);
-    return (kind == LMC_REQ_HOST_RD) || (kind == LMC_REQ_SCRUB_RD) || (kind == LMC_REQ_COPY_RD);
-  endfunction
-
   function automatic logic is_host_kind(lmc_req_kind_e kind);
     return (kind == LMC_REQ_HOST_RD) || (kind == LMC_REQ_HOST_WR);
   endfunction
@@ -243,8 +239,8 @@ module lmc_addr_map
   logic [             3:0] case_write_s0;
   logic [             3:0] case_internal_s0;
 
-  assign internal_is_read_s0 = internal_is_copy_s0 ? is_read_kind(seq_map_copy_req.kind) :
-                                                     is_read_kind(scrub_map_req.kind);
+  assign internal_is_read_s0 = internal_is_copy_s0 ? lmc_req_is_read(seq_map_copy_req.kind) :
+                                                     lmc_req_is_read(scrub_map_req.kind);
   assign write_clear_s0      = !write_limit_any ||
                                (hold_known_q && !hold_seen_q && !map_seq_copy_restart);
   assign scrub_urgent_s0     = 32'(scrub_wait_q) >= SCRUB_WAIT_MAX;

@@ -238,16 +238,13 @@ module lmc_cmd_queue
   end
 
   // Take the mirror half ahead of new requests, once a write entry is free
-  assign req_is_read = (map_queue_req.kind == LMC_REQ_HOST_RD) ||
-                       (map_queue_req.kind == LMC_REQ_SCRUB_RD) ||
-                       (map_queue_req.kind == LMC_REQ_COPY_RD);
+  assign req_is_read = lmc_req_is_read(map_queue_req.kind);
   assign accept = map_queue_valid && (req_is_read ? rd_ready_q : wr_ready_q);
   assign mirror_go = mirror_valid_q && wr_free_valid;
   assign enq_valid = accept || mirror_go;
   assign enq_req = mirror_go ? mirror_req_q : map_queue_req;
 
-  assign enq_is_read     = (enq_req.kind == LMC_REQ_HOST_RD) || (enq_req.kind == LMC_REQ_SCRUB_RD) ||
-                           (enq_req.kind == LMC_REQ_COPY_RD);
+  assign enq_is_read     = lmc_req_is_read(enq_req.kind);
   assign enq_is_write    = (enq_req.kind == LMC_REQ_HOST_WR) || (enq_req.kind == LMC_REQ_SCRUB_WB) ||
                            (enq_req.kind == LMC_REQ_COPY_WR);
   assign enq_is_scrub_rd = (enq_req.kind == LMC_REQ_SCRUB_RD);
@@ -286,12 +283,7 @@ module lmc_cmd_queue
   assign rd_match        = rd_line_eq & rd_dram;
 
   // Encode the newest match, which is one-hot or empty
-  always_comb begin
-    wr_newest_index = '0;
-    for (int entry = 0; entry < WR_ENTRIES; entry++) begin
-      wr_newest_index |= wr_match_newest[entry] ? WR_IDX_W'(entry) : '0;
-    end
-  end
+  assign wr_newest_index = WR_IDX_W'(lmc_onehot_index(LMC_SEARCH_W'(wr_match_newest)));
 
   assign wr_newest_complete = wr_complete[wr_newest_index] ||
                               (fill_done_valid && (fill_done_index == wr_newest_index));

@@ -48,14 +48,7 @@ module lmc_host_read_tags
   logic [TAGS-1:0]                        tail_q;
 
   // Hand out the lowest free tag
-  always_comb begin
-    tags_split_tag = '0;
-    for (int index = TAGS - 1; index >= 0; index--) begin
-      if (free_q[index]) begin
-        tags_split_tag = LMC_TAG_IDX_W'(index);
-      end
-    end
-  end
+  assign tags_split_tag = LMC_TAG_IDX_W'(lmc_onehot_index(lmc_lowest_one(LMC_SEARCH_W'(free_q))));
 
   assign tags_split_available = |free_q;
 
@@ -76,8 +69,8 @@ module lmc_host_read_tags
   end
 
   // Keep the lowest eligible tag at or above the pointer, else the lowest one
-  assign grant_upper = eligible_upper & ~(eligible_upper - TAGS'(1));
-  assign grant_any   = eligible & ~(eligible - TAGS'(1));
+  assign grant_upper = TAGS'(lmc_lowest_one(LMC_SEARCH_W'(eligible_upper)));
+  assign grant_any   = TAGS'(lmc_lowest_one(LMC_SEARCH_W'(eligible)));
   assign pick_grant  = (|eligible_upper) ? grant_upper : grant_any;
 
   // Select the fields of the one-hot grant
@@ -88,8 +81,9 @@ module lmc_host_read_tags
   logic                        pick_burst_end;
   logic [1:0]                  pick_resp;
 
+  assign tags_data_pick_tag = LMC_TAG_IDX_W'(lmc_onehot_index(LMC_SEARCH_W'(pick_grant)));
+
   always_comb begin
-    tags_data_pick_tag = '0;
     pick_next_valid = 1'b0;
     pick_next_tag   = '0;
     pick_id         = '0;
@@ -98,7 +92,6 @@ module lmc_host_read_tags
     pick_resp       = '0;
     for (int index = 0; index < TAGS; index++) begin
       if (pick_grant[index]) begin
-        tags_data_pick_tag |= LMC_TAG_IDX_W'(index);
         pick_next_valid |= next_valid_q[index];
         pick_next_tag |= next_tag_q[index];
         pick_id |= id_q[index];

@@ -450,6 +450,39 @@ package lmc_pkg;
     return {layer, bank};
   endfunction
 
+  // Request kinds that take a read-queue entry or a read command
+  function automatic logic lmc_req_is_read(input lmc_req_kind_e kind);
+    return (kind == LMC_REQ_HOST_RD) || (kind == LMC_REQ_SCRUB_RD) || (kind == LMC_REQ_COPY_RD);
+  endfunction
+
+  // Layers in use at boot, with the merged rank as layer 0
+  function automatic logic [LMC_LAYERS_MAX-1:0] lmc_layer_active(input lmc_boot_cfg_t boot);
+    logic [LMC_LAYERS_MAX-1:0] active;
+    for (int l = 0; l < LMC_LAYERS_MAX; l++) begin
+      active[l] = boot.merged ? (l == 0) : (l < (1 << boot.layers_log2));
+    end
+    return active;
+  endfunction
+
+  // Vectors searched for their lowest set bit, widened to this size
+  localparam int unsigned LMC_SEARCH_W     = 128;
+  localparam int unsigned LMC_SEARCH_IDX_W = $clog2(LMC_SEARCH_W);
+
+  // Keep only the lowest set bit
+  function automatic logic [LMC_SEARCH_W-1:0] lmc_lowest_one(input logic [LMC_SEARCH_W-1:0] bits);
+    return bits & ~(bits - LMC_SEARCH_W'(1));
+  endfunction
+
+  // Index of a one-hot vector by AND-OR, zero when empty
+  function automatic logic [LMC_SEARCH_IDX_W-1:0] lmc_onehot_index(input logic [LMC_SEARCH_W-1:0] onehot);
+    logic [LMC_SEARCH_IDX_W-1:0] index;
+    index = '0;
+    for (int i = 0; i < LMC_SEARCH_W; i++) begin
+      index |= onehot[i] ? LMC_SEARCH_IDX_W'(i) : '0;
+    end
+    return index;
+  endfunction
+
   // Advance a wait count by one cycle, saturating at all ones
   function automatic logic [LMC_WAIT_W-1:0] lmc_wait_step(input logic [LMC_WAIT_W-1:0] waited);
     return (&waited) ? waited : waited + LMC_WAIT_W'(1);

@@ -136,18 +136,12 @@ module lmc_queue_fill
 
   // Encode the one-hot grant and the lowest free line by AND-OR
   always_comb begin
-    reserve_entry = '0;
-    for (int entry = 0; entry < WR_ENTRIES; entry++) begin
-      reserve_entry |= reserve_grant[entry] ? WR_IDX_W'(entry) : '0;
-    end
+    reserve_entry = WR_IDX_W'(lmc_onehot_index(LMC_SEARCH_W'(reserve_grant)));
     for (int line = 0; line < FILL_LINES; line++) begin
       line_free[line] = (hold_state[line] == HOLD_FREE);
     end
-    line_first_free = line_free & ~(line_free - FILL_LINES'(1));
-    line_free_index = '0;
-    for (int line = 0; line < FILL_LINES; line++) begin
-      line_free_index |= line_first_free[line] ? HOLD_W'(line) : '0;
-    end
+    line_first_free = FILL_LINES'(lmc_lowest_one(LMC_SEARCH_W'(line_free)));
+    line_free_index = HOLD_W'(lmc_onehot_index(LMC_SEARCH_W'(line_first_free)));
   end
 
   assign reserve_valid = reserve_any && (line_free != '0);

@@ -85,12 +85,11 @@ module lmc_queue_forward
 
   // Select the fields of the one-hot grant by AND-OR
   always_comb begin
-    grant_index = '0;
+    grant_index = RD_IDX_W'(lmc_onehot_index(LMC_SEARCH_W'(grant)));
     grant_drop  = 1'b0;
     grant_link  = '0;
     grant_tag   = '0;
     for (int entry = 0; entry < RD_ENTRIES; entry++) begin
-      grant_index |= grant[entry] ? RD_IDX_W'(entry) : '0;
       grant_drop  |= grant[entry] && rd_drop[entry];
       grant_link  |= grant[entry] ? rd_link[entry] : '0;
       grant_tag   |= grant[entry] ? rd_tag[entry] : '0;

@@ -104,16 +104,13 @@ module lmc_queue_rd_entries
   // found one cycle later, which keeps retire decode off this search.
   assign free_now    = ~rd_alloc;
   assign free_after  = ~rd_alloc & ~rd_first_free;
-  assign first_now   = free_now & ~(free_now - RD_ENTRIES'(1));
-  assign first_after = free_after & ~(free_after - RD_ENTRIES'(1));
+  assign first_now   = RD_ENTRIES'(lmc_lowest_one(LMC_SEARCH_W'(free_now)));
+  assign first_after = RD_ENTRIES'(lmc_lowest_one(LMC_SEARCH_W'(free_after)));
 
   always_comb begin
     logic [RD_ENTRIES-1:0] first;
     first           = alloc_valid ? first_after : first_now;
-    free_index_next = '0;
-    for (int entry = 0; entry < RD_ENTRIES; entry++) begin
-      free_index_next |= first[entry] ? RD_IDX_W'(entry) : '0;
-    end
+    free_index_next = RD_IDX_W'(lmc_onehot_index(LMC_SEARCH_W'(first)));
     rd_free_valid_next = (first != '0);
   end
 

@@ -152,16 +152,13 @@ module lmc_queue_wr_entries
   // found one cycle later, which keeps retire decode off this search.
   assign free_now    = ~wr_alloc;
   assign free_after  = ~wr_alloc & ~wr_first_free;
-  assign first_now   = free_now & ~(free_now - WR_ENTRIES'(1));
-  assign first_after = free_after & ~(free_after - WR_ENTRIES'(1));
+  assign first_now   = WR_ENTRIES'(lmc_lowest_one(LMC_SEARCH_W'(free_now)));
+  assign first_after = WR_ENTRIES'(lmc_lowest_one(LMC_SEARCH_W'(free_after)));
 
   always_comb begin
     logic [WR_ENTRIES-1:0] first;
     first           = alloc_valid ? first_after : first_now;
-    free_index_next = '0;
-    for (int entry = 0; entry < WR_ENTRIES; entry++) begin
-      free_index_next |= first[entry] ? WR_IDX_W'(entry) : '0;
-    end
+    free_index_next = WR_IDX_W'(lmc_onehot_index(LMC_SEARCH_W'(first)));
     wr_free_valid_next = (first != '0);
   end
 

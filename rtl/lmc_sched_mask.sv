@@ -18,6 +18,8 @@ module lmc_sched_mask
     input  lmc_sched_stage_t [RD_ENTRIES-1:0]           rd_stage_s1,
     input  lmc_sched_stage_t [WR_ENTRIES-1:0]           wr_stage_s1,
     input  logic             [LMC_BANK_IDX_W-1:0]       fast_bank_s0,
+    output logic             [ LMC_BANKS_MAX-1:0]       act_block_s0,
+    output logic             [ LMC_BANKS_MAX-1:0]       pre_block_s0,
     output logic             [RD_ENTRIES-1:0]           rd_row_cand_s0,
     output logic             [RD_ENTRIES-1:0]           rd_col_cand_s0,
     output logic             [RD_ENTRIES-1:0]           rd_head_s0,
@@ -66,34 +68,35 @@ module lmc_sched_mask
     cmd_col_group = cmd_s1.col.valid && col_group_s1;
   end
 
-  // Mask one entry against the issue register, as {row, column}
-  function automatic logic [1:0] issue_mask(input logic [IDX_W-1:0] bank, input logic act);
-    logic row_block;
-    logic col_block;
-    row_block = cmd_chan;
-    col_block = cmd_chan;
+  // Mask a row command to one bank against the issue register
+  function automatic logic row_mask(input logic [IDX_W-1:0] bank, input logic act);
+    logic block;
+    block = cmd_chan;
     for (int p = 0; p < 2; p++) begin
       logic same_layer;
       same_layer = cmd_row_bank[p][IDX_W-1:LMC_BANK_W] == bank[IDX_W-1:LMC_BANK_W];
-      if ((cmd_row_live[p] && (cmd_row_bank[p] == bank)) || (cmd_row_refab[p] && same_layer)) begin
-        row_block = 1'b1;
-        col_block = 1'b1;
-      end
-      if (cmd_row_act[p] && act && same_layer) begin
-        row_block = 1'b1;
-      end
+      block |= (cmd_row_live[p] && (cmd_row_bank[p] == bank)) || (cmd_row_refab[p] && same_layer);
+      block |= cmd_row_act[p] && act && same_layer;
+    end
+    block |= cmd_s1.col.valid && (cmd_col_bank == bank);
+    return block;
+  endfunction
+
+  // Mask a column command to one bank against the issue register
+  function automatic logic col_mask(input logic [IDX_W-1:0] bank);
+    logic block;
+    block = cmd_chan;
+    for (int p = 0; p < 2; p++) begin
+      block |= (cmd_row_live[p] && (cmd_row_bank[p] == bank)) ||
+               (cmd_row_refab[p] && (cmd_row_bank[p][IDX_W-1:LMC_BANK_W] == bank[IDX_W-1:LMC_BANK_W]));
     end
     if (cmd_s1.col.valid) begin
-      if (cmd_col_bank == bank) begin
-        row_block = 1'b1;
-        col_block |= cmd_s1.col.auto_pre;
-      end
-      col_block |= cmd_col_all;
-      col_block |= cmd_col_group &&
-                   (bank[LMC_BANK_W-1:LMC_BA_W] == cmd_s1.col.bank[LMC_BANK_W-1:LMC_BA_W]);
-      col_block |= !merged && (bank[IDX_W-1:LMC_BANK_W] == cmd_s1.col.layer);
+      block |= (cmd_col_bank == bank) && cmd_s1.col.auto_pre;
+      block |= cmd_col_all;
+      block |= cmd_col_group && (bank[LMC_BANK_W-1:LMC_BA_W] == cmd_s1.col.bank[LMC_BANK_W-1:LMC_BA_W]);
+      block |= !merged && (bank[IDX_W-1:LMC_BANK_W] == cmd_s1.col.layer);
     end
-    return {row_block, col_block};
+    return block;
   endfunction
 
   // Drop masked and issued entries, and columns picked in the other direction
@@ -103,33 +106,34 @@ module lmc_sched_mask
 
   always_comb begin
     for (int i = 0; i < RD_ENTRIES; i++) begin
-      logic [1:0] block;
-      logic       live;
-      block             = issue_mask(rd_stage_s1[i].bank, rd_stage_s1[i].act);
+      logic live;
       live              = queue_sched_rd_ent[i].valid &&
                           !(cmd_s1.col.valid && (cmd_s1.col_src == LMC_SRC_READ) &&
                             (cmd_s1.col_entry == LMC_WR_IDX_W'(i)));
-      rd_row_cand_s0[i] = rd_stage_s1[i].row_cand && live && !block[1];
-      rd_col_cand_s0[i] = rd_stage_s1[i].col_cand && live && !block[0] && mode_same;
+      rd_row_cand_s0[i] = rd_stage_s1[i].row_cand && live && !row_mask(rd_stage_s1[i].bank, rd_stage_s1[i].act);
+      rd_col_cand_s0[i] = rd_stage_s1[i].col_cand && live && !col_mask(rd_stage_s1[i].bank) && mode_same;
       rd_head_s0[i]     = rd_stage_s1[i].head && live && mode_same;
     end
     for (int i = 0; i < WR_ENTRIES; i++) begin
-      logic [1:0] block;
-      logic       live;
-      block             = issue_mask(wr_stage_s1[i].bank, wr_stage_s1[i].act);
+      logic live;
       live              = queue_sched_wr_ent[i].valid &&
                           !(cmd_s1.col.valid && (cmd_s1.col_src != LMC_SRC_READ) &&
                             (cmd_s1.col_entry == LMC_WR_IDX_W'(i)));
-      wr_row_cand_s0[i] = wr_stage_s1[i].row_cand && live && !block[1];
-      wr_col_cand_s0[i] = wr_stage_s1[i].col_cand && live && !block[0] && mode_same;
+      wr_row_cand_s0[i] = wr_stage_s1[i].row_cand && live && !row_mask(wr_stage_s1[i].bank, wr_stage_s1[i].act);
+      wr_col_cand_s0[i] = wr_stage_s1[i].col_cand && live && !col_mask(wr_stage_s1[i].bank) && mode_same;
       wr_head_s0[i]     = wr_stage_s1[i].head && live && mode_same;
     end
   end
 
   // Mask the fast-path read the same way
-  logic [1:0] fast_mask;
+  assign fast_block_s0 = col_mask(fast_bank_s0);
 
-  assign fast_mask     = issue_mask(fast_bank_s0, 1'b0);
-  assign fast_block_s0 = fast_mask[0];
+  // Mask an ACT and a PRE to every bank, for refresh and the idle close
+  always_comb begin
+    for (int b = 0; b < LMC_BANKS_MAX; b++) begin
+      act_block_s0[b] = row_mask(IDX_W'(b), 1'b1);
+      pre_block_s0[b] = row_mask(IDX_W'(b), 1'b0);
+    end
+  end
 
 endmodule

@@ -2,6 +2,7 @@
 
 module lmc_sched_status
   import lmc_pkg::*;
+  import lmc_bank_pkg::*;
 (
     input  logic           clk,
     input  logic           rst_n,
@@ -22,25 +23,10 @@ module lmc_sched_status
   assign timing = cfg.timing[cfg.timing_sel];
   assign merged = cfg.boot.merged;
 
-  // Span of one burst in cycles
+  // Count every cycle that carries a beat of the burst
   logic [3:0] burst_span;
 
-  always_comb begin
-    if (merged) begin
-      burst_span = timing.half_rate ? 4'd2 : 4'd1;
-    end else begin
-      unique case ({
-        timing.half_rate, cfg.boot.layers_log2
-      })
-        3'b0_01: burst_span = 4'd2;
-        3'b0_10: burst_span = 4'd4;
-        3'b0_11: burst_span = 4'd7;
-        3'b1_01: burst_span = 4'd4;
-        3'b1_10: burst_span = 4'd7;
-        default: burst_span = 4'd13;
-      endcase
-    end
-  end
+  assign burst_span = lmc_bank_burst_span(cfg.boot.layers_log2, merged, timing.half_rate) + 4'd1;
 
   // Count two more cycles for the PHY capture and completion
   logic [7:0] inflight_q;

@@ -86,9 +86,7 @@ module lmc_scheduler
   always_comb begin
     static_d.merged       = cfg.boot.merged;
     static_d.eight_layers = cfg.boot.layers_log2 == 2'd3;
-    for (int l = 0; l < LMC_LAYERS_MAX; l++) begin
-      static_d.layer_active[l] = cfg.boot.merged ? (l == 0) : (l < (1 << cfg.boot.layers_log2));
-    end
+    static_d.layer_active = lmc_layer_active(cfg.boot);
     static_d.col_all   = cfg.boot.merged && (timing.half_rate || (timing.t_ccd_s > 8'd1));
     static_d.col_group = cfg.boot.merged && (timing.t_ccd_l > 8'd1);
   end
@@ -166,59 +164,32 @@ module lmc_scheduler
   assign quiesce_s0       = seq_sched_quiesce || init_sched_quiesce || pwr_sched_quiesce;
   assign entry_hold_s0    = quiesce_s0 || maint_pending_s0;
 
-  // Scopes in which the command in the issue register starts a rule
+  // Banks whose open row the issue register changes
   logic [BANKS-1:0] act_block_s0;
   logic [BANKS-1:0] pre_block_s0;
-
   logic [BANKS-1:0] open_change_s0;
 
   always_comb begin
-    act_block_s0   = '0;
-    pre_block_s0   = '0;
     open_change_s0 = '0;
     for (int b = 0; b < BANKS; b++) begin
       logic [IDX_W-1:0] bank_idx;
-      logic             col_hit;
       bank_idx = IDX_W'(b);
-
-      // Row ports
       for (int p = 0; p < 2; p++) begin
         logic layer_hit;
         logic bank_hit;
         layer_hit = cmd_s1.row[p].all_layers || (cmd_s1.row[p].layer == bank_idx[IDX_W-1:LMC_BANK_W]);
-        bank_hit = layer_hit && (cmd_s1.row[p].bank == bank_idx[LMC_BANK_W-1:0]);
+        bank_hit  = layer_hit && (cmd_s1.row[p].bank == bank_idx[LMC_BANK_W-1:0]);
         if (cmd_s1.row[p].valid) begin
           unique case (cmd_s1.row[p].op)
-            LMC_ROW_ACT, LMC_ROW_REFPB: begin
-              act_block_s0[b] |= layer_hit;
-              pre_block_s0[b] |= bank_hit;
-              open_change_s0[b] |= bank_hit;
-            end
-            LMC_ROW_PRE: begin
-              act_block_s0[b] |= bank_hit;
-              pre_block_s0[b] |= bank_hit;
-              open_change_s0[b] |= bank_hit;
-            end
-            LMC_ROW_REFAB: begin
-              act_block_s0[b] |= layer_hit;
-              pre_block_s0[b] |= layer_hit;
-              open_change_s0[b] |= layer_hit;
-            end
-            default: begin
-              act_block_s0[b] = 1'b1;
-              pre_block_s0[b] = 1'b1;
-              open_change_s0[b] |= layer_hit && (cmd_s1.row[p].op == LMC_ROW_PREA);
-            end
+            LMC_ROW_ACT, LMC_ROW_REFPB, LMC_ROW_PRE: open_change_s0[b] |= bank_hit;
+            LMC_ROW_REFAB, LMC_ROW_PREA:             open_change_s0[b] |= layer_hit;
+            default:                                 ;
           endcase
         end
       end
-
-      // Column slot
-      col_hit = bank_idx == {merged ? 3'b000 : cmd_s1.col.layer, cmd_s1.col.bank};
-      if (cmd_s1.col.valid) begin
-        act_block_s0[b] |= col_hit;
-        pre_block_s0[b] |= col_hit;
-        open_change_s0[b] |= col_hit && cmd_s1.col.auto_pre;
+      if (cmd_s1.col.valid && cmd_s1.col.auto_pre &&
+          (bank_idx == {merged ? 3'b000 : cmd_s1.col.layer, cmd_s1.col.bank})) begin
+        open_change_s0[b] = 1'b1;
       end
     end
   end
@@ -595,8 +566,7 @@ module lmc_scheduler
   logic                   fast_block;
   logic [LMC_LAYER_W-1:0] fast_slot;
 
-  assign fast_is_read = (map_queue_req.kind == LMC_REQ_HOST_RD) || (map_queue_req.kind == LMC_REQ_SCRUB_RD) ||
-                        (map_queue_req.kind == LMC_REQ_COPY_RD);
+  assign fast_is_read = lmc_req_is_read(map_queue_req.kind);
 
   // Register the open rows for the fast path, and drop every bank that the issue register changes meanwhile
   logic [BANKS-1:0]                fast_open_q;
@@ -671,6 +641,8 @@ module lmc_scheduler
       .rd_stage_s1       (rd_stage_q),
       .wr_stage_s1       (wr_stage_q),
       .fast_bank_s0      (fast_s0.bank),
+      .act_block_s0      (act_block_s0),
+      .pre_block_s0      (pre_block_s0),
       .rd_row_cand_s0    (rd_row_cand),
       .rd_col_cand_s0    (rd_col_cand),
       .rd_head_s0        (rd_head),
@@ -798,30 +770,8 @@ module lmc_scheduler
                                   (col_take_wr && !head_field.fill) ? LMC_SRC_WRITE :
                                   col_take_wr ? LMC_SRC_FILL : LMC_SRC_READ;
   assign sched_queue_pick.entry = head_fast ? fast_s0.entry :
-                                  col_take_wr ? LMC_WR_IDX_W'(onehot_index_wr(col_wr_grant_s0)) :
-                                  LMC_WR_IDX_W'(onehot_index_rd(col_rd_grant_s0));
-
-  function automatic logic [LMC_WR_IDX_W-1:0] onehot_index_rd(input logic [RD_ENTRIES-1:0] grant);
-    logic [LMC_WR_IDX_W-1:0] index;
-    index = '0;
-    for (int i = 0; i < RD_ENTRIES; i++) begin
-      if (grant[i]) begin
-        index |= LMC_WR_IDX_W'(i);
-      end
-    end
-    return index;
-  endfunction
-
-  function automatic logic [LMC_WR_IDX_W-1:0] onehot_index_wr(input logic [WR_ENTRIES-1:0] grant);
-    logic [LMC_WR_IDX_W-1:0] index;
-    index = '0;
-    for (int i = 0; i < WR_ENTRIES; i++) begin
-      if (grant[i]) begin
-        index |= LMC_WR_IDX_W'(i);
-      end
-    end
-    return index;
-  endfunction
+                                  col_take_wr ? LMC_WR_IDX_W'(lmc_onehot_index(LMC_SEARCH_W'(col_wr_grant_s0))) :
+                                  LMC_WR_IDX_W'(lmc_onehot_index(LMC_SEARCH_W'(col_rd_grant_s0)));
 
   // Idle closes read the hits of the previous cycle's view, like every other policy bit
   logic [BANKS-1:0] hit_any_q;

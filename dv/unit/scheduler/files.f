@@ -1,4 +1,5 @@
 rtl/lmc_pkg.sv
+rtl/lmc_bank_pkg.sv
 rtl/lmc_sched_pkg.sv
 rtl/lmc_sched_pick.sv
 rtl/lmc_sched_cand.sv
