@@ -270,7 +270,11 @@ a read that wakes the stack still takes the fast path. A row opened by the ACT
 of the previous cycle does not count, which costs nothing, because that ACT
 came from a queued request and the fast path is off while one is queued. If the read does not issue, the fast
 path offers the same entry again each cycle until it issues or stage 1 holds
-it, which is from the second cycle after the enqueue. An idle read therefore issues in the cycle after the map
+it, which is from the second cycle after the enqueue. The bank and slot
+readiness of that retry, and whether its bank is the target of the layer's
+refresh, are looked up for the new request and registered beside it, so the
+retry reads no bank-indexed vector. A closing refresh keeps its bank, so only
+the layer's closing flag and ``REFRESH.ALL_BANK`` are read live. An idle read therefore issues in the cycle after the map
 stage, or in the first cycle that tXP and its layer's slot allow.
 
 Safe point of a commit

@@ -25,7 +25,7 @@ module lmc_sched_refresh
     input  logic         [ LMC_BANKS_MAX-1:0] pre_block_s0,
     output lmc_ref_req_t [LMC_LAYERS_MAX-1:0] ref_live_s0,
     output logic         [LMC_LAYERS_MAX-1:0] ref_serve_s0,
-    output logic         [ LMC_BANKS_MAX-1:0] ref_close_s0,
+    output logic         [LMC_LAYERS_MAX-1:0] ref_close_now_s0,
     output logic         [ LMC_BANKS_MAX-1:0] ref_close_next_s0,
     output logic         [ LMC_BANKS_MAX-1:0] ref_block_s0,
     output lmc_row_cmd_t [               1:0] forced_cmd_s0,
@@ -115,6 +115,8 @@ module lmc_sched_refresh
     end
   end
 
+  assign ref_close_now_s0 = close_now;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       serve_count_q <= '0;
@@ -137,7 +139,6 @@ module lmc_sched_refresh
         open_target[l][b] = bank_all_open[l*BPL+b] && target[l][b];
         pre_can[l][b] = open_target[l][b] && bank_sched_pre_ok[l*BPL+b] && !pre_block_s0[l*BPL+b];
         layer_busy[l][b] = act_block_s0[l*BPL+b] || pre_block_s0[l*BPL+b];
-        ref_close_s0[l*BPL+b] = close_now[l] && target[l][b];
         ref_close_next_s0[l*BPL+b] = close[l] && target[l][b];
         ref_block_s0[l*BPL+b] = (close[l] && target[l][b]) ||
                                 ((polite_gap_q[l] != '0) && (all_bank || (busy_bank_q[l] == LMC_BANK_W'(b))));

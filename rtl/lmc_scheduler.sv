@@ -203,7 +203,7 @@ module lmc_scheduler
   logic         [LMC_LAYERS_MAX-1:0] rd_ref_due;
   logic         [LMC_LAYERS_MAX-1:0] wr_ref_queued;
   logic         [LMC_LAYERS_MAX-1:0] wr_ref_due;
-  logic         [         BANKS-1:0] ref_close_s0;
+  logic         [LMC_LAYERS_MAX-1:0] ref_close_now_s0;
   logic         [         BANKS-1:0] ref_close_next_s0;
   logic         [         BANKS-1:0] ref_block_s0;
   lmc_row_cmd_t [               1:0] forced_cmd_s0;
@@ -287,7 +287,7 @@ module lmc_scheduler
       .pre_block_s0       (pre_block_s0),
       .ref_live_s0        (ref_live_s0),
       .ref_serve_s0       (ref_serve_s0),
-      .ref_close_s0       (ref_close_s0),
+      .ref_close_now_s0   (ref_close_now_s0),
       .ref_close_next_s0  (ref_close_next_s0),
       .ref_block_s0       (ref_block_s0),
       .forced_cmd_s0      (forced_cmd_s0),
@@ -564,7 +564,13 @@ module lmc_scheduler
   logic                   fast_hit;
   logic                   fast_take_s0;
   logic                   fast_block;
-  logic [LMC_LAYER_W-1:0] fast_slot;
+  logic [LMC_LAYER_W-1:0] fast_new_layer;
+  logic [LMC_LAYER_W-1:0] fast_new_slot;
+  logic                   fast_new_ready;
+  logic                   fast_new_target;
+  logic                   fast_retry_ready_q;
+  logic                   fast_retry_target_q;
+  logic                   fast_retry_ok;
 
   assign fast_is_read = lmc_req_is_read(map_queue_req.kind);
 
@@ -597,20 +603,35 @@ module lmc_scheduler
     end
   end
 
-  // Check the fast request on readiness registered from the previous cycle
+  // Check a new request on readiness registered from the previous cycle
   always_comb begin
-    fast_slot = merged ? LMC_LAYER_W'(eight_layers && fast_s0.col[0]) : fast_s0.bank[IDX_W-1:LMC_BANK_W];
-    fast_hit  = fast_s0.valid && !entry_hold_s0 && rd_ok_q[fast_s0.bank] && slot_rd_ok_q[fast_slot] &&
-                !ref_close_s0[fast_s0.bank] && !fast_block && !(cmd_s1.col.valid && cmd_s1.col.write);
+    fast_new_layer  = fast_new_s0.bank[IDX_W-1:LMC_BANK_W];
+    fast_new_slot   = merged ? LMC_LAYER_W'(eight_layers && fast_new_s0.col[0]) : fast_new_layer;
+    fast_new_target = ref_live_s0[fast_new_layer].bank == fast_new_s0.bank[LMC_BANK_W-1:0];
+    fast_new_ready  = rd_ok_q[fast_new_s0.bank] && slot_rd_ok_q[fast_new_slot] &&
+                      !(ref_close_now_s0[fast_new_layer] && (cfg.power.all_bank || fast_new_target));
   end
+
+  // Check a retry on what was looked up for it in the cycle before. A closing refresh keeps its bank, so the
+  // registered bank match holds whenever the close is still on.
+  assign fast_retry_ok = queue_sched_rd_ent[fast_q.entry].valid && fast_retry_ready_q &&
+                         !(ref_close_now_s0[fast_q.bank[IDX_W-1:LMC_BANK_W]] &&
+                           (cfg.power.all_bank || fast_retry_target_q));
+
+  assign fast_hit = (fast_q.valid ? fast_retry_ok : (fast_new_s0.valid && fast_new_ready)) && !entry_hold_s0 &&
+                    !fast_block && !(cmd_s1.col.valid && cmd_s1.col.write);
 
   // Retry once from a register, after which stage 1 holds the entry
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fast_q <= '0;
+      fast_q              <= '0;
+      fast_retry_ready_q  <= 1'b0;
+      fast_retry_target_q <= 1'b0;
     end else begin
-      fast_q       <= fast_new_s0;
-      fast_q.valid <= fast_new_s0.valid && !fast_take_s0;
+      fast_q              <= fast_new_s0;
+      fast_q.valid        <= fast_new_s0.valid && !fast_take_s0;
+      fast_retry_ready_q  <= bank_sched_rd_ok[fast_new_s0.bank] && slot_sched_rd_ok[fast_new_slot];
+      fast_retry_target_q <= fast_new_target;
     end
   end
 
