@@ -43,6 +43,7 @@ rtl/lmc_scheduler.sv
 rtl/lmc_bank_timer.sv
 rtl/lmc_bank_layer.sv
 rtl/lmc_bank_timing.sv
+rtl/lmc_slot_due.sv
 rtl/lmc_slot_write.sv
 rtl/lmc_slot_read.sv
 rtl/lmc_slot_engine.sv

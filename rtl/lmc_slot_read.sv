@@ -151,52 +151,39 @@ module lmc_slot_read
 
   // Book the cycle before the first beat reaches the pins
   logic [DUE_W-1:0]       issue_due;
-  logic [DUE_DEPTH-1:0]   due_valid_q;
-  logic [LMC_LAYER_W-1:0] due_layer_q [DUE_DEPTH];
-  logic                   due_group_q [DUE_DEPTH];
-  logic [TRACK_W-1:0]     due_id_q    [DUE_DEPTH];
   logic                   due_now;
+  logic [LMC_LAYER_W-1:0] due_layer;
+  logic                   due_group;
+  logic [TRACK_W-1:0]     due_id;
 
   assign issue_due = cycle_count + read_latency - 6'd1;
-  assign due_now   = due_valid_q[cycle_count];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      due_valid_q <= '0;
-    end else begin
-      if (due_now) begin
-        due_valid_q[cycle_count] <= 1'b0;
-      end
-      if (issue) begin
-        due_valid_q[issue_due] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue) begin
-      due_layer_q[issue_due] <= col.layer;
-      due_group_q[issue_due] <= col.layer_group;
-      due_id_q[issue_due]    <= alloc_id_q;
-    end
-  end
+  lmc_slot_due #(
+      .DEPTH    (DUE_DEPTH),
+      .PAYLOAD_W(LMC_LAYER_W + 1 + TRACK_W)
+  ) u_due (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cycle_count (cycle_count),
+      .book_valid  (issue),
+      .book_cycle  (issue_due),
+      .book_payload({col.layer, col.layer_group, alloc_id_q}),
+      .due_now     (due_now),
+      .due_payload ({due_layer, due_group, due_id})
+  );
 
   // Scatter the expected beats into the calendar
-  logic [LMC_LAYER_W-1:0]            due_layer;
-  logic                              due_group;
   logic [1:0]                        due_lane;
   expect_t [LMC_BEATS-1:0]           due_expect;
   logic [LMC_BEATS-1:0][CAL_W-1:0]   due_slot;
 
-  assign due_layer = due_layer_q[cycle_count];
-  assign due_group = due_group_q[cycle_count];
   assign due_lane  = merged ? 2'd0 : (due_layer[1:0] & 2'(beats - 3'd1));
 
   always_comb begin
     for (int unsigned beat = 0; beat < LMC_BEATS; beat++) begin
       due_expect[beat].expect_beat = 1'b1;
       due_expect[beat].beat        = 2'(beat);
-      due_expect[beat].id          = due_id_q[cycle_count];
+      due_expect[beat].id          = due_id;
       due_expect[beat].layer       = merged ? (LMC_LAYER_W'({due_group, 2'(beat)}) & layer_mask)
                                           : due_layer;
       due_slot[beat] = slot_base + CAL_W'(beats) + CAL_W'(due_lane) + (CAL_W'(beat) << step_log2);
@@ -402,7 +389,7 @@ module lmc_slot_read
 
   always_comb begin
     next_done  = next_due_last;
-    next_id    = next_due_last ? due_id_q[cycle_count] : '0;
+    next_id    = next_due_last ? due_id : '0;
     next_layer = (next_due_last && !merged) ? due_layer : '0;
     for (int unsigned lane = 0; lane < LMC_LANES; lane++) begin
       next_slot[lane] = slot_base + CAL_W'(beats) + CAL_W'(lane);

@@ -54,38 +54,40 @@ module lmc_slot_write
   assign issue     = col.valid && col.write;
   assign issue_due = cycle_count + write_latency - 6'd2;
 
-  logic [DUE_DEPTH-1:0]                  due_valid_q;
-  logic [LMC_LAYER_W-1:0]                due_layer_q [DUE_DEPTH];
-  logic                                  due_group_q [DUE_DEPTH];
   logic [LMC_WORDS-1:0]                  due_mask_q  [DUE_DEPTH];
   logic                                  line_pending_q;
   logic [DUE_W-1:0]                      line_due_q;
   logic                                  due_now;
+  logic [LMC_LAYER_W-1:0]                due_layer;
+  logic                                  due_group;
 
-  assign due_now = due_valid_q[cycle_count];
+  lmc_slot_due #(
+      .DEPTH    (DUE_DEPTH),
+      .PAYLOAD_W(LMC_LAYER_W + 1)
+  ) u_due (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cycle_count (cycle_count),
+      .book_valid  (issue),
+      .book_cycle  (issue_due),
+      .book_payload({col.layer, col.layer_group}),
+      .due_now     (due_now),
+      .due_payload ({due_layer, due_group})
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      due_valid_q    <= '0;
       line_pending_q <= 1'b0;
       line_due_q     <= '0;
     end else begin
-      if (due_now) begin
-        due_valid_q[cycle_count] <= 1'b0;
-      end
       if (issue) begin
-        due_valid_q[issue_due] <= 1'b1;
-        line_due_q             <= issue_due;
+        line_due_q <= issue_due;
       end
       line_pending_q <= issue;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (issue) begin
-      due_layer_q[issue_due] <= col.layer;
-      due_group_q[issue_due] <= col.layer_group;
-    end
     if (line_pending_q && queue_slot_wline.valid) begin
       due_mask_q[line_due_q] <= queue_slot_wline.word_mask;
     end
@@ -135,8 +137,8 @@ module lmc_slot_write
 
   always_ff @(posedge clk) begin
     if (due_now) begin
-      place_layer_q <= due_layer_q[cycle_count];
-      place_group_q <= due_group_q[cycle_count];
+      place_layer_q <= due_layer;
+      place_group_q <= due_group;
       place_mask_q  <= due_mask_q[cycle_count];
     end
   end

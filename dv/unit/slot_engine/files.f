@@ -2,6 +2,7 @@ rtl/lmc_pkg.sv
 rtl/lmc_ram_1r1w.sv
 rtl/lmc_ecc_enc.sv
 rtl/lmc_ecc_dec.sv
+rtl/lmc_slot_due.sv
 rtl/lmc_slot_write.sv
 rtl/lmc_slot_read.sv
 rtl/lmc_slot_engine.sv
