@@ -758,24 +758,29 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
 - A reading of the RTL found the following. None of them has been shown by a
   test or a synthesis yet:
   - The idle-page close in stage 2 (`lmc_sched_rows`) is a priority chain
-    over 128 entries. It feeds only the issue register, not
-    `sched_queue_pick`, but a one-hot lowest eligible bank per port,
-    registered in stage 1, would leave stage 2 only the issue-register mask.
+    over the 128 banks. A bank chosen in stage 1 needs the page timers to
+    report an expiry a cycle ahead, or it closes a row one cycle later than
+    the specification states.
   - The queue-view entry bits into the pick have not been timed since the
     stage-2 inputs were registered.
-  - A grant of `lmc_host_read_tags` that is already one-hot goes through a
-    priority chain and then 64:1 lookups. AND-OR selection of the fields
-    would be shorter.
   - A polite refresh reads the live queue view (`ref_queued_s0`, an OR over
     128 entries and the address-map request) in the cycle it is decided, so
-    this stage-2 input is not a flop.
+    this stage-2 input is not a flop. A register of the previous cycle's view
+    misses a request that becomes schedulable without passing the
+    address-map register. Built together with the idle close chosen in stage
+    1, it made `refresh_all_bank_mode` miss with four merged layers (a write
+    waited 410 cycles against 392), and which of the two caused it was not
+    isolated.
   - The per-bank class sums of `lmc_sched_policy` are 128-step OR chains,
-    where the same file uses a tree for the pair counts, and the fast path
-    looks up the bank state by bank over 128 entries in stage 2.
-  - The issue-register scope rules are written twice (`lmc_scheduler`,
-    `lmc_sched_mask`) and must stay equal. The burst span, the layer enable,
-    the read kind, the one-hot index, the free-entry search and the
-    due-cycle ring are each written in two or more units.
+    where the same file uses a tree for the pair counts.
+  - The first offer of the idle fast path still looks up the open row, the
+    bank readiness and the slot readiness by the bank of the request in the
+    address-map output register, because that bank is not known a cycle
+    earlier. Only the retry reads registered lookups.
+  - The layer enable is still written out in `lmc_bank_timing` and
+    `lmc_refresh_power`, and `lmc_refresh_power` still loads two flops
+    (`train_ahead_q`, `state_q`) only when the next value differs from the
+    present one.
   - `axi_rid`, `axi_rresp`, `axi_bid` and `axi_bresp` have no reset, so they
     are unknown at the ports until the first response (always qualified by
     their valids).
