@@ -75,6 +75,8 @@ Stage 2 contains only these steps, in this order:
 
 #. The mask of each registered candidate against the issue register and the
    entry just issued, as compares of registered fields (``lmc_sched_mask``).
+   The same compares give, for every bank, whether an ACT or a PRE is held,
+   and refresh and the idle close use those vectors.
 #. The oldest-first pick. Each of the four classes gets its own age-matrix
    pick over its own candidates, side by side, and the highest class that has
    a candidate is taken afterwards (``lmc_sched_pick``).
@@ -256,7 +258,7 @@ outputs, never the column slot or ``sched_queue_pick``.
 
 Stage 2 reads the organization and the column-rule scopes of the active
 timing set (the merged rank's tCCD_S, tCCD_L and half rate) from a registered
-copy, which loads whenever it differs from the configuration. The boot fields
+copy, which loads every cycle and has no enable. The boot fields
 are static from ``INIT.START`` and ``TIMING_SEL`` changes only while the stack
 is in self-refresh, so the copy, which is one cycle late, never meets a
 command. The copy resets to zero, and that value lasts only for the first
@@ -376,7 +378,11 @@ a read that wakes the stack still takes the fast path. A row opened by the ACT
 of the previous cycle does not count, which costs nothing, because that ACT
 came from a queued request and the fast path is off while one is queued. If the read does not issue, the fast
 path offers the same entry again each cycle until it issues or stage 1 holds
-it, which is from the second cycle after the enqueue. An idle read therefore issues in the cycle after the map
+it, which is from the second cycle after the enqueue. The bank and slot
+readiness of that retry, and whether its bank is the target of the layer's
+refresh, are looked up for the new request and registered beside it, so the
+retry reads no bank-indexed vector. A closing refresh keeps its bank, so only
+the layer's closing flag and ``REFRESH.ALL_BANK`` are read live. An idle read therefore issues in the cycle after the map
 stage, or in the first cycle that tXP and its layer's slot allow.
 
 Safe point of a commit

@@ -89,19 +89,17 @@ module lmc_scheduler
   always_comb begin
     static_d.merged       = cfg.boot.merged;
     static_d.eight_layers = cfg.boot.layers_log2 == 2'd3;
-    for (int l = 0; l < LMC_LAYERS_MAX; l++) begin
-      static_d.layer_active[l] = cfg.boot.merged ? (l == 0) : (l < (1 << cfg.boot.layers_log2));
-    end
+    static_d.layer_active = lmc_layer_active(cfg.boot);
     static_d.col_all   = cfg.boot.merged && (timing.half_rate || (timing.t_ccd_s > 8'd1));
     static_d.col_group = cfg.boot.merged && (timing.t_ccd_l > 8'd1);
   end
 
-  // Reset the copy and load it when the configuration differs. The reset value lasts one cycle, in which nothing
-  // can be picked, because the readiness copies and the stage-1 register reset to empty.
+  // The reset value lasts one cycle, in which nothing can be picked, because the readiness copies and the
+  // stage-1 register reset to empty
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       static_q <= '0;
-    end else if (static_d != static_q) begin
+    end else begin
       static_q <= static_d;
     end
   end
@@ -120,7 +118,7 @@ module lmc_scheduler
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_order_q <= 1'b0;
-    end else if (in_order_s0 != in_order_q) begin
+    end else begin
       in_order_q <= in_order_s0;
     end
   end
@@ -169,59 +167,32 @@ module lmc_scheduler
   assign quiesce_s0       = seq_sched_quiesce || init_sched_quiesce || pwr_sched_quiesce;
   assign entry_hold_s0    = quiesce_s0 || maint_pending_s0;
 
-  // Scopes in which the command in the issue register starts a rule
+  // Banks whose open row the issue register changes
   logic [BANKS-1:0] act_block_s0;
   logic [BANKS-1:0] pre_block_s0;
-
   logic [BANKS-1:0] open_change_s0;
 
   always_comb begin
-    act_block_s0   = '0;
-    pre_block_s0   = '0;
     open_change_s0 = '0;
     for (int b = 0; b < BANKS; b++) begin
       logic [IDX_W-1:0] bank_idx;
-      logic             col_hit;
       bank_idx = IDX_W'(b);
-
-      // Row ports
       for (int p = 0; p < 2; p++) begin
         logic layer_hit;
         logic bank_hit;
         layer_hit = cmd_s1.row[p].all_layers || (cmd_s1.row[p].layer == bank_idx[IDX_W-1:LMC_BANK_W]);
-        bank_hit = layer_hit && (cmd_s1.row[p].bank == bank_idx[LMC_BANK_W-1:0]);
+        bank_hit  = layer_hit && (cmd_s1.row[p].bank == bank_idx[LMC_BANK_W-1:0]);
         if (cmd_s1.row[p].valid) begin
           unique case (cmd_s1.row[p].op)
-            LMC_ROW_ACT, LMC_ROW_REFPB: begin
-              act_block_s0[b] |= layer_hit;
-              pre_block_s0[b] |= bank_hit;
-              open_change_s0[b] |= bank_hit;
-            end
-            LMC_ROW_PRE: begin
-              act_block_s0[b] |= bank_hit;
-              pre_block_s0[b] |= bank_hit;
-              open_change_s0[b] |= bank_hit;
-            end
-            LMC_ROW_REFAB: begin
-              act_block_s0[b] |= layer_hit;
-              pre_block_s0[b] |= layer_hit;
-              open_change_s0[b] |= layer_hit;
-            end
-            default: begin
-              act_block_s0[b] = 1'b1;
-              pre_block_s0[b] = 1'b1;
-              open_change_s0[b] |= layer_hit && (cmd_s1.row[p].op == LMC_ROW_PREA);
-            end
+            LMC_ROW_ACT, LMC_ROW_REFPB, LMC_ROW_PRE: open_change_s0[b] |= bank_hit;
+            LMC_ROW_REFAB, LMC_ROW_PREA:             open_change_s0[b] |= layer_hit;
+            default:                                 ;
           endcase
         end
       end
-
-      // Column slot
-      col_hit = bank_idx == {merged ? 3'b000 : cmd_s1.col.layer, cmd_s1.col.bank};
-      if (cmd_s1.col.valid) begin
-        act_block_s0[b] |= col_hit;
-        pre_block_s0[b] |= col_hit;
-        open_change_s0[b] |= col_hit && cmd_s1.col.auto_pre;
+      if (cmd_s1.col.valid && cmd_s1.col.auto_pre &&
+          (bank_idx == {merged ? 3'b000 : cmd_s1.col.layer, cmd_s1.col.bank})) begin
+        open_change_s0[b] = 1'b1;
       end
     end
   end
@@ -235,7 +206,7 @@ module lmc_scheduler
   logic         [LMC_LAYERS_MAX-1:0] rd_ref_due;
   logic         [LMC_LAYERS_MAX-1:0] wr_ref_queued;
   logic         [LMC_LAYERS_MAX-1:0] wr_ref_due;
-  logic         [         BANKS-1:0] ref_close_s0;
+  logic         [LMC_LAYERS_MAX-1:0] ref_close_now_s0;
   logic         [         BANKS-1:0] ref_close_next_s0;
   logic         [         BANKS-1:0] ref_block_s0;
   lmc_row_cmd_t [               1:0] forced_cmd_s0;
@@ -319,7 +290,7 @@ module lmc_scheduler
       .pre_block_s0       (pre_block_s0),
       .ref_live_s0        (ref_live_s0),
       .ref_serve_s0       (ref_serve_s0),
-      .ref_close_s0       (ref_close_s0),
+      .ref_close_now_s0   (ref_close_now_s0),
       .ref_close_next_s0  (ref_close_next_s0),
       .ref_block_s0       (ref_block_s0),
       .forced_cmd_s0      (forced_cmd_s0),
@@ -603,10 +574,15 @@ module lmc_scheduler
   logic                   fast_hit;
   logic                   fast_take_s0;
   logic                   fast_block;
-  logic [LMC_LAYER_W-1:0] fast_slot;
+  logic [LMC_LAYER_W-1:0] fast_new_layer;
+  logic [LMC_LAYER_W-1:0] fast_new_slot;
+  logic                   fast_new_ready;
+  logic                   fast_new_target;
+  logic                   fast_retry_ready_q;
+  logic                   fast_retry_target_q;
+  logic                   fast_retry_ok;
 
-  assign fast_is_read = (map_queue_req.kind == LMC_REQ_HOST_RD) || (map_queue_req.kind == LMC_REQ_SCRUB_RD) ||
-                        (map_queue_req.kind == LMC_REQ_COPY_RD);
+  assign fast_is_read = lmc_req_is_read(map_queue_req.kind);
 
   // Register the open rows for the fast path, and drop every bank that the issue register changes meanwhile
   logic [BANKS-1:0]                fast_open_q;
@@ -637,20 +613,35 @@ module lmc_scheduler
     end
   end
 
-  // Check the fast request on readiness registered from the previous cycle
+  // Check a new request on readiness registered from the previous cycle
   always_comb begin
-    fast_slot = merged ? LMC_LAYER_W'(eight_layers && fast_s0.col[0]) : fast_s0.bank[IDX_W-1:LMC_BANK_W];
-    fast_hit  = fast_s0.valid && !entry_hold_s0 && rd_ok_q[fast_s0.bank] && slot_rd_ok_q[fast_slot] &&
-                !ref_close_s0[fast_s0.bank] && !fast_block && !(cmd_s1.col.valid && cmd_s1.col.write);
+    fast_new_layer  = fast_new_s0.bank[IDX_W-1:LMC_BANK_W];
+    fast_new_slot   = merged ? LMC_LAYER_W'(eight_layers && fast_new_s0.col[0]) : fast_new_layer;
+    fast_new_target = ref_live_s0[fast_new_layer].bank == fast_new_s0.bank[LMC_BANK_W-1:0];
+    fast_new_ready  = rd_ok_q[fast_new_s0.bank] && slot_rd_ok_q[fast_new_slot] &&
+                      !(ref_close_now_s0[fast_new_layer] && (cfg.power.all_bank || fast_new_target));
   end
+
+  // Check a retry on what was looked up for it in the cycle before. A closing refresh keeps its bank, so the
+  // registered bank match holds whenever the close is still on.
+  assign fast_retry_ok = queue_sched_rd_ent[fast_q.entry].valid && fast_retry_ready_q &&
+                         !(ref_close_now_s0[fast_q.bank[IDX_W-1:LMC_BANK_W]] &&
+                           (cfg.power.all_bank || fast_retry_target_q));
+
+  assign fast_hit = (fast_q.valid ? fast_retry_ok : (fast_new_s0.valid && fast_new_ready)) && !entry_hold_s0 &&
+                    !fast_block && !(cmd_s1.col.valid && cmd_s1.col.write);
 
   // Retry once from a register, after which stage 1 holds the entry
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fast_q <= '0;
+      fast_q              <= '0;
+      fast_retry_ready_q  <= 1'b0;
+      fast_retry_target_q <= 1'b0;
     end else begin
-      fast_q       <= fast_new_s0;
-      fast_q.valid <= fast_new_s0.valid && !fast_take_s0;
+      fast_q              <= fast_new_s0;
+      fast_q.valid        <= fast_new_s0.valid && !fast_take_s0;
+      fast_retry_ready_q  <= bank_sched_rd_ok[fast_new_s0.bank] && slot_sched_rd_ok[fast_new_slot];
+      fast_retry_target_q <= fast_new_target;
     end
   end
 
@@ -681,6 +672,8 @@ module lmc_scheduler
       .rd_stage_s1       (rd_stage_q),
       .wr_stage_s1       (wr_stage_q),
       .fast_bank_s0      (fast_s0.bank),
+      .act_block_s0      (act_block_s0),
+      .pre_block_s0      (pre_block_s0),
       .rd_row_cand_s0    (rd_row_cand),
       .rd_col_cand_s0    (rd_col_cand),
       .rd_head_s0        (rd_head),
@@ -808,30 +801,8 @@ module lmc_scheduler
                                   (col_take_wr && !head_field.fill) ? LMC_SRC_WRITE :
                                   col_take_wr ? LMC_SRC_FILL : LMC_SRC_READ;
   assign sched_queue_pick.entry = head_fast ? fast_s0.entry :
-                                  col_take_wr ? LMC_WR_IDX_W'(onehot_index_wr(col_wr_grant_s0)) :
-                                  LMC_WR_IDX_W'(onehot_index_rd(col_rd_grant_s0));
-
-  function automatic logic [LMC_WR_IDX_W-1:0] onehot_index_rd(input logic [RD_ENTRIES-1:0] grant);
-    logic [LMC_WR_IDX_W-1:0] index;
-    index = '0;
-    for (int i = 0; i < RD_ENTRIES; i++) begin
-      if (grant[i]) begin
-        index |= LMC_WR_IDX_W'(i);
-      end
-    end
-    return index;
-  endfunction
-
-  function automatic logic [LMC_WR_IDX_W-1:0] onehot_index_wr(input logic [WR_ENTRIES-1:0] grant);
-    logic [LMC_WR_IDX_W-1:0] index;
-    index = '0;
-    for (int i = 0; i < WR_ENTRIES; i++) begin
-      if (grant[i]) begin
-        index |= LMC_WR_IDX_W'(i);
-      end
-    end
-    return index;
-  endfunction
+                                  col_take_wr ? LMC_WR_IDX_W'(lmc_onehot_index(LMC_SEARCH_W'(col_wr_grant_s0))) :
+                                  LMC_WR_IDX_W'(lmc_onehot_index(LMC_SEARCH_W'(col_rd_grant_s0)));
 
   // Idle closes read the hits of the previous cycle's view, like every other policy bit
   logic [BANKS-1:0] hit_any_q;
