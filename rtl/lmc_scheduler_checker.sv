@@ -40,7 +40,13 @@ module lmc_scheduler_checker
     input lmc_sched_pkg::lmc_sched_stage_t [RD_ENTRIES-1:0]        rd_stage_q,
     input lmc_sched_pkg::lmc_sched_stage_t [WR_ENTRIES-1:0]        wr_stage_q,
     input logic           [LMC_LAYERS_MAX-1:0]                    slot_sched_rd_ok,
-    input logic           [LMC_LAYERS_MAX-1:0]                    slot_sched_wr_ok
+    input logic           [LMC_LAYERS_MAX-1:0]                    slot_sched_wr_ok,
+    input logic           [LMC_BANKS_MAX-1:0]                     bank_sched_act_ok,
+    input logic           [LMC_BANKS_MAX-1:0]                     bank_sched_pre_ok,
+    input logic           [LMC_BANKS_MAX-1:0]                     bank_sched_rd_ok,
+    input logic           [LMC_BANKS_MAX-1:0]                     bank_sched_wr_ok,
+    input lmc_ref_req_t   [LMC_LAYERS_MAX-1:0]                    ref_sched_req,
+    input logic                                                   mode_write_s0
 );
 
   logic                                                  merged;
@@ -307,6 +313,94 @@ module lmc_scheduler_checker
       maint_cmd.mr_data
   )));
 
+  // Bank progress. A free bank, one with a request of the current direction, no forced refresh and readiness for
+  // the next command of each such request, holds a stage-1 candidate one cycle later. A bank therefore waits at
+  // most one cycle longer than its readiness is withheld.
+  logic [LMC_BANKS_MAX-1:0] bank_request;
+  logic [LMC_BANKS_MAX-1:0] bank_unready;
+  logic [LMC_BANKS_MAX-1:0] bank_forced;
+  logic [LMC_BANKS_MAX-1:0] bank_free;
+  logic [LMC_BANKS_MAX-1:0] bank_candidate;
+
+  function automatic logic request_ready(input lmc_sched_ent_t ent);
+    logic [LMC_LAYER_W-1:0] slot;
+    logic                   slot_ok;
+    logic                   col_ok;
+    logic                   ready;
+    slot = merged ? LMC_LAYER_W'((cfg.boot.layers_log2 == 2'd3) && ent.col[0]) :
+                    ent.bank[LMC_BANK_IDX_W-1:LMC_BANK_W];
+    slot_ok = mode_write_s0 ? slot_sched_wr_ok[slot] : slot_sched_rd_ok[slot];
+    col_ok = mode_write_s0 ? bank_sched_wr_ok[ent.bank] : bank_sched_rd_ok[ent.bank];
+    if (ent.row_state == LMC_ROWST_CLOSED) begin
+      ready = bank_sched_act_ok[ent.bank];
+    end else if (ent.row_state == LMC_ROWST_CONFLICT) begin
+      ready = bank_sched_pre_ok[ent.bank];
+    end else begin
+      ready = col_ok && slot_ok;
+    end
+    return ready;
+  endfunction
+
+  // Gather requests and readiness per bank
+  always_comb begin
+    bank_request = '0;
+    bank_unready = '0;
+    for (int i = 0; i < RD_ENTRIES; i++) begin
+      if (queue_sched_rd_ent[i].valid && !mode_write_s0) begin
+        bank_request[queue_sched_rd_ent[i].bank] = 1'b1;
+        bank_unready[queue_sched_rd_ent[i].bank] |= !request_ready(queue_sched_rd_ent[i]);
+      end
+    end
+    for (int i = 0; i < WR_ENTRIES; i++) begin
+      if (queue_sched_wr_ent[i].valid && (queue_sched_wr_ent[i].fill != mode_write_s0)) begin
+        bank_request[queue_sched_wr_ent[i].bank] = 1'b1;
+        bank_unready[queue_sched_wr_ent[i].bank] |= !request_ready(queue_sched_wr_ent[i]);
+      end
+    end
+  end
+
+  // Mark the banks of forced refreshes
+  always_comb begin
+    for (int b = 0; b < LMC_BANKS_MAX; b++) begin
+      lmc_ref_req_t refresh;
+      refresh = ref_sched_req[b/LMC_BANKS_PER_LAYER];
+      bank_forced[b] = refresh.valid && refresh.forced &&
+                       (cfg.power.all_bank || (refresh.bank == LMC_BANK_W'(b % LMC_BANKS_PER_LAYER)));
+    end
+  end
+
+  // Collect the registered candidates per bank
+  always_comb begin
+    bank_candidate = '0;
+    for (int i = 0; i < RD_ENTRIES; i++) begin
+      if (rd_stage_q[i].row_cand || rd_stage_q[i].col_cand) begin
+        bank_candidate[rd_stage_q[i].bank] = 1'b1;
+      end
+    end
+    for (int i = 0; i < WR_ENTRIES; i++) begin
+      if (wr_stage_q[i].row_cand || wr_stage_q[i].col_cand) begin
+        bank_candidate[wr_stage_q[i].bank] = 1'b1;
+      end
+    end
+  end
+
+  assign bank_free = static_stale ? '0 : (bank_request & ~bank_unready & ~bank_forced);
+
+  // Keep the free banks for the check at the next edge
+  logic [LMC_BANKS_MAX-1:0] bank_free_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_free_q <= '0;
+    end else begin
+      bank_free_q <= bank_free;
+    end
+  end
+
+  a_bank_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (bank_free != '0) |=> ((bank_candidate & bank_free_q) == bank_free_q));
+
 endmodule
 
 bind lmc_scheduler lmc_scheduler_checker #(
@@ -347,5 +441,11 @@ bind lmc_scheduler lmc_scheduler_checker #(
     .rd_stage_q        (rd_stage_q),
     .wr_stage_q        (wr_stage_q),
     .slot_sched_rd_ok  (slot_sched_rd_ok),
-    .slot_sched_wr_ok  (slot_sched_wr_ok)
+    .slot_sched_wr_ok  (slot_sched_wr_ok),
+    .bank_sched_act_ok (bank_sched_act_ok),
+    .bank_sched_pre_ok (bank_sched_pre_ok),
+    .bank_sched_rd_ok  (bank_sched_rd_ok),
+    .bank_sched_wr_ok  (bank_sched_wr_ok),
+    .ref_sched_req     (ref_sched_req),
+    .mode_write_s0     (mode_write_s0)
 );
