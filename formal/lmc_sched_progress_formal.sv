@@ -14,6 +14,9 @@ module lmc_sched_progress_formal
   input lmc_sched_ent_t [WR_ENTRIES-1:0]                queue_sched_wr_ent,
   input logic           [RD_ENTRIES-1:0][RD_ENTRIES-1:0] queue_sched_rd_older,
   input logic           [WR_ENTRIES-1:0][WR_ENTRIES-1:0] queue_sched_wr_older,
+  input logic           [RD_ENTRIES-1:0][RD_ENTRIES-1:0] queue_sched_rd_same,
+  input logic           [WR_ENTRIES-1:0][WR_ENTRIES-1:0] queue_sched_wr_same,
+  input logic           [RD_ENTRIES-1:0][WR_ENTRIES-1:0] queue_sched_rw_same,
   input logic           [6:0]                           queue_sched_rd_count,
   input logic           [6:0]                           queue_sched_wr_count,
   input logic           [$clog2(RD_ENTRIES)-1:0]        queue_sched_rd_free,
@@ -132,6 +135,9 @@ module lmc_sched_progress_formal
     .queue_sched_wr_ent   (wr_ent),
     .queue_sched_rd_older (queue_sched_rd_older),
     .queue_sched_wr_older (queue_sched_wr_older),
+    .queue_sched_rd_same  (queue_sched_rd_same),
+    .queue_sched_wr_same  (queue_sched_wr_same),
+    .queue_sched_rw_same  (queue_sched_rw_same),
     .queue_sched_rd_count (queue_sched_rd_count),
     .queue_sched_wr_count (queue_sched_wr_count),
     .queue_sched_rd_free  (queue_sched_rd_free),
@@ -240,6 +246,30 @@ module lmc_sched_progress_formal
       for (int unsigned other = 0; other < WR_ENTRIES; other++) begin
         if ((entry != other) && wr_ent[entry].valid && wr_ent[other].valid) begin
           assume (queue_sched_wr_older[entry][other] != queue_sched_wr_older[other][entry]);
+        end
+      end
+    end
+  end
+
+  // Same-bank matrices match the banks of every pair of valid entries, so
+  // every valid entry has its own diagonal bit set
+  always_comb begin
+    for (int unsigned entry = 0; entry < RD_ENTRIES; entry++) begin
+      for (int unsigned other = 0; other < RD_ENTRIES; other++) begin
+        if (rd_ent[entry].valid && rd_ent[other].valid) begin
+          assume (queue_sched_rd_same[entry][other] == (rd_ent[entry].bank == rd_ent[other].bank));
+        end
+      end
+      for (int unsigned other = 0; other < WR_ENTRIES; other++) begin
+        if (rd_ent[entry].valid && wr_ent[other].valid) begin
+          assume (queue_sched_rw_same[entry][other] == (rd_ent[entry].bank == wr_ent[other].bank));
+        end
+      end
+    end
+    for (int unsigned entry = 0; entry < WR_ENTRIES; entry++) begin
+      for (int unsigned other = 0; other < WR_ENTRIES; other++) begin
+        if (wr_ent[entry].valid && wr_ent[other].valid) begin
+          assume (queue_sched_wr_same[entry][other] == (wr_ent[entry].bank == wr_ent[other].bank));
         end
       end
     end
