@@ -221,6 +221,18 @@ and a precharge candidate of the same view. The scheduler checker asserts it
 on the stage-1 register whenever the in-order policy is off
 (``a_stage_col_pre_exclusive``).
 
+The bank policy never leaves a bank without a candidate. When a bank has a
+request of the current direction, no forced refresh targets it, and the
+readiness holds for the command that each such request needs next (ACT, PRE,
+or the column command with its slot), stage 1 registers a row or column
+candidate of that bank at the next edge. Every entry counts among its own
+peers, so whichever side the policy holds, the other side is a candidate. A
+bank therefore waits at most one cycle more than the longest run of cycles in
+which its readiness is withheld. The checker asserts the one-cycle rule in
+every simulation (``a_bank_progress``), and the ``sched_progress`` proof shows
+it and the bound at two layers of two banks. The rule says nothing about the
+pick, where an older candidate may still win.
+
 Row ports and the column slot
 -----------------------------
 

@@ -282,12 +282,14 @@ every cover point. A run that fails, ends undecided or passes the time limit
 (`FORMAL_TIMEOUT`, 600 s) counts as failed. The times below come from the
 formal stage of the `.ci/run` on commit 092057a, with two jobs beside the
 other stages. In the last run (commit ef452a7) all 20 runs passed, in 466 s
-for the stage.
+for the stage. The time of `sched_progress` comes from a run of its own
+`sby` file on a shared machine, not from that stage.
 
 | Property | Runs | Engine | Result | Time |
 |---|---|---|---|---|
 | Slot exclusivity: bursts admitted by the slot engine never share a lane, every beat lies in a slot of its own layer, and the direction gaps hold | `slot_exclusive`, `_half`, `_merged`, `_merged_half` | abc pdr | proved | 19 to 35 s each |
 | Column rule of the scheduler at 2+2 entries: a column command goes only to a layer that the slot engine admitted two cycles before, and back-to-back column commands keep their direction and change layer (merged, never back to back at half rate) | `sched_column_rule` | abc pdr | proved | 108 s |
+| Bank progress of the scheduler at 2+2 entries: a bank that has a request of the current direction, no forced refresh and readiness for the next command of every such request holds a stage-1 candidate in the next cycle, so a bank whose readiness is withheld for at most three cycles in a row waits at most four | `sched_progress` | smtbmc yices, k-induction over 6 cycles | proved | 138 s |
 | The slot engine drives write lanes and expects read beats exactly where the reference placement puts them | `slot_placement`, `_half`, `_merged`, `_merged_half` | abc bmc3 | bounded, 72 cycles | 145 to 300 s each |
 | Queue conservation at 2+2 entries: every accepted read is in exactly one place until it issues or is forwarded, a write is never lost or issued twice, occupancy counts match | `queue_conservation` | smtbmc yices, k-induction over 8 cycles | proved | 50 s |
 | Commit point of the sequencer: an apply lasts one cycle, only while a commit is pending and only at the safe point of its groups. The sequencer never presents PDX, and presents SRE only after a cycle with the stack awake and the refresh and power unit idle | `commit` | abc pdr | proved | 6 s |
@@ -303,6 +305,20 @@ simulation that contains the queue. The slot proofs cover the
 engine's admission, that is, the lanes that the reference placement gives
 every admitted burst. Whether the engine then drives and expects its beats in
 exactly those lanes is the bounded `slot_placement` check.
+
+`sched_progress` states progress for the candidates of stage 1, not for the
+pick. A bank counts as free in a cycle when no forced refresh targets it and
+the bank and slot readiness holds for what each of its requests of the
+current direction needs next (ACT for a closed row, PRE for a conflict, the
+column command and its slot for a hit). The harness assumes that the
+same-bank matrices match the bank indices of every pair of valid entries,
+which `lmc_cmd_queue_checker` asserts, and that a bank with requests is not
+free for at most three cycles in a row. The bound of four cycles is those
+three cycles plus the stage-1 register. Quiesce, maintenance commands,
+polite refresh, `SCHED.IN_ORDER`, the hit limit and the request classes are
+free. A request of the other direction waits for the direction switch, and a
+candidate may still lose the pick to an older one. Both are bounded by the
+age cap and measured by the wait-bound tests, not by this proof.
 
 The queue proof needs invariants beside the conservation properties, because
 induction may start from any state in which the assertions hold. They are
@@ -333,7 +349,7 @@ a row, which `commit` proves.
 The same properties run as concurrent assertions in every Verilator test
 that contains the unit, in `lmc_slot_engine_checker`,
 `lmc_scheduler_checker` (the column rule, `a_col_back_to_back` and
-`a_col_admitted`), `lmc_cmd_queue_checker` (with the queue invariants above
+`a_col_admitted`, and bank progress, `a_bank_progress`), `lmc_cmd_queue_checker` (with the queue invariants above
 that can be seen from the queue's own signals), `lmc_reconfig_seq_checker`
 and `lmc_regs_checker`.
 
