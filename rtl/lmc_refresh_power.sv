@@ -53,24 +53,27 @@ module lmc_refresh_power
   localparam logic signed [SUM_W-1:0] TRAIN_AHEAD = -2;
   localparam logic signed [SUM_W-1:0] DEBT_TOP   = 15;
 
-  // Debt a timing-set switch pulls each layer down to, before SRE and again
-  // before its mode-register writes. At the quarter interval the per-bank debt
-  // can rise by 3 while SRE waits for the last refresh and by 5 during tXS, so
-  // a layer at -4 leaves tXS below the forced threshold. An all-bank interval
-  // is longer than tRFCab and tXS together, so paying the owed refreshes is
-  // enough there.
+  // Debt every layer is pulled down to before any SRE, and by a timing-set
+  // switch again before its mode-register writes. At the quarter interval the
+  // per-bank debt can rise by 3 while SRE waits for the last refresh and by 5
+  // during tXS, so a layer at -4 leaves tXS below the forced threshold. An
+  // all-bank interval is longer than tRFCab and tXS together, so paying the
+  // owed refreshes is enough there.
   localparam logic signed [SUM_W-1:0] SWITCH_AHEAD_PB = -4;
   localparam logic signed [SUM_W-1:0] SWITCH_AHEAD_AB = 0;
 
   // Refresh interval.
   // Every layer counts the same interval and pauses together, so one timer
-  // serves them all. The rate is sampled in the first cycle of each interval.
+  // serves them all. The length is taken from the rate, the mode and the
+  // active set in the first cycle of each interval and held to its end, so an
+  // interval that runs across a commit of ALL_BANK or a timing-set switch ends
+  // at its old length.
   logic        refresh_on;
   logic        timer_run;
   logic        interval_start;
-  logic [1:0]  interval_rate_q;
-  logic [1:0]  interval_rate;
   logic [2:0]  interval_shift;
+  logic [15:0] interval_new;
+  logic [15:0] interval_q;
   logic [15:0] interval;
   logic [15:0] interval_last;
   logic [15:0] elapsed_q;
@@ -79,18 +82,18 @@ module lmc_refresh_power
   assign refresh_on     = init_all_done && cfg.power.refresh_enable;
   assign timer_run      = refresh_on && !bank_pwr_selfrefresh;
   assign interval_start = (elapsed_q == '0);
-  assign interval_rate  = interval_start ? phy_pwr_temp_rate : interval_rate_q;
   assign interval_shift = 3'(cfg.power.all_bank ? 0 : BANK_SHIFT)
-                          + ((interval_rate == 2'd0) ? 3'd0 : (interval_rate == 2'd1) ? 3'd1 : 3'd2);
-  assign interval       = cfg.timing[cfg.timing_sel].t_refi >> interval_shift;
+                          + ((phy_pwr_temp_rate == 2'd0) ? 3'd0 : (phy_pwr_temp_rate == 2'd1) ? 3'd1 : 3'd2);
+  assign interval_new   = cfg.timing[cfg.timing_sel].t_refi >> interval_shift;
+  assign interval       = interval_start ? interval_new : interval_q;
   assign interval_last  = (interval == '0) ? '0 : interval - 16'd1;
   assign tick           = timer_run && (elapsed_q >= interval_last);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      interval_rate_q <= '0;
+      interval_q <= '0;
     end else if (interval_start) begin
-      interval_rate_q <= phy_pwr_temp_rate;
+      interval_q <= interval_new;
     end
   end
 
@@ -140,8 +143,10 @@ module lmc_refresh_power
 
   // Debt and bank pointer per layer
   logic                                  idle_now;
+  logic                                  sr_fill_go;
   logic [LAYERS_MAX-1:0]                 owed_next;
   logic [LAYERS_MAX-1:0]                 forced_next;
+  logic [LAYERS_MAX-1:0]                 sr_behind;
   logic [LAYERS_MAX-1:0]                 layer_clear;
   logic [LAYERS_MAX-1:0][DEBT_W-1:0]     debt_q;
 
@@ -158,7 +163,7 @@ module lmc_refresh_power
     logic [LMC_BANK_W-1:0]   pointer_next;
     logic                    pull_in;
     logic                    train_fill;
-    logic                    switch_fill;
+    logic                    ahead_fill;
     logic                    train_ahead_d;
     logic                    train_ahead_q;
 
@@ -225,9 +230,10 @@ module lmc_refresh_power
       end
     end
 
-    // Pull each layer in while a switch holds the quiesce
-    assign switch_fill = refresh_on && layer_used[l] && seq_sched_quiesce
-                         && (debt_now > (cfg.power.all_bank ? SWITCH_AHEAD_AB : SWITCH_AHEAD_PB));
+    // Pull each layer in while a switch holds the quiesce or before the unit's own SRE
+    assign sr_behind[l] = refresh_on && layer_used[l]
+                          && (debt_now > (cfg.power.all_bank ? SWITCH_AHEAD_AB : SWITCH_AHEAD_PB));
+    assign ahead_fill  = sr_behind[l] && (seq_sched_quiesce || sr_fill_go);
 
     // Force refreshes under the training and switch quiesces, because the scheduler issues
     // only forced ones then. Hold every request while the PHY trains, because no command may
@@ -236,9 +242,9 @@ module lmc_refresh_power
       if (!rst_n) begin
         ref_sched_req[l] <= '0;
       end else begin
-        ref_sched_req[l].valid  <= (owed_next[l] || pull_in || train_fill || switch_fill) && !init_pwr_training;
+        ref_sched_req[l].valid  <= (owed_next[l] || pull_in || train_fill || ahead_fill) && !init_pwr_training;
         ref_sched_req[l].forced <= (forced_next[l] || (init_sched_quiesce && owed_next[l])
-                                    || (init_sched_quiesce && train_fill) || switch_fill)
+                                    || (init_sched_quiesce && train_fill) || ahead_fill)
                                    && !init_pwr_training;
         ref_sched_req[l].bank   <= pointer_next;
       end
@@ -302,7 +308,6 @@ module lmc_refresh_power
     PWR_ACTIVE,
     PWR_PDE_ASK,
     PWR_PDE_SENT,
-    PWR_POWERDOWN,
     PWR_PDX_ASK,
     PWR_PDX_SENT,
     PWR_SRE_ASK,
@@ -320,13 +325,18 @@ module lmc_refresh_power
   assign stack_awake = !bank_pwr_powerdown && !bank_pwr_selfrefresh;
   assign chan_pdx    = sched_all_cmd.row[0].valid && (sched_all_cmd.row[0].op == LMC_ROW_PDX);
 
+  // Force refreshes ahead of the unit's own SRE. The stack holds the debt in
+  // self-refresh, but the timers run again through tXS, which spans more than
+  // four quarter-rate intervals.
+  assign sr_fill_go = (state_q == PWR_ACTIVE) && stack_awake && sr_go;
+
   always_comb begin
     state_d = state_q;
     unique case (state_q)
       PWR_ACTIVE: begin
-        if (stack_awake && sr_go) begin
+        if (stack_awake && sr_go && !(|sr_behind)) begin
           state_d = PWR_SRE_ASK;
-        end else if (stack_awake && pd_go) begin
+        end else if (stack_awake && pd_go && !sr_go) begin
           state_d = PWR_PDE_ASK;
         end
       end
@@ -340,18 +350,12 @@ module lmc_refresh_power
         end
       end
 
-      // The scheduler issues PDX on its own for a host wake, so any PDX ends power-down
+      // Stay until the bank engine reports power-down, which has no other copy. The
+      // scheduler issues PDX on its own for a host wake, so any PDX ends power-down.
       PWR_PDE_SENT: begin
         if (chan_pdx) begin
           state_d = PWR_PDX_SENT;
-        end else if (bank_pwr_powerdown) begin
-          state_d = pd_leave ? PWR_PDX_ASK : PWR_POWERDOWN;
-        end
-      end
-      PWR_POWERDOWN: begin
-        if (chan_pdx) begin
-          state_d = PWR_PDX_SENT;
-        end else if (pd_leave) begin
+        end else if (bank_pwr_powerdown && pd_leave) begin
           state_d = PWR_PDX_ASK;
         end
       end

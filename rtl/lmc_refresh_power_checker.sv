@@ -37,16 +37,30 @@ module lmc_refresh_power_checker
   logic                               selfrefresh_q;
   logic                               block_q;
   logic [LMC_LAYERS_MAX-1:0][4:0]     debt_q;
+  logic                               sre_q;
+  logic                               all_bank_q;
+  logic                               refresh_q;
+  logic                               sre_now;
+  logic                               sre_first;
+
+  assign sre_now   = pwr_sched_cmd.valid && (pwr_sched_cmd.op == LMC_ROW_SRE);
+  assign sre_first = sre_now && !sre_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       selfrefresh_q <= 1'b0;
       block_q       <= 1'b0;
       debt_q        <= '0;
+      sre_q         <= 1'b0;
+      all_bank_q    <= 1'b0;
+      refresh_q     <= 1'b0;
     end else begin
       selfrefresh_q <= bank_pwr_selfrefresh;
       block_q       <= seq_pwr_block;
       debt_q        <= pwr_regs_debt;
+      sre_q         <= sre_now;
+      all_bank_q    <= cfg.power.all_bank;
+      refresh_q     <= cfg.power.refresh_enable;
     end
   end
 
@@ -66,6 +80,11 @@ module lmc_refresh_power_checker
 
     a_unused_layer_quiet : assert property (!used |-> !ref_sched_req[l].valid && (debt == '0))
       else $error("unused layer %0d requests refresh", l);
+
+    // The unit presents its own SRE only once every layer is pulled in
+    a_sre_pulled_in : assert property (
+      used && refresh_q && sre_first |-> (debt <= (all_bank_q ? 5'sd0 : -5'sd4))
+    ) else $error("layer %0d at debt %0d when SRE is presented", l, debt);
 
     // The stack refreshes itself, so the debt holds through self-refresh
     a_debt_held : assert property (

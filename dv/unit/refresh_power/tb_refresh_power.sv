@@ -132,7 +132,7 @@ module tb_refresh_power;
   int           model_debt[LAYERS_MAX];
   int           model_pointer[LAYERS_MAX];
   int           model_rate;
-  int           model_interval_rate;
+  int           model_interval;
   int           model_idle_count;
   model_state_e model_state;
   bit           model_valid[LAYERS_MAX];
@@ -312,14 +312,16 @@ module tb_refresh_power;
     bit sr_leave;
     bit wake;
     bit awake;
+    bit sr_fill;
+    bit sr_ahead;
 
-    // Refresh timer, paused in self-refresh, rate sampled as an interval starts
+    // Refresh timer, paused in self-refresh, length fixed as an interval starts
     refresh_on = init_all_done && cfg.power.refresh_enable;
     timer_run  = refresh_on && !bank_pwr_selfrefresh;
     if (model_elapsed == 0) begin
-      model_interval_rate = model_rate;
+      model_interval = interval_now(model_rate);
     end
-    interval = interval_now(model_interval_rate);
+    interval = model_interval;
     if (interval < 1) interval = 1;
     tick = timer_run && (model_elapsed + 1 >= longint'(interval));
     if (tick) begin
@@ -335,8 +337,6 @@ module tb_refresh_power;
     forced_any = 1'b0;
     for (int l = 0; l < layer_count(); l++) begin
       int paid;
-      bit train_fill;
-      bit switch_fill;
       paid = 0;
       for (int p = 0; p < 2; p++) begin
         lmc_row_cmd_t cmd;
@@ -356,17 +356,6 @@ module tb_refresh_power;
       model_debt[l] = model_debt[l] + (tick ? 1 : 0) - paid;
       if (model_debt[l] < DEBT_FLOOR) model_debt[l] = DEBT_FLOOR;
       if (model_debt[l] > 15) model_debt[l] = 15;
-      train_fill      = refresh_on && init_sched_quiesce && !model_ahead[l] && (model_debt[l] > -2);
-      model_ahead[l]  = init_sched_quiesce && (model_ahead[l] || (model_debt[l] <= -2));
-      switch_fill     = refresh_on && seq_sched_quiesce && (model_debt[l] > switch_ahead());
-      model_valid[l]  = refresh_on && !init_pwr_training
-                        && ((model_debt[l] >= 1) || train_fill || switch_fill
-                            || (idle_now && !init_sched_quiesce && (model_debt[l] > DEBT_FLOOR)));
-      model_forced[l] = refresh_on && !init_pwr_training
-                        && ((model_debt[l] >= DEBT_FORCE)
-                            || (init_sched_quiesce && (model_debt[l] >= 1))
-                            || (init_sched_quiesce && train_fill) || switch_fill);
-      model_bank[l]   = model_pointer[l];
       if (refresh_on && (model_debt[l] >= DEBT_FORCE)) forced_any = 1'b1;
     end
 
@@ -382,10 +371,31 @@ module tb_refresh_power;
     sr_leave = others_own || (!sr_hold && (!idle_now || !cfg.power.sr_enable));
     awake    = !bank_pwr_powerdown && !bank_pwr_selfrefresh;
     wake     = pdx_issued();
+
+    // Refresh requests, with the pull-in of the unit's own SRE
+    sr_fill  = (model_state == M_ACTIVE) && awake && sr_go;
+    sr_ahead = 1'b1;
+    for (int l = 0; l < layer_count(); l++) begin
+      bit train_fill;
+      bit ahead_fill;
+      train_fill      = refresh_on && init_sched_quiesce && !model_ahead[l] && (model_debt[l] > -2);
+      model_ahead[l]  = init_sched_quiesce && (model_ahead[l] || (model_debt[l] <= -2));
+      ahead_fill      = refresh_on && (seq_sched_quiesce || sr_fill) && (model_debt[l] > switch_ahead());
+      model_valid[l]  = refresh_on && !init_pwr_training
+                        && ((model_debt[l] >= 1) || train_fill || ahead_fill
+                            || (idle_now && !init_sched_quiesce && (model_debt[l] > DEBT_FLOOR)));
+      model_forced[l] = refresh_on && !init_pwr_training
+                        && ((model_debt[l] >= DEBT_FORCE)
+                            || (init_sched_quiesce && (model_debt[l] >= 1))
+                            || (init_sched_quiesce && train_fill) || ahead_fill);
+      model_bank[l]   = model_pointer[l];
+      if (refresh_on && (model_debt[l] > switch_ahead())) sr_ahead = 1'b0;
+    end
+
     unique case (model_state)
       M_ACTIVE: begin
-        if (awake && sr_go) model_state = M_SRE_ASK;
-        else if (awake && pd_go) model_state = M_PDE_ASK;
+        if (awake && sr_go && sr_ahead) model_state = M_SRE_ASK;
+        else if (awake && pd_go && !sr_go) model_state = M_PDE_ASK;
       end
       M_PDE_ASK: begin
         if (sched_pwr_ready) model_state = M_PDE_SENT;
@@ -562,7 +572,7 @@ module tb_refresh_power;
     inject_refab              = 1'b0;
     model_elapsed             = 0;
     model_rate                = 0;
-    model_interval_rate       = 0;
+    model_interval            = 0;
     model_idle_count          = 0;
     model_state               = M_ACTIVE;
     model_ticks               = 0;
@@ -608,7 +618,8 @@ module tb_refresh_power;
     P_PWR_REQUEST,
     P_POWERDOWN,
     P_SELFREFRESH,
-    P_FORCED
+    P_FORCED,
+    P_DEBT_HIGH
   } probe_e;
 
   function automatic logic probe(probe_e which);
@@ -616,6 +627,7 @@ module tb_refresh_power;
       P_PWR_REQUEST: return pwr_sched_cmd.valid;
       P_POWERDOWN:   return bank_pwr_powerdown;
       P_SELFREFRESH: return bank_pwr_selfrefresh;
+      P_DEBT_HIGH:   return signed_debt(0) == DEBT_FORCE - 1;
       default:       return ref_sched_req[0].forced;
     endcase
   endfunction
@@ -653,6 +665,57 @@ module tb_refresh_power;
       if ((measured < expected - 1) || (measured > expected + 1)) begin
         fail($sformatf("rate %0d gave %0d intervals, expected %0d", rate, measured, expected));
       end
+    end
+  endtask
+
+  // A commit of ALL_BANK inside an interval ends that interval at its old length
+  task automatic phase_mode_commit();
+    int offset;
+    int waited;
+    int gap;
+    int ticks;
+    start_phase("refresh mode commit", 2'd2, 1'b0, 1'b0);
+    finish_init();
+    serve = SERVE_FORCED;
+    for (int step = 0; step < 4; step++) begin
+      logic all_bank;
+      int   old_length;
+      int   new_length;
+      all_bank   = cfg.power.all_bank;
+      old_length = interval_now(0);
+      new_length = int'(cfg.timing[0].t_refi) >> (all_bank ? $clog2(BANKS_PER_LAYER) : 0);
+
+      // Commit at a chosen offset after a tick
+      offset = 10 + 20 * step;
+      ticks  = dut_ticks;
+      waited = 0;
+      while ((dut_ticks == ticks) && (waited < 2 * old_length)) begin
+        cycles(1);
+        waited++;
+      end
+      cycles(offset);
+      cfg.power.all_bank = !all_bank;
+
+      // Time the next two ticks
+      ticks = dut_ticks;
+      gap   = 0;
+      while ((dut_ticks == ticks) && (gap < 2 * old_length)) begin
+        cycles(1);
+        gap++;
+      end
+      if (gap != old_length - offset) begin
+        fail($sformatf("interval across the commit ended %0d cycles after it, expected %0d", gap,
+                       old_length - offset));
+      end
+      ticks = dut_ticks;
+      gap   = 0;
+      while ((dut_ticks == ticks) && (gap < 2 * new_length)) begin
+        cycles(1);
+        gap++;
+      end
+      if (gap != new_length) fail($sformatf("first interval after the commit %0d cycles, expected %0d", gap, new_length));
+      $display("  %s to %s at offset %0d: the running interval kept %0d cycles, the next took %0d",
+               all_bank ? "all-bank" : "per-bank", all_bank ? "per-bank" : "all-bank", offset, old_length, gap);
     end
   endtask
 
@@ -765,6 +828,59 @@ module tb_refresh_power;
     cycles(200);
   endtask
 
+  // An idle or software SRE waits until every layer is pulled in to the switch target
+  task automatic phase_sr_pull_in(logic all_bank, logic software);
+    int  waited;
+    int  fills;
+    int  highest;
+    bit  early;
+    string mode;
+    string entry;
+    mode  = all_bank ? "all-bank" : "per-bank";
+    entry = software ? "software" : "idle";
+    start_phase($sformatf("self-refresh pull-in %s, %s", mode, entry), 2'd2, 1'b0, all_bank);
+    finish_init();
+    stim_rate = 2'd2;
+    serve     = SERVE_NONE;
+
+    // Let the debt climb to one short of forced
+    wait_for("debt below forced", 40 * interval_now(2), P_DEBT_HIGH, 1'b1, waited);
+    serve = SERVE_FORCED;
+    if (software) begin
+      cfg.power.sr_request = 1'b1;
+    end else begin
+      cfg.power.sr_enable = 1'b1;
+      cfg.power.sr_idle   = 16'd8;
+      stim_idle           = 1'b1;
+    end
+
+    // Count forced refreshes until SRE is asked for, and check every layer at that cycle
+    fills   = 0;
+    early   = 1'b0;
+    waited  = 0;
+    while (!(pwr_sched_cmd.valid && (pwr_sched_cmd.op == LMC_ROW_SRE)) && (waited < 60 * interval_now(2))) begin
+      cycles(1);
+      waited++;
+      for (int p = 0; p < 2; p++) begin
+        if (sched_all_cmd.row[p].valid && (sched_all_cmd.row[p].op inside {LMC_ROW_REFPB, LMC_ROW_REFAB})) fills++;
+      end
+    end
+    if (!(pwr_sched_cmd.valid && (pwr_sched_cmd.op == LMC_ROW_SRE))) fail("SRE never asked for");
+    highest = DEBT_FLOOR;
+    for (int l = 0; l < layer_count(); l++) begin
+      if (signed_debt(l) > highest) highest = signed_debt(l);
+      if (signed_debt(l) > switch_ahead()) early = 1'b1;
+    end
+    if (early) fail($sformatf("SRE asked for with a layer at debt %0d, above %0d", highest, switch_ahead()));
+    $display("  SRE asked for after %0d cycles and %0d refreshes, highest debt %0d", waited, fills, highest);
+    wait_for("self-refresh", 200, P_SELFREFRESH, 1'b1, waited);
+    cfg.power.sr_request = 1'b0;
+    cfg.power.sr_enable  = 1'b0;
+    stim_idle            = 1'b0;
+    wait_for("self-refresh exit", 50, P_SELFREFRESH, 1'b0, waited);
+    cycles(100);
+  endtask
+
   // Software holds self-refresh through traffic
   task automatic phase_software_sr();
     int waited;
@@ -772,10 +888,11 @@ module tb_refresh_power;
     finish_init();
     cycles(20);
     cfg.power.sr_request = 1'b1;
-    wait_for("SRE request", 10, P_PWR_REQUEST, 1'b1, waited);
+    wait_for("SRE request", 60, P_PWR_REQUEST, 1'b1, waited);
     if ((pwr_sched_cmd.op != LMC_ROW_SRE) || !pwr_sched_quiesce) begin
       fail("software request did not ask for SRE with quiesce");
     end
+    $display("  SRE asked for %0d cycles after the request, once every layer was pulled in", waited);
     wait_for("self-refresh", 50, P_SELFREFRESH, 1'b1, waited);
     stim_wake = 1'b1;
     cycles(200);
@@ -1016,6 +1133,7 @@ module tb_refresh_power;
              BANKS_PER_LAYER, seed);
 
     phase_temperature();
+    phase_mode_commit();
     phase_pull_in(1'b0);
     phase_pull_in(1'b1);
     phase_switch_pull(1'b0);
@@ -1024,6 +1142,9 @@ module tb_refresh_power;
     phase_starve(2, 1'b0);
     phase_starve(2, 1'b1);
     phase_selfrefresh();
+    phase_sr_pull_in(1'b0, 1'b0);
+    phase_sr_pull_in(1'b0, 1'b1);
+    phase_sr_pull_in(1'b1, 1'b0);
     phase_software_sr();
     phase_powerdown();
     phase_pipeline();
