@@ -1125,14 +1125,22 @@ is
 
 ``I = tREFI / (BANKS_PER_LAYER x 2^r)`` (integer division, a shift)
 
-where ``r`` is 0, 1 or 2 for ``phy_temp_rate`` 0, 1 and 2 or 3, sampled when
-the interval starts, and tREFI is taken from the active timing set. With the
-set 0 default and 16 banks, I is 81, 40 or 20 cycles.
+where ``r`` is 0, 1 or 2 for ``phy_temp_rate`` 0, 1 and 2 or 3, and tREFI is
+taken from the active timing set. With the set 0 default and 16 banks, I is
+81, 40 or 20 cycles. The length of an interval is fixed in the cycle it
+starts, from ``r``, the refresh mode and the active set of that cycle, and it
+does not change until the interval ends.
 
 With ``REFRESH.ALL_BANK`` set, the interval is ``tREFI / 2^r`` and each REFAB
-to the layer lowers the debt by one. A commit that changes ``ALL_BANK`` keeps
-each debt as a count in the new unit. REFAB with ``phy_row_all_layers`` high
-lowers the debt of every layer.
+to the layer lowers the debt by one. REFAB with ``phy_row_all_layers`` high
+lowers the debt of every layer. A commit that changes ``ALL_BANK`` keeps each
+debt as a count, which from the commit on counts refreshes of the new mode.
+The interval that runs across the commit ends at its length in the old mode,
+and the rise at its end is one refresh of the new mode. The first interval of
+the new length starts in the next cycle. For example, a commit to all-bank
+mode made 30 cycles into a per-bank interval of 81 cycles raises every debt
+51 cycles later, and then every 1,300 cycles. An interval that runs across a
+timing-set switch likewise keeps the length it started with.
 
 The debt stays between -8 (eight refreshes pulled in) and 8 (eight postponed).
 A refresh is polite while the debt is between 1 and 4. A polite refresh waits
@@ -1149,9 +1157,19 @@ that bank that were queued or in the address-map output register when the
 refresh became forced and that would pass the age cap before the refresh
 ends, so a forced refresh cannot push a request past the bound in
 `Performance targets`_. Requests that arrive later wait for the refresh, so a
-host that keeps the queue full cannot hold it off. Because forcing starts
-three intervals before the limit, that service still leaves the debt at 8 or
-below.
+host that keeps the queue full cannot hold it off.
+
+The scheduler serves those requests for at most tRFCpb cycles (tRFCab in
+all-bank mode) after the refresh becomes forced. It then precharges the bank,
+which can wait for the write recovery of a burst issued at the end of that
+window, and starts the refresh tRP later. At the quarter interval of the
+default set, polite refreshes spaced tRFCpb (44 cycles) apart cannot keep up
+with an interval of 20 cycles, so under traffic a layer's debt climbs to 5
+again and again. The window alone then spans more than two intervals, and with
+the precharge the refresh can start after the third. The debt therefore
+reaches 8, and 8 is the highest debt the design reaches. It cannot reach 9,
+because the window, the write recovery, tRP and the registers between the
+debt and the issued REFPB take less than four intervals at every rate.
 
 While a timing-set switch holds the channel quiesced, a refresh is forced
 from a debt of -3 in per-bank mode and from a debt of 1 in all-bank mode, so
@@ -1202,9 +1220,15 @@ running in power-down, and the page idle timer does not.
 Self-refresh is entered when ``CTRL.SR_REQ`` is set by software, when
 ``POWER.SR_ENABLE`` is set and the same idle condition as for power-down has
 held for ``SR_IDLE.SR_IDLE`` cycles, or by the sequencer during a switch. The
-controller leaves power-down and precharges every bank first. A software or
-idle entry also waits until no refresh is forced, so the refresh that a forced
-layer is owed is issued before SRE rather than after SRX. It leaves
+controller leaves power-down and precharges every bank first. Before a
+software or idle entry every layer is refreshed until its debt is at most -4
+in per-bank mode (0 in all-bank mode), with those refreshes forced, and SRE is
+presented in the first cycle in which no layer is above that debt and no
+refresh is forced by the debt. This is the pull-in of a switch (see `Drain,
+refresh and SRE`_). It is needed because the timers run again from SRX while
+tXS holds every command back, and at the quarter interval tXS alone spans more
+than four intervals. While the idle condition or ``CTRL.SR_REQ`` holds during
+the pull-in, no power-down is entered. The controller leaves
 self-refresh when ``CTRL.SR_REQ`` is cleared (software entry), at most two
 cycles after ``axi_arvalid`` or ``axi_awvalid`` is seen high or tCKESR after
 SRE if that is later (idle entry), or when the sequencer is done. While in self-refresh the AXI port keeps accepting
