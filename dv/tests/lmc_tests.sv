@@ -263,6 +263,11 @@ package lmc_tests_pkg;
         test = lmc_target_test_factory(name);
         if (test == null) test = lmc_power_switch_test_factory(name);
         if (test == null) test = lmc_power_window_test_factory(name);
+
+        // Take name_seedN as name, so that the list can run a test under further seeds
+        for (int cut = name.len() - 6; (test == null) && (cut > 0); cut--) begin
+          if (name.substr(cut, cut + 4) == "_seed") test = lmc_test_factory(name.substr(0, cut - 1));
+        end
         return test;
       end
     endcase
