@@ -129,6 +129,10 @@ set interfaces {
     "The sequencer loads its SRE, SRX and MRW command and its quiesce hold into
      registers, because stage 2 and the issue enable read them like the other
      maintenance commands."}
+  {{bank_pwr_powerdown bank_pwr_selfrefresh} 0.1
+    "The power state has one copy, the power-down and self-refresh flops of the bank
+     engine, which leave it without logic. The refresh and power unit, the sequencer
+     and the PHY interface read them in place of a copy of their own."}
   {pwr_all_active 0.1
     "The active flag of the refresh and power unit is a register. The sequencer and
      the PHY interface AND it with the power-state flags of the bank engine."}

@@ -397,6 +397,7 @@ whole in the synthesis of `lmc_top`.
 | `host_map_rd*`, `host_map_wr*` | 10 % | Output registers of the host port, read by the address map's request select |
 | `scrub_map_req*`, `seq_map_copy_req*` | 30 % | About six levels of logic after a register in the scrubber and the copy engine. The address map needs about 2,000 ps after them |
 | `regs_map_spare_raddr*`, `map_regs_spare_rdata*` | 10 %, 80 % | The index leaves a register of the register block, the address map reads its 32-entry sparing table, and the entry goes straight into a register of the register block |
+| `bank_pwr_powerdown`, `bank_pwr_selfrefresh` | 10 % | The power-down and self-refresh flops of the bank engine, the only copy of the power state, read by the refresh and power unit, the sequencer and the PHY interface |
 | `init_sched_cmd*`, `pwr_sched_cmd*`, `seq_sched_cmd*`, their quiesce holds, `bank_sched_powerdown`, `ref_sched_req*` | 10 % | Maintenance commands, holds and refresh requests, read by stage 2 and the issue enable with no logic in front, so they are registers in their units |
 | `pwr_all_active` | 10 % | Register in the refresh and power unit, ANDed with the power-state flags in the sequencer and the PHY interface |
 | `bank_init_quiet` | 45 % | The PDE readiness of the bank engine, decoded like `bank_sched_*_ok` and registered at once by the PHY interface for the retrain grant |
