@@ -15,7 +15,8 @@ const
   DEBT_FORCE: 5;
   DEBT_LIMIT: 8;
 
-  -- Debt a switch pulls the layer down to before SRE and before its MRW
+  -- Debt a switch pulls the layer down to before SRE and before its MRW, and
+  -- the power unit before its own SRE
   SWITCH_AHEAD: -4;
 
   -- Cycles a forced refresh outside a quiesce may serve requests first
@@ -38,6 +39,11 @@ const
   -- state space runs past five minutes.
   POWER: false;
 
+  -- Whether the environment may request a commit. The power configuration at
+  -- the quarter interval checks the unit's own self-refresh without switches,
+  -- because with them it runs past five minutes.
+  SWITCHES: true;
+
   -- Each fault brings back one rule as it stood before a fix, so that the
   -- run script can show the counterexample that the fix removes.
   FAULT: 0;
@@ -45,6 +51,7 @@ const
   F_OWED_NOT_FORCED: 2;
   F_PAY_OWED_ONLY: 3;
   F_SEQ_OWN_EXIT: 4;
+  F_SR_NO_PULL_IN: 5;
 
 type
   bank_t: 0..BANKS-1;
@@ -246,6 +253,7 @@ ruleset t: traffic_t; c: boolean; k: boolean; e: power_t do
   rule "cycle"
     (POWER ? power_matters(e) : e = 0)
     & (!POWER | ((!c | (seq = S_IDLE & !commit)) & (!k | rate_req | ack_pin)))
+    & (SWITCHES | !c)
   ==>
   var next_op: op_t; next_bank: bank_t; next_col: boolean; col_bank: bank_t;
       accept: boolean; maint_pending: boolean; due: boolean;
@@ -254,7 +262,7 @@ ruleset t: traffic_t; c: boolean; k: boolean; e: power_t do
       seq_next: seq_t; b: bank_t; pointer_next: bank_t;
       maint_cmd: op_t; wake: boolean; pdx_take: boolean; seq_accept: boolean;
       pwr_accept: boolean; others_own: boolean; pd_leave: boolean; sr_leave: boolean;
-      pwr_next: pwr_t; stack_free: boolean;
+      pwr_next: pwr_t; stack_free: boolean; sr_fill: boolean;
   begin
     -- Stack and PHY checks of the command in the issue register
     if row_op = OP_SRX & (ack_pin | phy_half != active_half) then
@@ -471,11 +479,25 @@ ruleset t: traffic_t; c: boolean; k: boolean; e: power_t do
     pd_leave := others_own | ref_forced | wake;
     sr_leave := others_own | wake;
     pwr_next := pwr;
+    sr_fill := false;
     switch pwr
     case P_ACTIVE:
       if !powerdown & !selfrefresh & !others_own & !ref_forced then
         if e = 1 then pwr_next := P_PDE_ASK; end;
-        if e = 2 then pwr_next := P_SRE_ASK; end;
+      end;
+
+      -- Own self-refresh: force refreshes until the layer is SWITCH_AHEAD
+      -- ahead, then present SRE
+      if FAULT = F_SR_NO_PULL_IN then
+        if !powerdown & !selfrefresh & !others_own & !ref_forced & e = 2 then
+          pwr_next := P_SRE_ASK;
+        end;
+      elsif !powerdown & !selfrefresh & !others_own & e = 2 & debt_next < DEBT_FORCE then
+        if debt_next <= SWITCH_AHEAD then
+          pwr_next := P_SRE_ASK;
+        else
+          sr_fill := true;
+        end;
       end;
     case P_PDE_ASK:
       if pwr_accept then
@@ -598,7 +620,8 @@ ruleset t: traffic_t; c: boolean; k: boolean; e: power_t do
     pointer := pointer_next;
     ahead := (FAULT = F_PAY_OWED_ONLY) ? 0 : SWITCH_AHEAD;
     ref_forced := debt_next >= DEBT_FORCE
-                  | (quiesce & FAULT != F_OWED_NOT_FORCED & debt_next > ahead);
+                  | (quiesce & FAULT != F_OWED_NOT_FORCED & debt_next > ahead)
+                  | sr_fill;
     ref_valid := debt_next >= DEBT_OWED | ref_forced;
     ref_bank := pointer_next;
     if !ref_forced then

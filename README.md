@@ -752,10 +752,6 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   tXP 3, which the power unit's active flag already covers. The
   `train_pd_entry_*` tests catch a grant two cycles after PDX on an earlier
   design and have not been run against such a copy of the present one.
-- The switch model finds that at the quarter refresh interval the refresh
-  and power unit's own self-refresh can leave a debt above 8, since it may
-  start at a debt of 4 to 5 and tXS spans more than four intervals. Not seen
-  in simulation.
 - A reading of the RTL found the following. None of them has been shown by a
   test or a synthesis yet:
   - The idle-page close in stage 2 (`lmc_sched_rows`) is a priority chain
