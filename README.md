@@ -198,8 +198,8 @@ Figures come from `make test`, printed by the top-level tests named below as
 | Timing-set and rate switch under random traffic with 64 outstanding, set 0 to 1 and back, overhead beyond tCKESR + tXS | `switch_full_traffic` | 89 and 147 cycles | at most 300, met |
 | Same after core resets that cut a switch short | `reset_core_mid_switch` | 136 and 94 cycles | at most 300, met |
 | Timing-set switch to set 1 at full rate with longer core timings, and back | `switch_same_rate` | 137 and 89 cycles | at most 300, met |
-| Timing-set switches committed with refresh owed, quarter refresh interval | `switch_refresh_owed` | 159 to 177 cycles, highest debt 8 | at most 300 and a debt of at most 8, met |
-| Same with the write queue above `WR_HIGH_MARK` at each commit | `switch_refresh_owed_drain` | 153 to 155 cycles, highest debt 8 | at most 300 and a debt of at most 8, met |
+| Timing-set switches committed with refresh owed, quarter refresh interval | `switch_refresh_owed` | 162 to 174 cycles, highest debt 8 | at most 300 and a debt of at most 8, met |
+| Same with the write queue above `WR_HIGH_MARK` at each commit | `switch_refresh_owed_drain` | 151 to 170 cycles, highest debt 8 | at most 300 and a debt of at most 8, met |
 | Longest wait of any request while a row is copied live, write queue full during the copy, reset values | `sparing_live` | 484 cycles | `AGE_CAP` + 64 = 392, missed |
 | Copy reads of one column that a host writes every cycle during its copy | `sparing_restart_limit` | 0 reach the PHY, the copy completes | at most 5, met |
 | Sibling completions in 14 bins of 1,000 cycles while the other controller switches timing sets twice, commits a map and spares a row | `dual_sibling_throughput` | 4,459, equal to the quiet run in every bin | equal, met |
@@ -701,14 +701,6 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   came later than predicted every time and the `COMMIT.GO` write completed
   before it. Every switch finished within its bound. The other power-switch
   tests reach their offsets.
-- In `commit_sched_fields` the controller and the reference model disagree
-  by one on every layer's refresh debt after the commit to all-bank refresh.
-  With seeds 72 and 73 (the test list runs seed 71, which passes) the
-  channel therefore enters power-down in an idle gap while the model has a
-  refresh forced on two or three layers, and the test fails. The
-  specification keeps the debt across the commit but does not say in which
-  unit the interval that runs across it ends, so it is not decided whether
-  the model or the design is wrong.
 - Read latency with eight independent layers at half rate is 20 cycles beyond
   RL, because the spread of the burst alone is 12 to 15 cycles. The target
   applies at full rate, where all four configurations meet it.
