@@ -198,8 +198,8 @@ Figures come from `make test`, printed by the top-level tests named below as
 | Timing-set and rate switch under random traffic with 64 outstanding, set 0 to 1 and back, overhead beyond tCKESR + tXS | `switch_full_traffic` | 89 and 147 cycles | at most 300, met |
 | Same after core resets that cut a switch short | `reset_core_mid_switch` | 136 and 94 cycles | at most 300, met |
 | Timing-set switch to set 1 at full rate with longer core timings, and back | `switch_same_rate` | 137 and 89 cycles | at most 300, met |
-| Timing-set switches committed with refresh owed, quarter refresh interval | `switch_refresh_owed` | 159 to 177 cycles, highest debt 8 | at most 300 and a debt of at most 8, met |
-| Same with the write queue above `WR_HIGH_MARK` at each commit | `switch_refresh_owed_drain` | 153 to 155 cycles, highest debt 8 | at most 300 and a debt of at most 8, met |
+| Timing-set switches committed with refresh owed, quarter refresh interval | `switch_refresh_owed` | 162 to 174 cycles, highest debt 8 | at most 300 and a debt of at most 8, met |
+| Same with the write queue above `WR_HIGH_MARK` at each commit | `switch_refresh_owed_drain` | 151 to 170 cycles, highest debt 8 | at most 300 and a debt of at most 8, met |
 | Longest wait of any request while a row is copied live, write queue full during the copy, reset values | `sparing_live` | 484 cycles | `AGE_CAP` + 64 = 392, missed |
 | Copy reads of one column that a host writes every cycle during its copy | `sparing_restart_limit` | 0 reach the PHY, the copy completes | at most 5, met |
 | Sibling completions in 14 bins of 1,000 cycles while the other controller switches timing sets twice, commits a map and spares a row | `dual_sibling_throughput` | 4,459, equal to the quiet run in every bin | equal, met |
@@ -413,6 +413,7 @@ whole in the synthesis of `lmc_top`.
 | `host_map_rd*`, `host_map_wr*` | 10 % | Output registers of the host port, read by the address map's request select |
 | `scrub_map_req*`, `seq_map_copy_req*` | 30 % | About six levels of logic after a register in the scrubber and the copy engine. The address map needs about 2,000 ps after them |
 | `regs_map_spare_raddr*`, `map_regs_spare_rdata*` | 10 %, 80 % | The index leaves a register of the register block, the address map reads its 32-entry sparing table, and the entry goes straight into a register of the register block |
+| `bank_pwr_powerdown`, `bank_pwr_selfrefresh` | 10 % | The power-down and self-refresh flops of the bank engine, the only copy of the power state, read by the refresh and power unit, the sequencer and the PHY interface |
 | `init_sched_cmd*`, `pwr_sched_cmd*`, `seq_sched_cmd*`, their quiesce holds, `bank_sched_powerdown`, `ref_sched_req*` | 10 % | Maintenance commands, holds and refresh requests, read by stage 2 and the issue enable with no logic in front, so they are registers in their units |
 | `pwr_all_active` | 10 % | Register in the refresh and power unit, ANDed with the power-state flags in the sequencer and the PHY interface |
 | `bank_init_quiet` | 45 % | The PDE readiness of the bank engine, decoded like `bank_sched_*_ok` and registered at once by the PHY interface for the retrain grant |
@@ -724,14 +725,6 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   came later than predicted every time and the `COMMIT.GO` write completed
   before it. Every switch finished within its bound. The other power-switch
   tests reach their offsets.
-- In `commit_sched_fields` the controller and the reference model disagree
-  by one on every layer's refresh debt after the commit to all-bank refresh.
-  With seeds 72 and 73 (the test list runs seed 71, which passes) the
-  channel therefore enters power-down in an idle gap while the model has a
-  refresh forced on two or three layers, and the test fails. The
-  specification keeps the debt across the commit but does not say in which
-  unit the interval that runs across it ends, so it is not decided whether
-  the model or the design is wrong.
 - Read latency with eight independent layers at half rate is 20 cycles beyond
   RL, because the spread of the burst alone is 12 to 15 cycles. The target
   applies at full rate, where all four configurations meet it.
@@ -775,10 +768,6 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   tXP 3, which the power unit's active flag already covers. The
   `train_pd_entry_*` tests catch a grant two cycles after PDX on an earlier
   design and have not been run against such a copy of the present one.
-- The switch model finds that at the quarter refresh interval the refresh
-  and power unit's own self-refresh can leave a debt above 8, since it may
-  start at a debt of 4 to 5 and tXS spans more than four intervals. Not seen
-  in simulation.
 - A reading of the RTL found the following. None of them has been shown by a
   test or a synthesis yet:
   - The idle-page close in stage 2 (`lmc_sched_rows`) is a priority chain
