@@ -7,8 +7,9 @@ through it. Every finding below was shown with a failing case and was fixed in
 the architecture before the RTL was written. The R rows and the two notes come
 from the review of the plan, the S rows from a second review of the revised
 plan, rows R13 to R17 from a review of the revision that followed the
-first synthesis, and rows R18 to R22 from a review of the revision that
-followed the full-size synthesis. Rows T1 to T3 come from a reading of the
+first synthesis, rows R18 to R22 from a review of the revision that
+followed the full-size synthesis, and rows R23 to R25 from a review of the
+revision of the stage-1 bank policy. Rows T1 to T3 come from a reading of the
 RTL, and T1 and T2 and the switch half of T3 were shown with failing
 top-level tests before they were fixed. The last column names the test or run that covers each case. Top-level
 tests are named as in the test list, unit tests by their unit.
@@ -228,6 +229,38 @@ tests are named as in the test list, unit tests by their unit.
        ``AGE_CAP`` and ``HIT_LIMIT`` are derived in the specification.
      - ``sched_hot_row_bank_misses``, ``sparing_live``,
        ``refresh_all_bank_mode``
+   * - R23
+     - A bank is open on row A with a column served. A hit and then a
+       conflict of the same class are queued. No entry counts itself, so the
+       hit sees a conflict and no hit and is held, while the conflict sees a
+       hit of its class and its precharge is vetoed. With refresh off the
+       bank never moves again.
+     - Hang
+     - The same-bank matrices set the diagonal at allocation, so every entry
+       counts in its own class, hold, veto and limit terms. Only the
+       auto-precharge hit term leaves the entry out.
+     - ``sched_hit_conflict_classes``
+   * - R24
+     - In read mode a fill read from the write queue hits the open row while a
+       host read needs another row of that bank. Reductions over one queue
+       leave the host read a precharge candidate and the fill read unheld,
+       and a PRE and a RD reach the bank together and break tRTP.
+     - Illegal command
+     - The read-with-write matrix is kept, and every policy bit names its
+       peers. The class, hold, veto and limit terms take the current
+       direction's requests of both queues, auto-precharge takes every
+       request, and the hit-limit jump takes the entry's own queue.
+     - ``sched_fill_conflict_sweep``
+   * - R25
+     - A per-bank flag passed through the issued entry's matrix row misses an
+       entry allocated in the same cycle. A hit allocated in the cycle of the
+       row's first RD is not held while a high-QoS conflict is a precharge
+       candidate, and a hit allocated as the bank reaches ``HIT_LIMIT``
+       escapes the limit.
+     - Illegal command, wait bound
+     - The used-row, limit-full and limit-closed flags stay per bank and are
+       read through one lookup of the entry's registered bank index.
+     - ``sched_hit_limit_arrival``
    * - N1
      - Host writes that keep hitting a column whose copy is in flight restart
        its copy without end.
