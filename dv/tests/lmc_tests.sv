@@ -13,6 +13,7 @@ package lmc_tests_pkg;
   import lmc_reconfig_tests_pkg::*;
   import lmc_target_tests_pkg::*;
   import lmc_policy_tests_pkg::*;
+  import lmc_bank_policy_tests_pkg::*;
   import lmc_power_switch_tests_pkg::*;
   import lmc_power_window_tests_pkg::*;
 
@@ -256,6 +257,18 @@ package lmc_tests_pkg;
       end
       "sched_hot_row_bank_misses": begin
         test_hot_row test = new(1'b1);
+        return test;
+      end
+      "sched_hit_conflict_classes": begin
+        test_hit_conflict_classes test = new();
+        return test;
+      end
+      "sched_fill_conflict_sweep": begin
+        test_fill_conflict_sweep test = new();
+        return test;
+      end
+      "sched_hit_limit_arrival": begin
+        test_hit_limit_arrival test = new();
         return test;
       end
       default: begin
