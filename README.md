@@ -193,6 +193,9 @@ Figures come from `make test`, printed by the top-level tests named below as
 | Worst wait with a hot row on one bank, merged random traffic, reset values | `sched_hot_row_merged` | 359 cycles, slot use 28.7 % | 392, met |
 | Worst wait of any request under a hot-row stream with misses to its bank, four independent and four merged layers, reset values | `sched_hot_row_bank_misses` | 440 and 373 cycles | 392, missed with independent layers |
 | Worst wait of a snapshot read of a forced refresh with later high-QoS reads, age cap 32 | `sched_forced_refresh_late_qos` | 41 cycles, row port 0 idle at most 7 cycles | age cap + 64 = 96, met; 30, met |
+| One row hit and one conflict to an open bank for every pair of priority classes, latest RD beyond the later of the opening write's tWR and the pair's earliest issue, four independent and four merged layers, refresh off | `sched_hit_conflict_classes` | 26 and 26 cycles, no hang | at most 35 and 32 (two row visits from the specification's timings), met |
+| Fill read against a host read on one open bank, write offset -8 to 8 cycles from the read, both roles, four independent and four merged layers | `sched_fill_conflict_sweep` | no stack-model violation, tightest RD to PRE 3 cycles (tRTP) in both | reported |
+| Largest count of hits that pass one older request in a row visit, reset values, four independent, four merged, and four merged at tCCD_L 1 | `sched_hit_limit_arrival` | 2, 2 and 3 | `HIT_LIMIT` + 1 = 3, 3 and `HIT_LIMIT` + 2 = 4, met |
 | Reads and writes outstanding together | `queue_outstanding_64_64` | 64 and 64 | 64 and 64, met |
 | Commands later than the timing rules and the request pipeline allow, directed pairs in both organizations | `timing_exact_pairs` | 0 of 133, none early | none, met |
 | Timing-set and rate switch under random traffic with 64 outstanding, set 0 to 1 and back, overhead beyond tCKESR + tXS | `switch_full_traffic` | 89 and 147 cycles | at most 300, met |
@@ -738,6 +741,15 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   "Continuous integration").
 - Layout (see "Layout"): only the units in the layout table have been laid
   out on the present design.
+- In `sched_hit_conflict_classes` the merged-rank cases run with tWR and
+  tWTR_L raised to 40 cycles, because the boot of the merged rank keeps the
+  timing set 0 that the independent cases of a capped request beside an
+  uncapped one left. The pairs still meet with both requests queued, but
+  the merged rank is not covered at the default tWR and tWTR_L.
+- In `sched_hit_limit_arrival` a high-QoS conflict is sent only after the
+  row's ACT, so in the merged rank, where the first RD follows the ACT by
+  tRCD, no hit is allocated before that RD. The hits allocated in and after
+  the first RD and the limit command come from the equal-class trials.
 - A bank can serve one column command more than `HIT_LIMIT` (two more with
   merged layers at tCCD_L 1) before its hits are held, because the count and
   the hold read views a cycle apart. The specification states it, and the
