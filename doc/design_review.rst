@@ -240,7 +240,9 @@ tests are named as in the test list, unit tests by their unit.
      - The same-bank matrices set the diagonal at allocation, so every entry
        counts in its own class, hold, veto and limit terms. Only the
        auto-precharge hit term leaves the entry out.
-     - ``sched_hit_conflict_classes``
+     - ``sched_hit_conflict_classes``, the ``sched_progress`` proof at two
+       layers of two banks, and ``a_bank_progress`` of the scheduler checker
+       in every simulation
    * - R24
      - In read mode a fill read from the write queue hits the open row while a
        host read needs another row of that bank. Reductions over one queue
