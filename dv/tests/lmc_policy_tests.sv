@@ -170,15 +170,16 @@ package lmc_policy_tests_pkg;
   class lmc_policy_test extends lmc_test;
     lmc_policy_pool pool;
 
-    task boot_defaults(input int unsigned layers, input bit merged);
+    task boot_defaults(input int unsigned layers, input bit merged, input bit spec_limits = 1'b0);
       configure(layers, merged);
       env.cfg.age_cap   = header("AGE_CAP_RESET");
       env.cfg.hit_limit = header("HIT_LIMIT_RESET");
+      if (spec_limits) organization_wait_limits();
       env.boot();
       env.axi.no_backpressure();
       pool = new(env);
-      note($sformatf("policy: %s, AGE_CAP %0d and HIT_LIMIT %0d from the register header", env.cfg.describe(),
-                     env.cfg.age_cap, env.cfg.hit_limit));
+      note($sformatf("policy: %s, AGE_CAP %0d and HIT_LIMIT %0d %s", env.cfg.describe(), env.cfg.age_cap,
+                     env.cfg.hit_limit, choose(spec_limits, "of the organization", "from the register header")));
     endtask
 
     // Fail every request past AGE_CAP + 64 cycles and print the worst one against that bound
@@ -430,10 +431,13 @@ package lmc_policy_tests_pkg;
   // Row hits to one bank with misses to that bank and to the others, at the reset values of the registers
   class test_hot_row extends lmc_policy_test;
     bit bank_groups;
+    bit spec_limits;
+    int hot_percent = -1;
 
     // Merged random traffic when bank_groups is clear, groups of misses to the hot bank when it is set
-    function new(input bit bank_groups);
+    function new(input bit bank_groups, input bit spec_limits = 1'b0);
       this.bank_groups = bank_groups;
+      this.spec_limits = spec_limits;
     endfunction
 
     // Send one random request: a hit to bank 2 row 10, a miss to that bank, or a miss elsewhere
@@ -484,16 +488,25 @@ package lmc_policy_tests_pkg;
     task run_groups(input int unsigned layers, input bit merged, input longint cycles);
       longint next_group;
       int unsigned groups;
-      boot_defaults(layers, merged);
+      string  name;
+      longint all_requests;
+      longint hot_requests;
+      boot_defaults(layers, merged, spec_limits);
       next_group = core_cycle + 200;
       groups     = 0;
       for (longint cycle = 0; cycle < cycles; cycle++) begin
-        for (int tries = 0; tries < 4 && pool.outstanding("hot") < 24; tries++) begin
-          void'(pool.send(1'b0, 0, 0, 7, $urandom % 64, $urandom % 16, "hot"));
-        end
-        for (int tries = 0; tries < 2 && pool.outstanding("miss") < 8; tries++) begin
-          void'(pool.send(chance(25), $urandom % layers, 1 + $urandom % 15, 100 + $urandom % 4096, $urandom % 64,
-                          $urandom % 16, "miss"));
+        if (hot_percent < 0) begin
+          for (int tries = 0; tries < 4 && pool.outstanding("hot") < 24; tries++) begin
+            send_hot();
+          end
+          for (int tries = 0; tries < 2 && pool.outstanding("miss") < 8; tries++) begin
+            send_miss(layers);
+          end
+        end else begin
+          for (int tries = 0; tries < 4 && pool.outstanding("hot") + pool.outstanding("miss") < 32; tries++) begin
+            if (chance(hot_percent)) send_hot();
+            else send_miss(layers);
+          end
         end
         if (core_cycle >= next_group) begin
           int unsigned size;
@@ -512,19 +525,42 @@ package lmc_policy_tests_pkg;
         end
       end
       pool.drain();
-      check_waits($sformatf("sched_hot_row_bank_misses_%s%0d_worst_wait", choose(merged, "merged", "indep"), layers),
+
+      // Report the share of the hot row among all finished requests
+      name         = $sformatf("sched_hot_row_bank_misses_%s%0d", choose(merged, "merged", "indep"), layers);
+      all_requests = 0;
+      hot_requests = pool.finished.exists("hot") ? pool.finished["hot"] : 0;
+      foreach (pool.finished[kind]) all_requests += pool.finished[kind];
+      report_figure({name, "_hot_share"}, 100.0 * hot_requests / (all_requests == 0 ? 1 : all_requests),
+                    $sformatf("percent of %0d requests, %s", all_requests,
+                              choose(hot_percent < 0, "24 hot and 8 other misses open",
+                                     $sformatf("%0d%% of new requests hot, 32 open", hot_percent))));
+      check_waits({name, "_worst_wait"},
                   $sformatf("%0d groups of misses to the hot bank, AGE_CAP %0d, HIT_LIMIT %0d", groups,
                             env.cfg.age_cap, env.cfg.hit_limit));
       env.finish();
     endtask
 
+    function void send_hot();
+      void'(pool.send(1'b0, 0, 0, 7, $urandom % 64, $urandom % 16, "hot"));
+    endfunction
+
+    function void send_miss(input int unsigned layers);
+      void'(pool.send(chance(25), $urandom % layers, 1 + $urandom % 15, 100 + $urandom % 4096, $urandom % 64,
+                      $urandom % 16, "miss"));
+    endfunction
+
     virtual task run();
+      string organization;
       if (!bank_groups) begin
         run_random(12000, 48);
         return;
       end
-      run_groups(4, 1'b1, 8000);
-      run_groups(4, 1'b0, 8000);
+      void'($value$plusargs("hot_percent=%d", hot_percent));
+      spec_limits = spec_limits || $test$plusargs("org_limits");
+      if (!$value$plusargs("organization=%s", organization)) organization = "both";
+      if (organization != "indep4") run_groups(4, 1'b1, 8000);
+      if (organization != "merged4") run_groups(4, 1'b0, 8000);
     endtask
   endclass
 

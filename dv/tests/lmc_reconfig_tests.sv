@@ -450,18 +450,32 @@ package lmc_reconfig_tests_pkg;
     localparam int unsigned ROW   = 40;
     localparam int unsigned SPARE = 60000;
 
+    bit          merged_layers;
+    bit          spec_limits;
+    string       label               = "sparing";
+    int unsigned default_row_percent = 10;
+    int unsigned flood_outstanding   = 160;
+    int unsigned flood_write_percent = 60;
     bit          traffic_on;
     bit          flood;
+    bit          copying;
     int unsigned row_percent;
+    int unsigned row_layer;
+    int unsigned row_requests;
+
+    function new(input bit merged_layers = 1'b0, input bit spec_limits = 1'b0);
+      this.merged_layers = merged_layers;
+      this.spec_limits   = spec_limits;
+    endfunction
 
     // Random line whose layer keeps every layer at a quarter of the traffic, the row under copy included
-    function longint other_line();
+    virtual function longint other_line();
       int unsigned layer;
       int unsigned bank;
       int unsigned row;
       int unsigned col;
       env.map.decode($urandom % 8192, layer, bank, row, col);
-      if (chance((25 - row_percent) * 100 / (100 - row_percent))) begin
+      if (env.cfg.merged || chance((25 - row_percent) * 100 / (100 - row_percent))) begin
         layer = LAYER;
       end else begin
         layer = $urandom % 3;
@@ -470,18 +484,25 @@ package lmc_reconfig_tests_pkg;
       return line_at(layer, bank, row, col);
     endfunction
 
+    // Note a request to the row under copy
+    virtual function void row_request(lmc_axi_txn txn);
+    endfunction
+
     // Keep up to 64 requests open, a share of them to the row under copy
     task sparing_traffic();
       while (traffic_on) begin
         longint     line_index;
         bit         write;
+        bit         to_row;
         lmc_axi_txn txn;
-        if (env.axi.reads_open + env.axi.writes_open >= (flood ? 160 : 64) || open_watches.size() >= 256) begin
+        if (env.axi.reads_open + env.axi.writes_open >= (flood ? flood_outstanding : 64) ||
+            open_watches.size() >= 256) begin
           env.board.core_cycles(1);
           continue;
         end
-        write = chance(flood ? 60 : 50);
-        if (chance(row_percent)) begin
+        write  = chance(flood ? flood_write_percent : 50);
+        to_row = chance(row_percent);
+        if (to_row) begin
           line_index = line_at(LAYER, BANK, ROW, $urandom % 64);
         end else begin
           line_index = other_line();
@@ -493,8 +514,34 @@ package lmc_reconfig_tests_pkg;
         txn = line_burst(write, line_index, $urandom % 64);
         void'(watch_request(txn));
         env.axi.send(txn);
+        if (to_row) begin
+          row_requests++;
+          row_request(txn);
+        end
       end
     endtask
+
+    // Set the organization, the wait limits and the share of the row from the plusargs
+    function void choose_setup();
+      string organization;
+      if ($value$plusargs("organization=%s", organization)) begin
+        merged_layers = organization == "merged4";
+      end
+      configure(4, merged_layers);
+      if (!$value$plusargs("row_percent=%d", row_percent) || row_percent > (env.cfg.merged ? 100 : 25)) begin
+        row_percent = default_row_percent;
+      end
+      spec_limits = spec_limits || $test$plusargs("org_limits");
+      if (spec_limits) begin
+        organization_wait_limits();
+      end else begin
+        default_wait_limits();
+      end
+      row_layer = env.cfg.merged ? 0 : LAYER;
+      note($sformatf("%s: %s, %0d%% of the requests to the row under copy, %s", label, env.cfg.describe(),
+                     row_percent, choose(spec_limits, "AGE_CAP and HIT_LIMIT of the organization",
+                                         "AGE_CAP and HIT_LIMIT at their reset values")));
+    endfunction
 
     virtual task run();
       longint      copy_start;
@@ -502,12 +549,11 @@ package lmc_reconfig_tests_pkg;
       longint      worst;
       int unsigned count;
       int unsigned peak;
-      configure(4, 1'b0);
+      choose_setup();
       env.cfg.wr_high_mark = 64;
       env.cfg.wr_low_mark  = 32;
-      default_wait_limits();
       env.boot();
-      check_wait_limits();
+      if (!spec_limits) check_wait_limits();
       env.apb.write(REG_CLEAR, CLEAR_COUNTERS);
 
       // Give the source row known data and the spare row different data, then leave the spare lines alone
@@ -516,7 +562,7 @@ package lmc_reconfig_tests_pkg;
       env.axi.bready_percent = 100;
       env.axi.rready_percent = 100;
       tracking    = 1'b1;
-      track_layer = LAYER;
+      track_layer = row_layer;
       track_bank  = BANK;
       track_row   = ROW;
       track_spare = SPARE;
@@ -525,10 +571,7 @@ package lmc_reconfig_tests_pkg;
       join_none
 
       // Warm up, then copy with a write flood that fills the write queue
-      traffic_on  = 1'b1;
-      if (!$value$plusargs("row_percent=%d", row_percent) || row_percent > 25) begin
-        row_percent = 10;
-      end
+      traffic_on = 1'b1;
       fork
         sparing_traffic();
       join_none
@@ -541,8 +584,10 @@ package lmc_reconfig_tests_pkg;
         env.board.core_cycles(5000);
         copy_done = core_cycle;
       end else begin
+        copying = 1'b1;
         start_copy(0, LAYER, BANK, ROW, SPARE);
         wait_copy(0, LAYER, BANK, ROW, SPARE, 60000, copy_done);
+        copying = 1'b0;
       end
       flood = 1'b0;
       env.board.core_cycles(2000);
@@ -550,7 +595,7 @@ package lmc_reconfig_tests_pkg;
       env.wait_idle();
       env.board.core_cycles(400);
       write_queue_peak(peak);
-      note($sformatf("sparing: write queue peak %0d of 64, copy took %0d cycles", peak, copy_done - copy_start));
+      note($sformatf("%s: write queue peak %0d of 64, copy took %0d cycles", label, peak, copy_done - copy_start));
       if (peak < 64) begin
         report_error($sformatf("write queue peaked at %0d, so the full-queue phase was not reached", peak));
       end
@@ -561,12 +606,22 @@ package lmc_reconfig_tests_pkg;
       end
       env.wait_idle();
       check_spare_reads();
+      check_row_meetings();
 
+      // Report the waits against the age cap in use
       worst = worst_watch(count);
-      measure("sparing_worst_wait", worst, env.cfg.age_cap + 64, 1'b1,
-              $sformatf("%0d requests, AGE_CAP %0d", count, env.cfg.age_cap));
+      measure({label, "_worst_wait"}, worst, env.cfg.age_cap + 64, 1'b1,
+              $sformatf("%0d requests, %s, %0d%% to the row under copy, AGE_CAP %0d, HIT_LIMIT %0d", count,
+                        env.cfg.describe(), row_percent, env.cfg.age_cap, env.cfg.hit_limit));
+      report_figure({label, "_requests"}, count, "host requests timed");
+      report_figure({label, "_row_requests"}, row_requests,
+                    $sformatf("%0.1f%% of the requests sent", 100.0 * row_requests / (count == 0 ? 1 : count)));
       env.finish();
     endtask
+
+    // Check how host requests met the columns of the copy
+    virtual function void check_row_meetings();
+    endfunction
 
     // Write full lines to all 64 columns of one row of the spared bank
     task fill_lines_at(input int unsigned row);
@@ -585,13 +640,106 @@ package lmc_reconfig_tests_pkg;
       foreach (env.monitor.col_log[index]) begin
         lmc_col_record_t entry;
         entry = env.monitor.col_log[index];
-        if (entry.cycle < core_cycle - 3000 || entry.layer != LAYER || entry.bank != BANK) continue;
+        if (entry.cycle < core_cycle - 3000 || entry.layer != row_layer || entry.bank != BANK) continue;
         to_source += entry.row == ROW;
         to_spare  += entry.row == SPARE;
       end
-      note($sformatf("sparing: %0d commands to the source row and %0d to the spare row in the last 3000 cycles",
+      note($sformatf("%s: %0d commands to the source row and %0d to the spare row in the last 3000 cycles", label,
                      to_source, to_spare));
     endfunction
+  endclass
+
+  // Live copy of one row under uniform random traffic over the whole capacity, with 64 requests open
+  // and about 1 % of them to the row under copy
+  class test_sparing_random extends test_sparing_live;
+    longint     copy_write_cycle [64];
+    lmc_axi_txn copy_row_txns [$];
+    longint     copy_seen_cycle = -1;
+
+    function new(input bit merged_layers);
+      super.new(merged_layers, 1'b0);
+      label               = merged_layers ? "sparing_random_merged4" : "sparing_random_indep4";
+      default_row_percent = 1;
+      flood_outstanding   = 64;
+      flood_write_percent = 60;
+      foreach (copy_write_cycle[col]) copy_write_cycle[col] = -1;
+    endfunction
+
+    // Uniform line over the capacity, outside the row under copy and its spare row
+    virtual function longint other_line();
+      longint      line_index;
+      int unsigned layer;
+      int unsigned bank;
+      int unsigned row;
+      int unsigned col;
+      do begin
+        line_index = longint'($urandom) % env.traffic.capacity_lines;
+        env.map.decode(line_index, layer, bank, row, col);
+      end while (bank == BANK && (row == ROW || row == SPARE) && (env.cfg.merged || layer == LAYER));
+      return line_index;
+    endfunction
+
+    virtual function void row_request(lmc_axi_txn txn);
+      if (copying) copy_row_txns.push_back(txn);
+    endfunction
+
+    // Record the first write of each spare column during the copy, which is its copy write
+    task watch_copy_writes();
+      forever begin
+        env.board.core_negedge();
+        for (int index = env.monitor.col_log.size() - 1; index >= 0; index--) begin
+          lmc_col_record_t record;
+          record = env.monitor.col_log[index];
+          if (record.cycle <= copy_seen_cycle) break;
+          if (copying && record.write && record.layer == row_layer && record.bank == BANK && record.row == SPARE &&
+              copy_write_cycle[record.col] < 0) begin
+            copy_write_cycle[record.col] = record.cycle;
+          end
+        end
+        if (env.monitor.col_log.size() != 0) begin
+          copy_seen_cycle = env.monitor.col_log[env.monitor.col_log.size() - 1].cycle;
+        end
+      end
+    endtask
+
+    // Host reads and writes during the copy must meet both copied and uncopied columns
+    virtual function void check_row_meetings();
+      int unsigned meetings [2][2];
+      int unsigned written;
+      foreach (meetings[write, copied]) meetings[write][copied] = 0;
+      written = 0;
+      foreach (copy_write_cycle[col]) written += copy_write_cycle[col] >= 0;
+      foreach (copy_row_txns[index]) begin
+        lmc_axi_txn  txn;
+        int unsigned layer;
+        int unsigned bank;
+        int unsigned row;
+        int unsigned col;
+        bit          copied;
+        txn = copy_row_txns[index];
+        env.map.decode(txn.line_of(0), layer, bank, row, col);
+        copied = copy_write_cycle[col] >= 0 && copy_write_cycle[col] < txn.request_cycle;
+        meetings[txn.write][copied]++;
+      end
+      note($sformatf("%s: %0d of 64 copy writes seen; during the copy the row took %0d reads and %0d writes of uncopied columns, %0d reads and %0d writes of copied ones",
+                     label, written, meetings[0][0], meetings[1][0], meetings[0][1], meetings[1][1]));
+      if (written != 64) begin
+        report_error($sformatf("%0d of 64 copy writes to the spare row were seen", written));
+      end
+      foreach (meetings[write, copied]) begin
+        if (meetings[write][copied] == 0) begin
+          report_error($sformatf("stimulus: no host %s met a%s column of the row under copy",
+                                 choose(write != 0, "write", "read"), choose(copied != 0, " copied", "n uncopied")));
+        end
+      end
+    endfunction
+
+    virtual task run();
+      fork
+        watch_copy_writes();
+      join_none
+      super.run();
+    endtask
   endclass
 
   // Writes that keep hitting one column during its copy, until the restart limit holds them
@@ -958,6 +1106,22 @@ package lmc_reconfig_tests_pkg;
       end
       "sparing_live": begin
         test_sparing_live test = new();
+        return test;
+      end
+      "sparing_live_org_indep4": begin
+        test_sparing_live test = new(1'b0, 1'b1);
+        return test;
+      end
+      "sparing_live_org_merged4": begin
+        test_sparing_live test = new(1'b1, 1'b1);
+        return test;
+      end
+      "sparing_random_indep4": begin
+        test_sparing_random test = new(1'b0);
+        return test;
+      end
+      "sparing_random_merged4": begin
+        test_sparing_random test = new(1'b1);
         return test;
       end
       "sparing_restart_limit": begin

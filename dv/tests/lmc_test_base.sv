@@ -79,6 +79,24 @@ package lmc_test_base_pkg;
       env.cfg.age_cap = value;
     endfunction
 
+    // Take AGE_CAP and HIT_LIMIT from the wait budget of the specification for the configured organization
+    function void organization_wait_limits();
+      int unsigned age_caps [2][2];
+      int unsigned hit_limits [2][2];
+      int unsigned size;
+      age_caps   = '{'{193, 206}, '{327, 328}};
+      hit_limits = '{'{4, 2}, '{8, 8}};
+      if (env.cfg.layers() != 4 && env.cfg.layers() != 8) begin
+        report_error($sformatf("the wait budget has no column for %s", env.cfg.describe()));
+        return;
+      end
+      size              = (env.cfg.layers() == 8) ? 1 : 0;
+      env.cfg.age_cap   = age_caps[env.cfg.merged][size];
+      env.cfg.hit_limit = hit_limits[env.cfg.merged][size];
+      note($sformatf("wait limits: AGE_CAP %0d and HIT_LIMIT %0d for %s", env.cfg.age_cap, env.cfg.hit_limit,
+                     env.cfg.describe()));
+    endfunction
+
     // Check that the controller runs with the reset AGE_CAP and, where the header has it, HIT_LIMIT
     task check_wait_limits();
       string       names [2];

@@ -258,6 +258,10 @@ package lmc_tests_pkg;
         test_hot_row test = new(1'b1);
         return test;
       end
+      "sched_hot_row_bank_misses_org": begin
+        test_hot_row test = new(1'b1, 1'b1);
+        return test;
+      end
       default: begin
         lmc_test test;
         test = lmc_target_test_factory(name);
