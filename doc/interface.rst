@@ -2049,6 +2049,80 @@ puts more requests past the cap. The reset values are therefore not derived
 for that case, and the row-sparing test (see `Performance targets`_) measures
 it.
 
+Capacity of one bank for one row
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The wait bound holds only while the bank of a busy row keeps up with the
+requests sent to it. During a live copy that bank serves two rows in turn,
+because every write to a copied column is also written to the spare row in
+the same bank. A bank with one hot row and misses to its other rows
+alternates in the same way without a copy.
+
+Take a round of such a bank to be one visit to each row, one visit in each
+direction, with n column commands per visit. Each visit opens its row once,
+so the round lasts at least 2 tRC. Its column commands are C apart and the
+bus turns around twice, so it also lasts at least 2 n C + T\ :sub:`rw` +
+T\ :sub:`wr`, where T\ :sub:`rw` is the write-after-read turnaround of the
+wait budget above and T\ :sub:`wr` the read-after-write one. The bank then serves
+K(n) = 2 n / max(2 tRC, 2 n C + T\ :sub:`rw` + T\ :sub:`wr`) column commands
+per cycle.
+
+* The DRAM's capacity allows any number of hits per visit. As n grows, tRC
+  and the turnarounds are spread over more column commands, and K(n) tends to
+  1/C, the column rate of one bank. In the independent organization that is
+  also the slot rate of the layer.
+* The design's capacity is K(``HIT_LIMIT``), because while requests wait for
+  both rows, the limit ends every visit.
+
+The share f of all requests that may go to one row follows from K. The other
+requests are served at the service rate R of the wait budget (one per cycle
+independent, one per tFAW / 4 cycles merged), so the row receives
+f R / (1 - f) requests per cycle. A mirrored write costs two column commands,
+so with a share w of writes among the row's requests the bank needs 1 + w
+column commands per request, and f = K / (K + (1 + w) R). The table gives f
+for w = 0.5 with the mirror and without it (w = 0). The copy's own 64 reads
+and 64 writes are left out.
+
+.. list-table:: Capacity of one bank for one row at the set 0 defaults
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Figure
+     - 4 independent
+     - 4 merged
+   * - Column spacing C, burst span D
+     - 4, 3
+     - 2, 0
+   * - Turnarounds T\ :sub:`rw` + T\ :sub:`wr`
+     - 10 + 12 = 22
+     - 7 + 9 = 16
+   * - Service rate R, per cycle
+     - 1
+     - 0.4
+   * - DRAM capacity 1/C, per cycle
+     - 0.250
+     - 0.500
+   * - DRAM share without and with the mirror
+     - 20.0 %, 14.3 %
+     - 55.6 %, 45.5 %
+   * - Design capacity at ``HIT_LIMIT`` 2 (reset value), round
+     - 0.105, 38 cycles
+     - 0.125, 32 cycles
+   * - Design share without and with the mirror
+     - 9.5 %, 6.6 %
+     - 23.8 %, 17.2 %
+   * - Design capacity at the organization's ``HIT_LIMIT`` (4 and 8), round
+     - 0.148, 54 cycles
+     - 0.333, 48 cycles
+   * - Design share without and with the mirror
+     - 12.9 %, 9.0 %
+     - 45.5 %, 35.7 %
+
+Above the DRAM's share the bank falls behind whatever the scheduler does, so
+no request bound can be kept there. Below it, the wait bound must hold at the
+organization's ``AGE_CAP`` and ``HIT_LIMIT`` from the wait budget. With the
+reset values it can be missed between the design's share and the DRAM's.
+
 Timing sets and mode-register tables
 ------------------------------------
 
