@@ -8,7 +8,8 @@ the architecture before the RTL was written. The R rows and the two notes come
 from the review of the plan, the S rows from a second review of the revised
 plan, rows R13 to R17 from a review of the revision that followed the
 first synthesis, and rows R18 to R22 from a review of the revision that
-followed the full-size synthesis. Rows T1 to T3 come from a reading of the
+followed the full-size synthesis, and row R27 from a review of the revision
+of the stage-1 bank policy. Rows T1 to T3 come from a reading of the
 RTL, and T1 and T2 and the switch half of T3 were shown with failing
 top-level tests before they were fixed. The last column names the test or run that covers each case. Top-level
 tests are named as in the test list, unit tests by their unit.
@@ -228,6 +229,27 @@ tests are named as in the test list, unit tests by their unit.
        ``AGE_CAP`` and ``HIT_LIMIT`` are derived in the specification.
      - ``sched_hot_row_bank_misses``, ``sparing_live``,
        ``refresh_all_bank_mode``
+   * - R27
+     - The share of traffic on one row above which no scheduler keeps the
+       wait bound was taken at the reset ``HIT_LIMIT`` of 2, about 8 % with
+       four layers, while the DRAM itself allows about twice that.
+       ``sparing_live`` at 10 % lies between the two and would have been
+       reported as infeasible instead of fixed.
+     - Target eased
+     - The specification gives two capacities of a bank that serves two rows
+       in turn, the DRAM's and the design's at ``HIT_LIMIT``, each as a share
+       of traffic with and without the write mirror. The hot-row tests run at
+       the reset values and at the organization's values. Below the DRAM's
+       share, a miss at the organization's values is a design fault.
+     - ``sparing_random_indep4``, ``sparing_random_merged4`` (the
+       requirement's traffic), ``sparing_live``, ``sparing_live_org_indep4``,
+       ``sparing_live_org_merged4``, ``sched_hot_row_bank_misses``,
+       ``sched_hot_row_bank_misses_org``, and sweeps of the hot-row share in
+       ``sparing_live`` and ``sched_hot_row_bank_misses`` in both
+       organizations at both settings (see the README). The bound is missed
+       below the DRAM's share at the organization's values, and with four
+       merged layers under the requirement's traffic (all listed as known
+       failures)
    * - N1
      - Host writes that keep hitting a column whose copy is in flight restart
        its copy without end.

@@ -192,6 +192,7 @@ Figures come from `make test`, printed by the top-level tests named below as
 | Worst waits around all-bank refreshes, four independent and four merged layers, reset values | `refresh_all_bank_mode` | reads 190 and 383, writes 358 and 387 cycles | 392, met |
 | Worst wait with a hot row on one bank, merged random traffic, reset values | `sched_hot_row_merged` | 359 cycles, slot use 28.7 % | 392, met |
 | Worst wait of any request under a hot-row stream with misses to its bank, four independent and four merged layers, reset values | `sched_hot_row_bank_misses` | 440 and 373 cycles | 392, missed with independent layers |
+| Same at the organization's `AGE_CAP` and `HIT_LIMIT` (193 and 4 independent, 327 and 8 merged) | `sched_hot_row_bank_misses_org` | 351 and 365 cycles | 257 and 391, missed with independent layers |
 | Worst wait of a snapshot read of a forced refresh with later high-QoS reads, age cap 32 | `sched_forced_refresh_late_qos` | 41 cycles, row port 0 idle at most 7 cycles | age cap + 64 = 96, met; 30, met |
 | Reads and writes outstanding together | `queue_outstanding_64_64` | 64 and 64 | 64 and 64, met |
 | Commands later than the timing rules and the request pipeline allow, directed pairs in both organizations | `timing_exact_pairs` | 0 of 133, none early | none, met |
@@ -200,7 +201,9 @@ Figures come from `make test`, printed by the top-level tests named below as
 | Timing-set switch to set 1 at full rate with longer core timings, and back | `switch_same_rate` | 137 and 89 cycles | at most 300, met |
 | Timing-set switches committed with refresh owed, quarter refresh interval | `switch_refresh_owed` | 159 to 177 cycles, highest debt 8 | at most 300 and a debt of at most 8, met |
 | Same with the write queue above `WR_HIGH_MARK` at each commit | `switch_refresh_owed_drain` | 153 to 155 cycles, highest debt 8 | at most 300 and a debt of at most 8, met |
-| Longest wait of any request while a row is copied live, write queue full during the copy, reset values | `sparing_live` | 484 cycles | `AGE_CAP` + 64 = 392, missed |
+| Row sparing: longest wait of any request while a row is copied live under uniform random traffic over the capacity, 64 open, 1 % of requests on the row under copy, write queue full during the copy, reset values, four independent and four merged layers | `sparing_random_indep4`, `sparing_random_merged4` | 368 and 507 cycles, no stale read | `AGE_CAP` + 64 = 392, missed with merged layers |
+| Longest wait while a row is copied live with 10 % of requests on it (a hot row), write queue full during the copy, reset values | `sparing_live` | 484 cycles | 392, missed |
+| Same at the organization's `AGE_CAP` and `HIT_LIMIT`, four independent and four merged layers | `sparing_live_org_indep4`, `sparing_live_org_merged4` | 378 and 635 cycles | 257 and 391, missed |
 | Copy reads of one column that a host writes every cycle during its copy | `sparing_restart_limit` | 0 reach the PHY, the copy completes | at most 5, met |
 | Sibling completions in 14 bins of 1,000 cycles while the other controller switches timing sets twice, commits a map and spares a row | `dual_sibling_throughput` | 4,459, equal to the quiet run in every bin | equal, met |
 | Switch overhead of the reconfigured controller in that run | `dual_sibling_throughput` | 29 and 132 cycles | at most 300, met |
@@ -212,7 +215,7 @@ missed.
 The switch overhead is counted from the cycle after the `COMMIT.GO` write
 completes to the first ACT, RD or WR after SRX. The wait of a request is
 counted to the first column command of its direction to its line after its
-handshake, or to its first R beat when it is forwarded. In `sparing_live` copy
+handshake, or to its first R beat when it is forwarded. In `sparing_live` and `sparing_random_*` copy
 commands look the same at the PHY, so a read there ends at the last RD to its
 line that can still have supplied its first R beat, and a write is matched to
 the spare row only after the swap. With four merged
@@ -220,6 +223,47 @@ layers every random read needs an ACT to the one rank, so tFAW (four
 activates in 10 cycles) bounds slot use at 40 %. The row-hit figure is limited
 only by the column command rate, so a lost cycle per column command would show
 there.
+
+### Hot-row share
+
+The specification gives, in "Capacity of one bank for one row", the share of
+all requests that one row can take before its bank falls behind, for the DRAM
+and for the design at `HIT_LIMIT`. `sparing_live` and
+`sched_hot_row_bank_misses` take these plusargs, so you can run them away
+from their list settings:
+
+| Plusarg | Effect |
+|---|---|
+| `+organization=indep4` or `merged4` | one organization only (`sparing_live` runs four independent layers by default, `sched_hot_row_bank_misses` both) |
+| `+org_limits` | `AGE_CAP` and `HIT_LIMIT` of the organization's column of the wait budget instead of the reset values |
+| `+row_percent=N` | `sparing_live`: share of the requests sent to the row under copy (10 by default, at most 25 with independent layers) |
+| `+hot_percent=N` | `sched_hot_row_bank_misses`: share of the new requests that go to the hot row, with 32 open, instead of 24 hot and 8 other misses open |
+
+For example, `build/top/Vtb +test=sparing_live +verilator+seed+93
++organization=merged4 +org_limits +row_percent=20`. The sweeps below ran
+with the list seeds (93 and 104). For `sparing_live` the share is the one
+set with the mirror (writes are half of the requests, 60 % during the
+copy), and the sent share comes out at about 0.9 of it. For
+`sched_hot_row_bank_misses` it is the measured share of finished requests,
+which has no mirror. The test's own setting gives 57.5 % and 66.6 %.
+
+| Test, organization, setting | Shares run, worst wait in cycles | Largest passing share | Design share | DRAM share |
+|---|---|---|---|---|
+| `sparing_live`, 4 independent, reset (bound 392) | 0 %: 380, 2 %: 387, 4 %: 397, 6 %: 410, 8 %: 533, 10 %: 484, 12 %: 525, 15 %: 518, 20 %: 610, 25 %: 596 | 2 % | 6.6 % | 14.3 % |
+| `sparing_live`, 4 independent, organization (bound 257) | 0 %: 320, 2 %: 261, 4 %: 321, 8 %: 351, 10 %: 378, 12 %: 398 | none | 9.0 % | 14.3 % |
+| `sparing_live`, 4 merged, reset (bound 392) | 0 %: 507, 5 %: 534, 10 %: 603, 20 %: 636, 40 %: 750 | none | 17.2 % | 45.5 % |
+| `sparing_live`, 4 merged, organization (bound 391) | 0 %: 460, 5 %: 515, 10 %: 635, 20 %: 586, 40 %: 675 | none | 35.7 % | 45.5 % |
+| `sched_hot_row_bank_misses`, 4 independent, reset (bound 392) | 8.5 %: 361, 16.7 %: 359, 31.5 %: 378, 57.5 %: 440 | 31.5 % | 9.5 % | 20.0 % |
+| `sched_hot_row_bank_misses`, 4 independent, organization (bound 257) | 5.6 %: 315, 9.0 %: 303, 16.9 %: 293, 30.0 %: 339, 59.6 %: 351 | none | 12.9 % | 20.0 % |
+| `sched_hot_row_bank_misses`, 4 merged, reset (bound 392) | 16.6 %: 372, 30.0 %: 360, 46.2 %: 437, 66.6 %: 373 | 66.6 % (46.2 % missed) | 23.8 % | 55.6 % |
+| `sched_hot_row_bank_misses`, 4 merged, organization (bound 391) | 17.3 %: 374, 32.7 %: 403, 48.3 %: 369, 62.1 %: 383, 68.9 %: 365 | 68.9 % (32.7 % missed) | 45.5 % | 55.6 % |
+
+The hot-row test passes above the DRAM's share, because its traffic is a
+closed loop of 32 open requests, so a bank that falls behind slows the whole
+channel instead of letting its queue grow. With four merged layers
+`sparing_live` also misses with `+no_copy` and no request to the row (515
+cycles), so that miss comes from the phase with the full write queue, not
+from the copy.
 
 ## Coverage and mutants
 
@@ -668,6 +712,29 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   sums hits, conflicts and four class thresholds over every entry for each of
   the 128 banks. Keeping the per-bank sums in the queue as entries arrive and
   leave would remove most of it, and is not built.
+- The row-sparing target is missed with four merged layers. Under the
+  requirement's traffic `sparing_random_merged4` measures 507 cycles against
+  392, on a write to a bank other than the copied one. With 1 % of the
+  requests on the row under copy this lies far below every share in the
+  specification's capacity table, and `sparing_live` misses as well with
+  four merged layers, no copy and no request to the row (515 cycles), so the
+  phase with the full write queue causes it. No stale read and no stack-model
+  violation was seen. With four independent layers `sparing_random_indep4`
+  measured 368 cycles.
+- At the organization's `AGE_CAP` and `HIT_LIMIT` of the wait budget the
+  bound is missed below the DRAM's share, and so below the design's share as
+  well: `sparing_live_org_indep4` 378 cycles against 257 (320 with no request
+  to the row), `sparing_live_org_merged4` 635 against 391 (460 with no
+  request to the row), and `sched_hot_row_bank_misses` with four
+  independent layers 315 against 257 at a hot share of 5.6 %. In
+  `sparing_live_org_indep4` the write queue also peaks at 62 of 64, so its
+  full-queue phase is not reached. `sched_hot_row_bank_misses_org` misses with
+  four independent layers (351 cycles at a hot share of 59.6 %, above the
+  DRAM's 20 %) and meets the bound with four merged layers (365 cycles).
+- `sparing_random_indep4` and `sparing_random_merged4` take a column as copied
+  from its copy write at the PHY. `STATUS.SPARE_BUSY` clears when the last
+  copy writes are enqueued, so three or four of them reach the PHY after the
+  test stops recording, and their columns count as uncopied.
 - The wait bound of `AGE_CAP` + 64 (392 at the reset values) is missed in
   two tests:
   - `sparing_live` 484 cycles (860 before the hit limit counted only hits
