@@ -269,6 +269,10 @@ package lmc_tests_pkg;
       end
       "sched_hit_limit_arrival": begin
         test_hit_limit_arrival test = new();
+          return test;
+        end
+      "sched_hot_row_bank_misses_org": begin
+        test_hot_row test = new(1'b1, 1'b1);
         return test;
       end
       default: begin
