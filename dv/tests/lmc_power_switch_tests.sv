@@ -30,6 +30,13 @@ package lmc_power_switch_tests_pkg;
   // Core cycles and APB clock repeat their phase every five core cycles
   localparam int unsigned CLOCK_PHASES = 5;
 
+  // Refresh-quiet trigger: reads that keep the channel awake while it pays its refresh debt, and the cycles
+  // allowed to find a paid-up interval. The trigger read is sent QUIET_PHASE cycles before a refresh tick by
+  // default, so that the one refresh the tick brings ends before the idle timer of PD_IDLE expires.
+  localparam int unsigned KEEP_AWAKE  = 32;
+  localparam int unsigned QUIET_PHASE = 15;
+  localparam int unsigned QUIET_LIMIT = 5000;
+
   class lmc_power_switch_test extends lmc_reconfig_test;
     string       name;
     bit          merged;
@@ -45,6 +52,9 @@ package lmc_power_switch_tests_pkg;
     int          aim_shift;
     bit          aim_clean;
     longint      predicted_pde;
+    bit          quiet_start;
+    int          quiet_phase;
+    int          quiet_debt;
 
     function new(input string test_name, input bit test_merged, input bit test_wake, input int test_offset);
       name   = test_name;
@@ -224,6 +234,35 @@ package lmc_power_switch_tests_pkg;
       end
     endtask
 
+    // Hold the trigger read until every layer has paid its refresh debt and the next tick is quiet_phase
+    // cycles away. Reads keep the channel out of power-down meanwhile, because it pays no debt there.
+    task refresh_quiet_point();
+      longint      last_read;
+      int unsigned waited;
+      bit          paid;
+      if (!quiet_start) return;
+      last_read = core_cycle;
+      for (waited = 0; waited < QUIET_LIMIT; waited++) begin
+        paid = 1'b1;
+        for (int layer = 0; layer < (env.cfg.merged ? 1 : int'(env.cfg.layers())); layer++) begin
+          if (env.stack.refresh_debt(layer) > quiet_debt) paid = 1'b0;
+        end
+        if (paid && env.axi.idle() && core_cycle - last_read >= KEEP_AWAKE / 2 &&
+            int'(env.stack.refresh_interval(0) - env.stack.refresh_timer(0)) == quiet_phase) begin
+          note($sformatf("power switch: refresh-quiet point in cycle %0d, debt %0d, tick in %0d cycles", core_cycle,
+                         env.stack.refresh_debt(0), quiet_phase));
+          return;
+        end
+        if (core_cycle - last_read >= KEEP_AWAKE) begin
+          void'(env.line_read(trigger_line, 5));
+          last_read = core_cycle;
+        end
+        env.board.core_cycles(1);
+      end
+      report_error($sformatf("no refresh-quiet point within %0d cycles, layer 0 debt %0d", QUIET_LIMIT,
+                             env.stack.refresh_debt(0)));
+    endtask
+
     // Tell whether a refresh was issued in a window of cycles, which holds a PDE back by its tRFC
     function bit refresh_between(input longint first, input longint last);
       foreach (env.monitor.row_log[index]) begin
@@ -246,6 +285,7 @@ package lmc_power_switch_tests_pkg;
       shortest = -1;
       for (int unsigned tries = 0; tries < LEAD_TRIES && lead < 0; tries++) begin
         env.wait_idle(20000);
+        refresh_quiet_point();
         trigger_read(rd_cycle);
         if (rd_cycle < 0) return;
         pdes   = env.monitor.row_ops[LMC_ROW_PDE];
@@ -261,6 +301,13 @@ package lmc_power_switch_tests_pkg;
         pde = row_after(LMC_ROW_PDE, rd_cycle);
         if (shortest < 0 || int'(pde - rd_cycle) < shortest) shortest = int'(pde - rd_cycle);
         if (!refresh_between(rd_cycle, pde)) lead = int'(pde - rd_cycle);
+
+        // From a refresh-quiet point every window sees the same refreshes, so any lead holds
+        if (quiet_start) begin
+          note($sformatf("power switch: lead %0d from a refresh-quiet point, refresh in the window %0d", pde - rd_cycle,
+                         refresh_between(rd_cycle, pde)));
+          lead = int'(pde - rd_cycle);
+        end
       end
       if (lead < 0) begin
         note($sformatf("power switch: a refresh came before every PDE in %0d tries, taking the shortest lead %0d",
@@ -394,6 +441,7 @@ package lmc_power_switch_tests_pkg;
       if (!read_only && !wake) env.board.core_cycles($urandom % CLOCK_PHASES);
 
       // Time the GO write from the predicted PDE
+      refresh_quiet_point();
       trigger_read(rd_cycle);
       if (rd_cycle < 0) return;
       if (read_only) begin
@@ -542,6 +590,9 @@ package lmc_power_switch_tests_pkg;
     // Commit sweeps: retry until the GO write lands on the wanted offset
     task run_power_down();
       bit hit;
+      quiet_start = $test$plusargs("refresh_quiet");
+      if (!$value$plusargs("quiet_phase=%d", quiet_phase)) quiet_phase = QUIET_PHASE;
+      if (!$value$plusargs("quiet_debt=%d", quiet_debt)) quiet_debt = 0;
       boot_power_down();
       reached_text = "";
       hit          = 1'b0;

@@ -693,13 +693,6 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
     at that moment made the hot-row tests far worse (up to 694 cycles),
     because a low-class request then opened the bank while a request past
     the cap held its hits.
-- `switch_pde_indep_5` does not produce its stimulus on the present
-  scheduler. With `PD_IDLE` 64 a per-bank refresh falls in nearly every
-  window from the trigger read to the PDE, so the test predicts the PDE from
-  the shortest of four disturbed windows. After the first attempt the PDE
-  came later than predicted every time and the `COMMIT.GO` write completed
-  before it. Every switch finished within its bound. The other power-switch
-  tests reach their offsets.
 - In `commit_sched_fields` the controller and the reference model disagree
   by one on every layer's refresh debt after the commit to all-bank refresh.
   With seeds 72 and 73 (the test list runs seed 71, which passes) the
