@@ -40,6 +40,24 @@ package lmc_power_window_tests_pkg;
   // Cycles from planning a training request to raising it, so that a GO write can start before the request
   localparam int unsigned PLAN_AHEAD = 16;
 
+  // Idle self-refresh with refresh owed: idle time, refresh interval at phy_temp_rate 2, entries wanted at a debt
+  // of 4 or 5 and the attempts allowed for them, and the cycles watched after tXS
+  localparam int unsigned SR_IDLE_DEBT   = 64;
+  localparam int unsigned DEBT_INTERVAL  = 20;
+  localparam int unsigned DEBT_ENTRIES   = 3;
+  localparam int unsigned DEBT_ATTEMPTS  = 10;
+  localparam int unsigned DEBT_WATCH     = 120;
+  localparam int unsigned DEBT_HISTORY   = 2048;
+
+  // The quarter interval forces a refresh every interval once the debt is 5, and a forced refresh restarts the
+  // idle count, so the entry must start from a debt pulled in at the normal interval. ENTRY_LEAD is the first
+  // guess of the cycles from the last read to the entry beyond SR_IDLE.
+  localparam int          PULLED_DEBT    = -3;
+  localparam int          ENTRY_LEAD     = 26;
+
+  // Exit time after PDX in the training tests that outlast every flag of the power unit
+  localparam int unsigned TXP_LONG = 24;
+
   // Cycles allowed from a training request to its acknowledge, and from the acknowledge to its handback
   localparam int unsigned GRANT_LIMIT   = 5000;
   localparam int unsigned RELEASE_LIMIT = 500;
@@ -368,6 +386,7 @@ package lmc_power_window_tests_pkg;
   // Training requested by the PHY while the stack is in power-down or self-refresh
   class test_train_power_state extends lmc_power_window_test;
     int unsigned mode;
+    bit          long_exit;
 
     // Request delays after the power-state entry, one round each
     int unsigned delays [4] = '{1, 4, 12, 40};
@@ -439,6 +458,10 @@ package lmc_power_window_tests_pkg;
           report_error($sformatf("train power-down race %0d: retrain acknowledge in cycle %0d in power-down since %0d, request in %0d",
                                  race, grant, state_cycle, request));
         end
+        if (state == LMC_ROW_PDX && state_cycle + longint'(env.cfg.active_timing().t_xp) > grant) begin
+          report_error($sformatf("train power-down race %0d: retrain acknowledge in cycle %0d, PDX in %0d, tXP %0d", race,
+                                 grant, state_cycle, env.cfg.active_timing().t_xp));
+        end
         report_figure($sformatf("%s_race_%s%0d_grant", name, choose(race < 0, "m", ""), race < 0 ? -race : race),
                       grant - request, $sformatf("request %0d cycles from the predicted PDE, PDE %0d cycles after the request",
                                                  race, pde < 0 ? -1 : pde - request));
@@ -464,6 +487,12 @@ package lmc_power_window_tests_pkg;
 
       // Power-down runs with refresh off, so that only the training can wake the stack
       env.cfg.refresh = mode != 0;
+
+      // Make tXP the longest wait between PDX and the acknowledge
+      if (long_exit) begin
+        env.cfg.timing[0].t_xp = TXP_LONG;
+        env.cfg.timing[1].t_xp = TXP_LONG;
+      end
       env.boot();
       env.axi.no_backpressure();
       trigger_line = line_at(0, 3, 77, 5);
@@ -476,8 +505,8 @@ package lmc_power_window_tests_pkg;
         commit(commit_cycle);
         if (commit_cycle < 0) return;
       end
-      note($sformatf("train %s: %s booted, refresh %s", state_name(), env.cfg.describe(),
-                     choose(env.cfg.refresh, "on", "off")));
+      note($sformatf("train %s: %s booted, refresh %s, tXP %0d", state_name(), env.cfg.describe(),
+                     choose(env.cfg.refresh, "on", "off"), env.cfg.active_timing().t_xp));
       random_traffic(100, 16);
       env.wait_idle();
 
@@ -540,6 +569,10 @@ package lmc_power_window_tests_pkg;
             report_error($sformatf("train %s round %0d: retrain acknowledge in cycle %0d, request in %0d, last power command %s in %0d, %s in %0d",
                                    state_name(), 4 * pass + round, grant, request, last_op.name(), state_cycle,
                                    mode == 0 ? "PDX" : "SRX", exit_cycle));
+          end
+          if (mode == 0 && exit_cycle >= 0 && exit_cycle + longint'(env.cfg.active_timing().t_xp) > grant) begin
+            report_error($sformatf("train %s round %0d: retrain acknowledge in cycle %0d, PDX in %0d, tXP %0d",
+                                   state_name(), 4 * pass + round, grant, exit_cycle, env.cfg.active_timing().t_xp));
           end
           label = $sformatf("%s_%s_delay%0d", name, choose(pass == 0, "closed", "open"), delays[round]);
           report_figure({label, "_grant"}, grant - request,
@@ -692,6 +725,230 @@ package lmc_power_window_tests_pkg;
           report_error($sformatf("training request %0d cycles from PDE not produced in %0d attempts (reached%s)",
                                  offsets[round], WINDOW_ATTEMPTS, seen));
         end
+      end
+      env.finish();
+    endtask
+  endclass
+
+  // Idle self-refresh entered at the quarter refresh interval with refresh owed, then left
+  class test_sr_idle_debt extends lmc_power_window_test;
+    int debt_history [DEBT_HISTORY][8];
+    int entries_reached;
+    int entry_lead;
+    int debt_correction;
+
+    function new(input string test_name, input bit test_merged);
+      super.new(test_name, test_merged);
+    endfunction
+
+    function int unsigned debt_layers();
+      return merged ? 1 : env.cfg.layers();
+    endfunction
+
+    // Keep the stack model's debt of every layer over the last cycles
+    task sample_debt();
+      forever begin
+        env.board.core_negedge();
+        for (int layer = 0; layer < int'(debt_layers()); layer++) begin
+          debt_history[int'(core_cycle % DEBT_HISTORY)][layer] = env.stack.refresh_debt(layer);
+        end
+      end
+    endtask
+
+    // Highest debt of any layer in a window of cycles
+    function int debt_peak(input longint first, input longint last);
+      int peak;
+      peak = -100;
+      for (longint cycle = first; cycle <= last; cycle++) begin
+        for (int layer = 0; layer < int'(debt_layers()); layer++) begin
+          if (debt_history[int'(cycle % DEBT_HISTORY)][layer] > peak) begin
+            peak = debt_history[int'(cycle % DEBT_HISTORY)][layer];
+          end
+        end
+      end
+      return peak;
+    endfunction
+
+    function int debt_now();
+      int peak;
+      peak = -100;
+      for (int layer = 0; layer < int'(debt_layers()); layer++) begin
+        if (env.stack.refresh_debt(layer) > peak) peak = env.stack.refresh_debt(layer);
+      end
+      return peak;
+    endfunction
+
+    // Change phy_temp_rate away from an interval boundary
+    task set_rate(input logic [1:0] rate);
+      while (env.stack.refresh_timer(0) < 3 || env.stack.refresh_timer(0) + 4 > env.stack.refresh_interval(0)) begin
+        env.board.core_negedge();
+      end
+      env.stack.set_temp_rate(rate);
+    endtask
+
+    // Debt that the stack model will reach in a later cycle if no refresh is issued, and the cycles from the
+    // last tick before that cycle
+    function void debt_ahead(input longint cycle, output int debt, output int since_tick);
+      longint tick;
+      debt       = debt_now();
+      tick       = longint'(core_cycle) + longint'(env.stack.refresh_interval(0) - env.stack.refresh_timer(0));
+      since_tick = int'(cycle - core_cycle);
+      while (tick <= cycle) begin
+        debt++;
+        since_tick = int'(cycle - tick);
+        tick += DEBT_INTERVAL;
+      end
+    endfunction
+
+    // Keep the channel awake until the last read leaves the idle timer to expire at a debt of 4
+    task aim_last_read(output longint sent);
+      longint last_read;
+      int     debt;
+      int     since_tick;
+      sent      = -1;
+      last_read = core_cycle;
+      for (int unsigned waited = 0; waited < QUIET_LIMIT; waited++) begin
+        debt_ahead(longint'(core_cycle) + SR_IDLE_DEBT + entry_lead, debt, since_tick);
+        if (env.axi.idle() && core_cycle - last_read >= KEEP_AWAKE / 2 && debt + debt_correction == 4 &&
+            since_tick >= 4 && since_tick + 4 <= int'(DEBT_INTERVAL)) begin
+          sent = core_cycle;
+          void'(env.line_read(trigger_line, 5));
+          note($sformatf("refresh debt: last read in cycle %0d at a debt of %0d, aimed at a debt of %0d at the entry",
+                         sent, debt_now(), debt + debt_correction));
+          return;
+        end
+        if (core_cycle - last_read >= KEEP_AWAKE) begin
+          void'(env.line_read(trigger_line, 5));
+          last_read = core_cycle;
+        end
+        env.board.core_cycles(1);
+      end
+    endtask
+
+    // Pull the debt in at the normal rate, then switch to the quarter interval and aim the last read
+    task attempt(input int index);
+      lmc_axi_txn  txn;
+      lmc_timing_t timing;
+      longint      sent;
+      longint      last_read;
+      longint      sre;
+      longint      srx;
+      longint      entry;
+      longint      state_cycle;
+      int unsigned state;
+      int unsigned stay;
+      int unsigned violations_before;
+      int          entry_debt;
+      int          sre_debt;
+      int          exit_peak;
+      string       label;
+      timing = env.cfg.active_timing();
+      env.wait_idle(20000);
+      set_rate(2'd0);
+      last_read = core_cycle;
+      for (int unsigned waited = 0; waited < QUIET_LIMIT && debt_now() > PULLED_DEBT; waited++) begin
+        if (core_cycle - last_read >= KEEP_AWAKE) begin
+          void'(env.line_read(trigger_line, 5));
+          last_read = core_cycle;
+        end
+        env.board.core_cycles(1);
+      end
+      note($sformatf("refresh debt entry %0d: debt %0d at the normal interval", index, debt_now()));
+      set_rate(2'd2);
+      aim_last_read(sent);
+      if (sent < 0) begin
+        report_error($sformatf("refresh debt entry %0d: no cycle found for the last read", index));
+        return;
+      end
+      wait_row(LMC_ROW_SRE, sent, 4 * SR_IDLE_DEBT + 2000, sre);
+      if (sre < 0) begin
+        report_error($sformatf("refresh debt entry %0d: no SRE within %0d cycles of the read in cycle %0d, last row commands%s",
+                               index, 4 * SR_IDLE_DEBT + 2000, sent, recent_rows(12)));
+        return;
+      end
+
+      // Take the debt where the entry began, at the PDX that left power-down for it
+      state = power_state_at(sre - 1, state_cycle);
+      entry = (state == LMC_ROW_PDX && state_cycle > sent) ? state_cycle : sre;
+      env.board.core_cycles(2);
+      entry_debt = debt_peak(entry, entry);
+      sre_debt   = debt_peak(sre + 1, sre + 1);
+      label      = $sformatf("%s_entry%0d", name, index);
+      note($sformatf("refresh debt entry %0d: last read %0d, entry from %s in %0d, SRE %0d, highest debt %0d at the entry and %0d at SRE",
+                     index, sent, entry == sre ? "an awake channel" : "PDX", entry, sre, entry_debt, sre_debt));
+      report_figure({label, "_debt_at_sre"}, sre_debt, "highest refresh debt of any layer held through self-refresh");
+      if (entry_debt == 4 || entry_debt == 5) entries_reached++;
+
+      // Move the next aim by what this one missed
+      entry_lead      = int'(entry - sent) - int'(SR_IDLE_DEBT);
+      debt_correction = debt_correction + 4 - entry_debt;
+      if (debt_correction > 2) debt_correction = 2;
+      if (debt_correction < -2) debt_correction = -2;
+
+      // Stay in self-refresh past several intervals, then wake the channel
+      stay = 2 * timing.t_xs + ($urandom % (4 * DEBT_INTERVAL));
+      while (core_cycle < sre + stay) env.board.core_cycles(1);
+      if (power_state_at(core_cycle, state_cycle) != LMC_ROW_SRE) begin
+        report_error($sformatf("refresh debt entry %0d: the stack left self-refresh before the wake read, last row commands%s",
+                               index, recent_rows(8)));
+        return;
+      end
+      violations_before = env.stack.violations();
+      txn = env.line_read(line_at(1, 5, 40 + index, 7), 6);
+      wait_row(LMC_ROW_SRX, sre, 2000, srx);
+      if (srx < 0) begin
+        report_error($sformatf("refresh debt entry %0d: no SRX within 2000 cycles of the wake read", index));
+        hung = 1'b1;
+        return;
+      end
+
+      // Watch the debt through tXS and the refreshes that follow it
+      env.board.core_cycles(timing.t_xs + DEBT_WATCH);
+      env.wait_done(txn, PROBE_LIMIT);
+      exit_peak = debt_peak(srx, srx + timing.t_xs + DEBT_WATCH);
+      note($sformatf("refresh debt entry %0d: SRX %0d, highest debt %0d in the %0d cycles after it, %0d stack model violations",
+                     index, srx, exit_peak, timing.t_xs + DEBT_WATCH, env.stack.violations() - violations_before));
+      measure({label, "_debt_after_srx"}, exit_peak, 8, 1'b1, $sformatf("SRE at a debt of %0d, tXS %0d", sre_debt,
+                                                                       timing.t_xs));
+    endtask
+
+    virtual task run();
+      longint commit_cycle;
+      configure(4, merged);
+      env.cfg.pd_enable  = 1'b1;
+      env.cfg.pd_idle    = PD_IDLE_TRAIN;
+      env.cfg.page_idle  = PD_IDLE_TRAIN / 4;
+      env.cfg.int_enable = INT_COMMIT_DONE;
+      env.boot();
+      env.axi.no_backpressure();
+      trigger_line    = line_at(0, 3, 77, 5);
+      entry_lead      = ENTRY_LEAD;
+      debt_correction = 0;
+      fork
+        trace_power();
+        sample_debt();
+      join_none
+
+      // Turn on idle self-refresh
+      write_shadow(REG_POWER, {6'd0, 10'(PD_IDLE_TRAIN), 14'd0, 2'b11});
+      write_shadow(REG_SR_IDLE, 32'(SR_IDLE_DEBT));
+      commit(commit_cycle);
+      if (commit_cycle < 0) return;
+      note($sformatf("refresh debt: %s booted, SR_IDLE %0d, PD_IDLE %0d", env.cfg.describe(), SR_IDLE_DEBT,
+                     PD_IDLE_TRAIN));
+      random_traffic(100, 16);
+      env.wait_idle();
+
+      // Enter and leave self-refresh until enough entries began at a debt of 4 or 5
+      entries_reached = 0;
+      for (int index = 0; index < int'(DEBT_ATTEMPTS) && entries_reached < int'(DEBT_ENTRIES) && !hung; index++) begin
+        attempt(index);
+      end
+      note($sformatf("refresh debt: %0d idle self-refresh entries began at a debt of 4 or 5, %0d wanted", entries_reached,
+                     DEBT_ENTRIES));
+      if (entries_reached < int'(DEBT_ENTRIES)) begin
+        report_error($sformatf("stimulus not produced: %0d of %0d idle self-refresh entries began at a debt of 4 or 5",
+                               entries_reached, DEBT_ENTRIES));
       end
       env.finish();
     endtask
@@ -954,6 +1211,17 @@ package lmc_power_window_tests_pkg;
       "train_pd_entry_indep", "train_pd_entry_merged": begin
         test_train_pd_entry test;
         test = new(name, name.substr(name.len() - 6, name.len() - 1) == "merged");
+        return test;
+      end
+      "refresh_debt_sr_idle_indep", "refresh_debt_sr_idle_merged": begin
+        test_sr_idle_debt test;
+        test = new(name, name.substr(name.len() - 6, name.len() - 1) == "merged");
+        return test;
+      end
+      "train_pd_long_txp_indep", "train_pd_long_txp_merged": begin
+        test_train_power_state test;
+        test           = new(name, name.substr(name.len() - 6, name.len() - 1) == "merged", 0);
+        test.long_exit = 1'b1;
         return test;
       end
       "train_pd_indep", "train_pd_merged", "train_sr_soft_indep", "train_sr_soft_merged", "train_sr_idle_indep",
