@@ -435,6 +435,17 @@ The classes are those of the draw.
      - data
      - Proved equivalent with eqy
 
+Directed rows
+-------------
+
+M47 is not drawn. It is written by hand to fault the retrain grant's exit
+time in ``lmc_phy_if.sv``, which no drawn row reached. The row drops the
+registered PDE readiness of the bank engine (``quiet_q``) from the grant, so
+the grant waits only for the power unit's active flag. That flag covers the
+default tXP of 3, so the row names ``train_pd_long_txp_indep``, which
+programs tXP 24. Its operator, ``drop_term``, is not in the fixed list of the
+draw.
+
 Equivalent mutants
 ------------------
 
