@@ -41,7 +41,7 @@ package lmc_power_window_tests_pkg;
   localparam int unsigned PLAN_AHEAD = 16;
 
   // Idle self-refresh with refresh owed: idle time, refresh interval at phy_temp_rate 2, entries wanted at a debt
-  // of 4 or 5 and the attempts allowed for them, and the cycles watched after tXS
+  // of 4 or 5 at the entry's PDX or at SRE, the attempts allowed for them, and the cycles watched after tXS
   localparam int unsigned SR_IDLE_DEBT   = 64;
   localparam int unsigned DEBT_INTERVAL  = 20;
   localparam int unsigned DEBT_ENTRIES   = 3;
@@ -800,7 +800,8 @@ package lmc_power_window_tests_pkg;
       end
     endfunction
 
-    // Keep the channel awake until the last read leaves the idle timer to expire at a debt of 4
+    // Keep the channel awake until the last read leaves the idle timer to expire at a debt of 3 or 4, which
+    // rises while the entry waits for the last tRFCpb
     task aim_last_read(output longint sent);
       longint last_read;
       int     debt;
@@ -809,8 +810,8 @@ package lmc_power_window_tests_pkg;
       last_read = core_cycle;
       for (int unsigned waited = 0; waited < QUIET_LIMIT; waited++) begin
         debt_ahead(longint'(core_cycle) + SR_IDLE_DEBT + entry_lead, debt, since_tick);
-        if (env.axi.idle() && core_cycle - last_read >= KEEP_AWAKE / 2 && debt + debt_correction == 4 &&
-            since_tick >= 4 && since_tick + 4 <= int'(DEBT_INTERVAL)) begin
+        if (env.axi.idle() && core_cycle - last_read >= KEEP_AWAKE / 2 && debt + debt_correction inside {3, 4} &&
+            since_tick >= 2 && since_tick + 2 <= int'(DEBT_INTERVAL)) begin
           sent = core_cycle;
           void'(env.line_read(trigger_line, 5));
           note($sformatf("refresh debt: last read in cycle %0d at a debt of %0d, aimed at a debt of %0d at the entry",
@@ -877,13 +878,13 @@ package lmc_power_window_tests_pkg;
       note($sformatf("refresh debt entry %0d: last read %0d, entry from %s in %0d, SRE %0d, highest debt %0d at the entry and %0d at SRE",
                      index, sent, entry == sre ? "an awake channel" : "PDX", entry, sre, entry_debt, sre_debt));
       report_figure({label, "_debt_at_sre"}, sre_debt, "highest refresh debt of any layer held through self-refresh");
-      if (entry_debt == 4 || entry_debt == 5) entries_reached++;
+      if (entry_debt inside {4, 5} || sre_debt inside {4, 5}) entries_reached++;
 
       // Move the next aim by what this one missed
-      entry_lead      = int'(entry - sent) - int'(SR_IDLE_DEBT);
-      debt_correction = debt_correction + 4 - entry_debt;
-      if (debt_correction > 2) debt_correction = 2;
-      if (debt_correction < -2) debt_correction = -2;
+      entry_lead = int'(entry - sent) - int'(SR_IDLE_DEBT);
+      if (!(sre_debt inside {4, 5})) debt_correction = debt_correction + sre_debt - 4;
+      if (debt_correction > 5) debt_correction = 5;
+      if (debt_correction < -5) debt_correction = -5;
 
       // Stay in self-refresh past several intervals, then wake the channel
       stay = 2 * timing.t_xs + ($urandom % (4 * DEBT_INTERVAL));

@@ -744,10 +744,14 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   tXP 3, which the power unit's active flag already covers. The
   `train_pd_entry_*` tests catch a grant two cycles after PDX on an earlier
   design and have not been run against such a copy of the present one.
-- The switch model finds that at the quarter refresh interval the refresh
-  and power unit's own self-refresh can leave a debt above 8, since it may
-  start at a debt of 4 to 5 and tXS spans more than four intervals. Not seen
-  in simulation.
+- At the quarter refresh interval the refresh and power unit's own idle
+  self-refresh keeps the debt that it had at SRE, and the timers run again
+  from SRX, so tXS (90 cycles, more than four intervals of 20) takes that
+  debt past 8. `refresh_debt_sr_idle_indep` enters self-refresh at a debt
+  of 4 and reaches 9 on layers 2 and 3, and `refresh_debt_sr_idle_merged`
+  enters at 5 and reaches 9. The switch model predicted it. Both tests
+  print the debt at SRE and fail when no entry starts at a debt of 4 or 5.
+  The merged test needed nine of its ten attempts to reach that case.
 - A reading of the RTL found the following. None of them has been shown by a
   test or a synthesis yet:
   - The idle-page close in stage 2 (`lmc_sched_rows`) is a priority chain
