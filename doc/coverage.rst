@@ -446,6 +446,25 @@ default tXP of 3, so the row names ``train_pd_long_txp_indep``, which
 programs tXP 24. Its operator, ``drop_term``, is not in the fixed list of the
 draw.
 
+The row was run alone with ``python3 dv/mutants/run.py M47`` and with
+``--search --tests`` for the two entry tests:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Result against M47
+   * - ``train_pd_long_txp_indep``
+     - Killed by ``a_retrain_exit`` in ``lmc_phy_if_checker``, an
+       acknowledge 21 cycles before tXP had passed
+   * - ``train_pd_entry_indep``
+     - Passed, the fault survives
+   * - ``train_pd_entry_merged``
+     - Passed, the fault survives
+
+The entry tests run at tXP 3, which the active flag already covers.
+
 Equivalent mutants
 ------------------
 

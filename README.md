@@ -234,7 +234,9 @@ The points and the tests that hit them are listed in
 The rows of `dv/mutants/table.tsv` are deliberate test bugs, each applied by
 `make mutants` to a copy of the design and run against the one test that the
 row names. The table has 45 of the 46 rows drawn so far (30 in the first draw
-and 16 in the second). Seven rows had been taken out when their text left its
+and 16 in the second) and M47, a row written by hand that drops the exit-time
+wait of the retrain grant. M47 was added after the run counted below and was
+run alone, killed by `train_pd_long_txp_indep`. Seven rows had been taken out when their text left its
 line (M04 and M29 with the read-return change, M13 with the rework of the
 address map's grants, and M01, M32, M34 and M40 with the rebuilt scheduler),
 although only the job of M40 is gone from the design. The line of M32 only
@@ -738,12 +740,12 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   comparison with the reference model is unchanged.
 - The PHY interface takes the retrain grant's exit time (tXP after PDX, tXS
   after SRX) from the bank engine's PDE readiness, and
-  `lmc_phy_if_checker` and the stack model count both times on their own. A
-  copy of the design with that wait removed still passed `train_pd_indep`,
-  `train_sr_idle_indep` and `train_sr_soft_indep`, because every test uses
-  tXP 3, which the power unit's active flag already covers. The
-  `train_pd_entry_*` tests catch a grant two cycles after PDX on an earlier
-  design and have not been run against such a copy of the present one.
+  `lmc_phy_if_checker` and the stack model count both times on their own.
+  Only `train_pd_long_txp_indep` and `_merged`, which program tXP 24, show
+  the wait. A copy without it (mutant M47) passes `train_pd_entry_indep` and
+  `train_pd_entry_merged`, and an earlier such copy passed `train_pd_indep`,
+  `train_sr_idle_indep` and `train_sr_soft_indep`, because they run at tXP 3,
+  which the power unit's active flag already covers.
 - At the quarter refresh interval the refresh and power unit's own idle
   self-refresh keeps the debt that it had at SRE, and the timers run again
   from SRX, so tXS (90 cycles, more than four intervals of 20) takes that
