@@ -842,14 +842,18 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   `train_pd_entry_merged`, and an earlier such copy passed `train_pd_indep`,
   `train_sr_idle_indep` and `train_sr_soft_indep`, because they run at tXP 3,
   which the power unit's active flag already covers.
-- At the quarter refresh interval the refresh and power unit's own idle
-  self-refresh keeps the debt that it had at SRE, and the timers run again
-  from SRX, so tXS (90 cycles, more than four intervals of 20) takes that
-  debt past 8. `refresh_debt_sr_idle_indep` enters self-refresh at a debt
-  of 4 and reaches 9 on layers 2 and 3, and `refresh_debt_sr_idle_merged`
-  enters at 5 and reaches 9. The switch model predicted it. Both tests
-  print the debt at SRE and fail when no entry starts at a debt of 4 or 5.
-  The merged test needed nine of its ten attempts to reach that case.
+- `refresh_debt_sr_idle_indep` and `refresh_debt_sr_idle_merged` do not
+  produce their stimulus on the present design. They aim an idle
+  self-refresh entry at the quarter refresh interval at a debt of 4 or 5,
+  the case in which the switch model found the debt passing 8 after SRX.
+  The refresh and power unit now pulls every layer in to -4 before its own
+  SRE, so every entry reaches SRE at a debt of -2, and the test corrects its
+  aim from that debt, so no entry began above 3 in ten attempts. The
+  highest debt after SRX was 5 and the stack model saw no violation. On the
+  design before the pull-in rule both tests reached the case and failed
+  with a debt of 9. The rule itself is checked by the switch model (fault 5
+  keeps the old rule and finds the overrun), by the unit test of the
+  refresh and power unit and by the checker assertion `a_sre_pulled_in`.
 - A reading of the RTL found the following. None of them has been shown by a
   test or a synthesis yet:
   - The idle-page close in stage 2 (`lmc_sched_rows`) is a priority chain
