@@ -604,11 +604,10 @@ utilization, or larger where the ports need more edge than that gives (about
 
 `make pnr` gives these figures, with slack in ps. The row of `lmc_apb_cdc`
 comes from a merge of commits 32a62a1, ff2f82f, d7db6fc and f3ae0a6. Of the
-rows below, those of `lmc_apb_cdc`, `lmc_phy_if`, `lmc_host_read_split` and
-`lmc_host_read_tags` match the RTL of the present tree. `lmc_refresh_power`
-has changed since its row (the power-down flag now comes from the bank
-engine), and `lmc_scrub` has a tighter budget on its request into the address
-map since its row.
+rows below, those of `lmc_apb_cdc`, `lmc_phy_if`, `lmc_scrub`,
+`lmc_host_read_split` and `lmc_host_read_tags` match the RTL of the present
+tree. `lmc_refresh_power` has changed since its row (the power-down flag now
+comes from the bank engine).
 
 <!-- pnr table begin -->
 | Unit | Parameters | Commit | Cells | Cell area (um^2) | Setup WC | Setup BC | Hold WC | Hold BC | Unrouted nets | DRC | Check |
@@ -616,7 +615,7 @@ map since its row.
 | `lmc_refresh_power` |  | d87dad6 | 2,621 | 296 | +120 | +220 | +24 | +21 | 0 | 0 | passed |
 | `lmc_phy_if` |  | 6683d56 | 1,148 | 112 | +50 | +104 | +20 | +16 | 0 | 0 | passed |
 | `lmc_apb_cdc` |  | 32a62a1+ff2f82f+d7db6fc+f3ae0a6 | 531 | 69 | +1,625 | +1,722 | +21 | +17 | 0 | 0 | passed |
-| `lmc_scrub` |  | 6dded72 | 4,595 | 577 | +114 | +215 | +41 | +24 | 0 | 0 | passed |
+| `lmc_scrub` |  | dff1a3d | 4,592 | 575 | +118 | +219 | +42 | +22 | 0 | 0 | passed |
 | `lmc_host_read_split` |  | d87dad6 | 1,369 | 174 | +49 | +213 | +21 | +18 | 0 | 0 | passed |
 | `lmc_host_read_tags` |  | e50ab2f | 15,653 | 2,050 | +101 | +305 | +37 | +26 | 0 | 0 | passed |
 <!-- pnr table end -->
@@ -630,6 +629,12 @@ with them paired.
 Detailed route of `lmc_host_read_tags` took 76 minutes with two threads on a
 loaded machine and peaked at 5.4 GB. Its first pass left 4,207 violations,
 about half of them end-of-line keep-out on M2, and the seventh pass none.
+
+`lmc_scrub` was laid out with its request into the address map at the budget
+of 30 %, and its worst path is the safe-point flag `scrub_seq_idle`. The
+whole run took 2 h 27 min with three threads on a loaded machine, of which
+detailed route took 67 minutes and peaked at 4.9 GB. Its first pass left 869
+violations and the sixth none.
 
 Every other layout unit has not been run to the end on the present design.
 These runs gave partial results, none of them a finished layout:
