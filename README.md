@@ -604,10 +604,12 @@ utilization, or larger where the ports need more edge than that gives (about
 
 `make pnr` gives these figures, with slack in ps. The row of `lmc_apb_cdc`
 comes from a merge of commits 32a62a1, ff2f82f, d7db6fc and f3ae0a6. Of the
-rows below, those of `lmc_apb_cdc`, `lmc_phy_if`, `lmc_scrub`,
-`lmc_host_read_split` and `lmc_host_read_tags` match the RTL of the present
-tree. `lmc_refresh_power` has changed since its row (the power-down flag now
-comes from the bank engine).
+rows below, those of `lmc_apb_cdc`, `lmc_scrub` and `lmc_host_read_split`
+match the RTL of the present tree. The others have changed since their rows:
+`lmc_refresh_power` (one copy of the power state, the pull-in before its own
+self-refresh, the interval length fixed at its start), `lmc_phy_if` (the
+retrain grant's exit time from the bank engine) and `lmc_host_read_tags` (the
+return tag picked as a one-hot grant with its fields selected by AND-OR).
 
 <!-- pnr table begin -->
 | Unit | Parameters | Commit | Cells | Cell area (um^2) | Setup WC | Setup BC | Hold WC | Hold BC | Unrouted nets | DRC | Check |
@@ -641,7 +643,7 @@ These runs gave partial results, none of them a finished layout:
 
 | Unit | Commit | Stage reached | Setup WC | Setup BC | Hold WC, BC | Note |
 |---|---|---|---|---|---|---|
-| `lmc_bank_layer` (tCCD logic) | 592605e | global route | +0.4 ps | +457 ps | +28, +21 ps | With `closed_next` at its own budget. After placement it missed by 9 ps from `row_cmd` to `refab_ok`. Detailed route was stopped unfinished to free the machine |
+| `lmc_bank_layer` (tCCD logic) | dff1a3d | detailed route, stopped | +0.4 ps | | | After placement it missed by 9.4 ps on the paths from `row_cmd` to `refab_ok`, `idle_next` and `prea_next`, which compare the selected timer load value with zero after the value select, and timing repair left +0.4 ps at global route. The first detailed-route pass took 48 minutes and ended with 3,657 violations at 4.0 GB, and the run was stopped in its second pass. A zero flag of the load value decoded from the timing limits ahead of the select gave +31.8 ps at global route in a trial that was not merged, and its layout had not finished |
 | `lmc_regs` | 5364b5d | global route | +93 ps | +202 ps | +23, +17 ps | Detailed route was killed when the machine ran out of memory, at 5.4 GB, after showing 980 violations 40 % into its first pass |
 | `lmc_host_read_data` | 12e8ba7 | detailed route, stopped | +376 ps | +497 ps | +51, +26 ps | Global route figures, the same as on the earlier commit. The worst path runs from `slot_all_cpl` to the output `data_tags_bypass_fire`. The first detailed-route pass of its 15,959 cells (8 macros) took 32 minutes and ended with 4,046 violations, a third of them end-of-line keep-out on M2, at a peak of 6.1 GB. The run was stopped unfinished halfway through the second pass (2,999 violations), with 6.8 GB of virtual memory against its limit of 7 GB |
 | `lmc_reconfig_seq` | 4b4283c | detailed route, stopped | +26.7 ps | +330 ps | +28.6, +19.6 ps | Global route figures. The first detailed-route pass ended with 3,341 violations at 6.2 GB, and the run was stopped 70 % into the first optimization pass (1,651 violations) after 2 h 13 min on a loaded machine. The later budget of 30 % for `seq_map_copy_req` asks 183 ps more of its copy-request path than this run had |
