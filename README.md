@@ -530,6 +530,7 @@ Within `lmc_top` of commit e50ab2f the scheduler's worst endpoint has
 | `lmc_top` | 64+64 | 6dded72 | 807,147 | -1,605 | 2465 | -832 | 91 | phy_rate_ack -> u_scheduler/u_page/col_hold_s0[125]$_DFFE_PN0P_/D (in2reg, 73 levels) |
 | `lmc_scheduler` | 64+64 | 4b4283c | 555,740 | -679 | 11 | +478 | 112 | cfg[682] -> sched_queue_pick[9] (in2out, 51 levels) |
 | `lmc_top` | 16+16 | 4b4283c | 589,948 | +200 | 0 | +200 | 86 | u_regs/u_config/active_timing_sel_q$_DFFE_PN0P_/QN -> u_axi_host/u_read_tags/head_q[45]$_DFFE_PN0P_/D (reg2reg, 62 levels) |
+| `lmc_top` | 16+16 | d029231 | 575,980 | +511 | 0 | +511 | 70 | u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN -> u_scheduler/u_mode.switch_count_q[0]$_DFFE_PN0P_/D (reg2reg, 45 levels) |
 | `lmc_top` | 64+64 | 5a8e5e9 | 1,124,193 | +209 | 0 | +209 | 147 | u_regs/u_config/active_timing_sel_q$_DFFE_PN0P_/QN -> u_cmd_queue/u_wr_entries/wr_pin_count[6]$_DFFE_PN0P_/D (reg2reg, 65 levels) |
 | `lmc_top` | 64+64 | e50ab2f | 1,130,685 | +484 | 0 | +484 | 95 | u_scheduler/sched_all_cmd[5]$_DFF_PN0_/QN -> u_cmd_queue/u_wr_entries/wr_pin_count[446]$_DFFE_PN0P_/D (reg2reg, 47 levels) |
 <!-- synth table end -->
