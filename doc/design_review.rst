@@ -8,7 +8,7 @@ the architecture before the RTL was written. The R rows and the two notes come
 from the review of the plan, the S rows from a second review of the revised
 plan, rows R13 to R17 from a review of the revision that followed the
 first synthesis, rows R18 to R22 from a review of the revision that
-followed the full-size synthesis, and rows R23 to R25 and R27 from a review of
+followed the full-size synthesis, and rows R23 to R27 from a review of
 the revision of the stage-1 bank policy. Rows T1 to T3 come from a reading of the
 RTL, and T1 and T2 and the switch half of T3 were shown with failing
 top-level tests before they were fixed. The last column names the test or run that covers each case. Top-level
@@ -264,6 +264,17 @@ tests are named as in the test list, unit tests by their unit.
      - The used-row, limit-full and limit-closed flags stay per bank and are
        read through one lookup of the entry's registered bank index.
      - ``sched_hit_limit_arrival``
+   * - R26
+     - A cell budget of one third of the per-bank policy cannot follow, because
+       each policy quantity spans every entry against every entry whether it
+       is summed per bank or per entry, about eleven quantities of 128 by 128
+       terms either way.
+     - Budget
+     - The budget is stated from the term count, both generic cell counts are
+       reported, and the gate is the full-size ``lmc_top`` at 3.0 ns.
+     - Generic cells of ``lmc_sched_policy`` alone at 64+64 entries
+       (Yosys ``synth -flatten -noabc``): 557,219 per bank, 474,659 per
+       entry. Full-size ``lmc_top`` in ``make synth`` (see the README)
    * - R27
      - The share of traffic on one row above which no scheduler keeps the
        wait bound was taken at the reset ``HIT_LIMIT`` of 2, about 8 % with

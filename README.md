@@ -895,9 +895,20 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   - Wide copies of configuration fields are loaded every cycle with no
     enable (`lmc_bank_timing`), and the stage suffixes
     `_s0` and `_s1` do not tell the two scheduler stages apart.
-- A timing-set switch at the quarter refresh interval pulls each layer's
-  per-bank refresh debt down to -4 before SRE, and the stack model then sees
-  a highest debt of 8 in `switch_refresh_owed` and `switch_refresh_owed_drain`,
-  exactly the limit. The samples before each commit show 7 to 8 in normal
-  traffic already, which points at the forced-refresh serve window rather
-  than the switch. This has not been confirmed.
+- At the quarter refresh interval every layer reaches a debt of exactly 8,
+  the limit, in normal traffic and around switches. Polite refreshes spaced
+  tRFCpb apart cannot keep up with the 20-cycle interval, so layers keep
+  reaching the forced threshold, and the serve-first window of a forced
+  refresh spans more than two intervals. The specification states 8 as the
+  highest debt the design can reach and why it cannot reach 9. That
+  argument comes from a reading of the RTL that matches the stack model's
+  figures and has not been traced cycle by cycle.
+- `lmc_scheduler.sv` and `lmc_cmd_queue.sv` are still above the house limit
+  of about 600 lines of logic (about 810 and 710 non-blank lines). A split
+  by function was started and is not in the design, because the top-level
+  tests and an equivalence check of the split had not finished.
+- With `RREADY` held low and 64 reads complete, a 65th read still receives
+  its RD, so a read entry leaves the queue before its R beat is accepted
+  (the data wait in the read data buffer). The specification does not state
+  when a read entry is freed. Seen in the bank-policy tests, not checked
+  further.
