@@ -904,7 +904,8 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   argument comes from a reading of the RTL that matches the stack model's
   figures and has not been traced cycle by cycle.
 - `lmc_scheduler.sv` and `lmc_cmd_queue.sv` are still above the house limit
-  of about 600 lines of logic (about 810 and 710 non-blank lines). A split
+  of about 600 lines of logic (807 and 712 lines that are neither blank nor
+  a comment). A split
   by function was started and is not in the design, because the top-level
   tests and an equivalence check of the split had not finished.
 - With `RREADY` held low and 64 reads complete, a 65th read still receives
