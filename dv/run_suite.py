@@ -63,6 +63,10 @@ CLEAN_ENV = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLA
 CHECK_NICE = 10
 LEAD_CHECKS = {"unit_scheduler"}
 
+# Wall-clock limit of a unit check, build included. The scheduler test needs about 980 s of CPU
+# for its run alone, so it gets more room on a shared machine; its cycle watchdog still ends a hang.
+UNIT_TIMEOUT = {"scheduler": 2400}
+
 
 def session_nice(nice):
     def apply():
@@ -181,7 +185,7 @@ def check_test():
         checks.append((f"unit_{unit}",
                        f"make -s BUILD={BUILD_REL} {binary} && {binary} +verilator+seed+1 +verilator+rand+reset+2"
                        f" +verilator+coverage+file+{data_rel}/unit_{unit}.dat",
-                       1500, "TEST PASSED", None))
+                       UNIT_TIMEOUT.get(unit, 1500), "TEST PASSED", None))
 
     # Start every top-level test once its shared binary exists, built only when a test needs it
     tops = [(name, args) for name, args in top_tests() if selected(f"top_{name}")]
