@@ -147,6 +147,19 @@ the compiles of the mutant copies.
 | formal | 2 | +541 s | 466 s |
 | mutants | 8 | +0 s | 1,607 s |
 
+The last run, on commit 3d31ef8, had a full-size synthesis, a gate-level
+check and the end of a layout beside it (a load average of about 30 on the
+eight cores). It failed only the scheduler unit test, on its limit of
+1,500 s, and the three mutant rows that wait for that test (M01, M03 and
+M34), which were therefore not run. Lint took 585 s, elab 278 s, the test
+stage 1,880 s (119 passed), coverage 10 s and the proofs 634 s (22 of 22).
+Of the other 43 mutant rows, 37 were killed by their test, 4 proved
+equivalent (M05, M27, M29, M46) and 1 waived (M37), and M47 had not ended
+when these figures were taken. The scheduler unit test of that build took
+989 s of wall time and 978 s of CPU in a run of its own, so its limit is
+now 2,400 s, build included. The whole run has not been repeated with that
+limit. The stage table above is from the run on commit ef452a7.
+
 The top-level testbench was built at +530 s and the two-instance testbench at
 +1,056 s. The scheduler unit test, the longest check, took 793 s. The run
 before this one, on commit 20c1b06 while a synthesis and a layout ran beside
@@ -270,9 +283,11 @@ from the copy.
 
 ## Coverage and mutants
 
-`make coverage` measured, in the last `.ci/run` (commit ef452a7), 99.2 % of
+`make coverage` measured, in the `.ci/run` on commit ef452a7, 99.2 % of
 the design's lines (of 4,074) and 98.4 % of its branches (of 10,657) over the
-unit tests and the top-level suite, against a target of 90 % for each.
+unit tests and the top-level suite, against a target of 90 % for each. The
+run on commit 3d31ef8 gave 99.3 % of 4,007 lines and 98.3 % of 9,061
+branches without the scheduler unit test, which passed its time limit there.
 Checkers and cover modules are excluded, each with its reason in
 `dv/coverage/exclusions.vlt`. All 59 cover points of the test plan are hit.
 The points and the tests that hit them are listed in
@@ -294,6 +309,8 @@ recomputes the precharge veto every cycle. The table was never redrawn and no
 fault was rewritten in place. Rows whose line moved were re-pointed with
 `draw.py --repoint` (M02 and M28, whose text stands on several lines, by
 hand), and the test of each row was narrowed to the one that kills it.
+M43 follows the read-kind function, which moved from the address map into
+`lmc_pkg`, with its fault and its test unchanged.
 [doc/coverage.rst](doc/coverage.rst) gives the lines of the six rows and the
 history of the table.
 
@@ -330,7 +347,7 @@ holds only up to its depth. Each harness also has a cover run that must reach
 every cover point. A run that fails, ends undecided or passes the time limit
 (`FORMAL_TIMEOUT`, 600 s) counts as failed. The times below come from the
 formal stage of the `.ci/run` on commit 092057a, with two jobs beside the
-other stages. In the last run (commit ef452a7) all 20 runs passed, in 466 s
+other stages. In the last run (commit 3d31ef8) all 22 runs passed, in 634 s
 for the stage. The time of `sched_progress` comes from a run of its own
 `sby` file on a shared machine, not from that stage.
 
@@ -726,8 +743,16 @@ checks were run one at a time, with `LMC_GLS_CHECKS` set to each.
 | Reset from an unknown state (Icarus) | passed: 3,095 cycles checked, 353 row commands, no unknown control output | 91 s compile, 544 s run | 6.1 GB compile, 2.2 GB run |
 | `ordering_read_after_b` (Verilator) | passed: 240 line reads and 272 write bursts checked, no stack-model violation | 548 s Verilator, 639 s compile, 27 s run | 4.7 GB Verilator, 1.7 GB compile, 43 MB run |
 
-The results hold for commit e50ab2f only. Any later change to `rtl/` needs a
-new netlist, because the script refuses one of other RTL.
+On the netlist of commit d029231 (575,980 cell instances at 16+16 entries,
+70 minutes of synthesis, +511 ps at WC), whose RTL is that of the present
+tree, the reset check passed: 3,095 cycles checked, 353 row commands, no
+unknown control output, 230 s compile and 929 s run on a loaded machine.
+`ordering_read_after_b` on the same netlist passed in Verilator: 240 line
+reads and 272 write bursts checked, no stack-model violation, 556 s
+Verilator at 4.6 GB, 544 s compile and 32 s run. The two checks were run one
+at a time, with `LMC_GLS_CHECKS` set to each.
+Any later change to `rtl/` needs a new netlist, because the script refuses
+one of other RTL.
 
 ## Known issues
 
@@ -820,8 +845,9 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
 - In its own synthesis `lmc_slot_engine` misses by 158 ps only on the early
   completion from the PHY read pins through SECDED decode and line assembly
   (20 levels), a path between its ports that passes within `lmc_top`.
-- `make gls` has passed on the netlist of commit e50ab2f only. A later change
-  to `rtl/` needs a new netlist of about 90 minutes (see "Gate level").
+- `make gls` ran its two checks one at a time on the 16+16 netlist of the
+  present RTL (commit d029231), not in one run with both, and the full-size
+  netlist is too large to simulate (see "Gate level").
 - `.ci/run` took 1,607 s on eight cores beside a full-size synthesis, and
   2,608 s beside a synthesis and a layout, against a limit of 2,100 s. On a
   machine with fewer cores it takes longer in proportion to its CPU work (see
