@@ -154,8 +154,9 @@ eight cores). It failed only the scheduler unit test, on its limit of
 M34), which were therefore not run. Lint took 585 s, elab 278 s, the test
 stage 1,880 s (119 passed), coverage 10 s and the proofs 634 s (22 of 22).
 Of the other 43 mutant rows, 37 were killed by their test, 4 proved
-equivalent (M05, M27, M29, M46) and 1 waived (M37), and M47 had not ended
-when these figures were taken. The scheduler unit test of that build took
+equivalent (M05, M27, M29, M46) and 1 waived (M37), and M47 was killed by
+`train_pd_long_txp_indep`. The checks took 3,848 s, far past the limit of
+2,100 s, because of the load beside them. The scheduler unit test of that build took
 989 s of wall time and 978 s of CPU in a run of its own, so its limit is
 now 2,400 s, build included. The whole run has not been repeated with that
 limit. The stage table above is from the run on commit ef452a7.
