@@ -849,10 +849,12 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
 - `make gls` ran its two checks one at a time on the 16+16 netlist of the
   present RTL (commit d029231), not in one run with both, and the full-size
   netlist is too large to simulate (see "Gate level").
-- `.ci/run` took 1,607 s on eight cores beside a full-size synthesis, and
-  2,608 s beside a synthesis and a layout, against a limit of 2,100 s. On a
-  machine with fewer cores it takes longer in proportion to its CPU work (see
-  "Continuous integration").
+- `.ci/run` took 1,607 s on eight cores beside a full-size synthesis (commit
+  ef452a7), and 3,848 s on commit 3d31ef8 beside a synthesis, a gate-level
+  check and a layout, against a limit of 2,100 s. No run of the present tree
+  has been timed on a machine without other work. On a machine with fewer
+  cores it takes longer in proportion to its CPU work (see "Continuous
+  integration").
 - Layout (see "Layout"): only the units in the layout table have been laid
   out on the present design.
 - In `sched_hit_conflict_classes` the merged-rank cases run with tWR and
