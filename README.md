@@ -763,8 +763,9 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   +484 ps), but the scheduler and power-unit changes committed after it have
   no full-size timing figure. A full-size synthesis of commit d029231, whose
   RTL is that of the present tree, mapped the per-entry bank policy in abc in
-  about 70 minutes (the per-bank version had not finished after 96) and had
-  not finished its last modules when this was written. At 16+16 entries the
+  about 70 minutes (the per-bank version had not finished after 96). The
+  whole synthesis took 168 minutes on a loaded machine, and its timing at WC
+  had not finished when this was written. At 16+16 entries the
   same commit meets 3.0 ns with +511 ps. The bank policy of stage 1
   (`lmc_sched_policy`) now reads same-bank matrices that the queue keeps, in
   place of a bank decoder per entry and a compare of bank indices for every
