@@ -550,6 +550,7 @@ Within `lmc_top` of commit e50ab2f the scheduler's worst endpoint has
 | `lmc_top` | 16+16 | 4b4283c | 589,948 | +200 | 0 | +200 | 86 | u_regs/u_config/active_timing_sel_q$_DFFE_PN0P_/QN -> u_axi_host/u_read_tags/head_q[45]$_DFFE_PN0P_/D (reg2reg, 62 levels) |
 | `lmc_top` | 16+16 | d029231 | 575,980 | +511 | 0 | +511 | 70 | u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN -> u_scheduler/u_mode.switch_count_q[0]$_DFFE_PN0P_/D (reg2reg, 45 levels) |
 | `lmc_top` | 64+64 | 5a8e5e9 | 1,124,193 | +209 | 0 | +209 | 147 | u_regs/u_config/active_timing_sel_q$_DFFE_PN0P_/QN -> u_cmd_queue/u_wr_entries/wr_pin_count[6]$_DFFE_PN0P_/D (reg2reg, 65 levels) |
+| `lmc_top` | 64+64 | d029231 | 1,220,361 | +469 | 0 | +469 | 168 | u_scheduler/sched_all_cmd[4]$_DFF_PN0_/QN -> u_cmd_queue/u_wr_entries/wr_pin_count[159]$_DFFE_PN0P_/D (reg2reg, 45 levels) |
 | `lmc_top` | 64+64 | e50ab2f | 1,130,685 | +484 | 0 | +484 | 95 | u_scheduler/sched_all_cmd[5]$_DFF_PN0_/QN -> u_cmd_queue/u_wr_entries/wr_pin_count[446]$_DFFE_PN0P_/D (reg2reg, 47 levels) |
 <!-- synth table end -->
 
@@ -760,12 +761,13 @@ one of other RTL.
 Each failing check below is listed in `dv/tests/known_failures.txt`.
 
 - `lmc_top` meets 3.0 ns at full size on commit e50ab2f (`make synth`,
-  +484 ps), but the scheduler and power-unit changes committed after it have
-  no full-size timing figure. A full-size synthesis of commit d029231, whose
+  +484 ps). A full-size synthesis of commit d029231, whose
   RTL is that of the present tree, mapped the per-entry bank policy in abc in
   about 70 minutes (the per-bank version had not finished after 96). The
-  whole synthesis took 168 minutes on a loaded machine, and its timing at WC
-  had not finished when this was written. At 16+16 entries the
+  whole synthesis took 168 minutes on a loaded machine and meets 3.0 ns at
+  WC with +469 ps (1,220,361 cells, worst path from the issue register to a
+  write-entry pin count, 45 levels). The crossing and unit tables below are
+  still those of commit e50ab2f. At 16+16 entries the
   same commit meets 3.0 ns with +511 ps. The bank policy of stage 1
   (`lmc_sched_policy`) now reads same-bank matrices that the queue keeps, in
   place of a bank decoder per entry and a compare of bank indices for every
