@@ -338,7 +338,8 @@ APB slave
 ---------
 
 The slave follows APB3 with a 12-bit byte address and 32-bit data. Transfers
-always have wait states because they cross to the core.
+have wait states because they cross to the core, except one that ends with
+``PSLVERR`` because of a core reset, which can complete without one.
 
 .. list-table::
    :header-rows: 1
@@ -844,12 +845,15 @@ State rules
 
 * ACT goes to a precharged bank. RD and WR go to an open bank and access its
   open row. PRE goes to an open bank. PREA may find any mix of open and
-  precharged banks.
+  precharged banks. At a bank that is already precharged PREA has no effect
+  and starts no tRP.
 * A column command with ``phy_col_auto_pre`` high closes its bank. The bank
   takes the precharge at ``tp = max(t + tRTP, tACT + tRAS)`` after a read at
   cycle ``t`` and at ``tp = max(t + WL + D + tWR, tACT + tRAS)`` after a write,
   where ``tACT`` is the cycle of the bank's last ACT. No PRE goes to that bank
-  afterwards, and its next ACT is at least ``tp + tRP``.
+  afterwards, and its next ACT is at least ``tp + tRP``. Until ``tp`` the bank
+  counts as open for PREA, so a PREA to its layer waits for tRTP or
+  WL + D + tWR as a PRE would.
 * REFPB goes to a precharged bank, and always to the bank at the layer's
   refresh pointer (see `Refresh`_). REFAB, MRW, SRE go only with every bank of
   their scope precharged. PDE may go with banks open.
@@ -1422,8 +1426,14 @@ side effect. Every register belongs to one commit class.
        and DRAM: no address accepted by the host port waits for the request
        pipeline, the request pipeline and both queues are empty, and no fill
        read, forward or scrub write-back is pending. ``AWREADY`` and
-       ``ARREADY`` are held low from the commit request until then. Commands
-       already issued to DRAM finish at the addresses they were issued with
+       ``ARREADY`` are held low from the commit request until then. An
+       address accepted while the ``COMMIT.GO`` transfer is in progress may
+       be served under either map, and one accepted after it completes is
+       served under the new map. When the same commit selects the other
+       timing set and waits for ``CTRL.SR_REQ`` to clear or for training to
+       end, the hold starts only after that wait, and an address accepted
+       before then is served under the old map. Commands already issued to
+       DRAM finish at the addresses they were issued with
    * - Timing-set select (``TIMING_SEL``)
      - Runs the switch sequence when ``SEL`` differs from the active select
        (see `Timing-set and rate switch`_)
@@ -1918,7 +1928,7 @@ Scheduler, refresh, power and scrub
      - 19:0
      - ``INTERVAL``
      - 16384
-     - Cycles between scrub reads
+     - Cycles between scrub reads, minus one
    * - 0x0C0
      - ``TIMING_SEL``
      - 0
@@ -1926,9 +1936,9 @@ Scheduler, refresh, power and scrub
      - 0
      - Timing set used after the next commit
 
-The patrol scrub walks the block
-addresses from 0 to ``2^CAPACITY_LOG2 - 1`` and wraps, issuing one read every
-``INTERVAL`` cycles.
+The patrol scrub walks the block addresses from 0 to ``2^CAPACITY_LOG2 - 1``
+and wraps. It issues a read ``INTERVAL`` + 1 cycles after the previous one, or
+in the cycle after the previous line is done if that is later.
 
 Request age
 ~~~~~~~~~~~
@@ -1953,7 +1963,8 @@ Default age cap and hit limit
 
 The reset values of ``AGE_CAP`` and ``HIT_LIMIT`` are derived from the queue
 depth and the set 0 defaults so that no request waits longer than
-``AGE_CAP`` + 64 cycles under random traffic, in every organization.
+``AGE_CAP`` + 64 cycles under random traffic that keeps neither queue full, in
+every organization.
 
 The age cap alone cannot give that bound. Requests that miss in one bank while
 another request streams hits to its open row are all held until they pass the
@@ -2077,6 +2088,13 @@ of them. A lower ``AGE_CAP`` does not shorten either wait, because it only
 puts more requests past the cap. The reset values are therefore not derived
 for that case, and the row-sparing test (see `Performance targets`_) measures
 it.
+
+Requests of both directions also stay past the cap when random traffic keeps
+both queues full. A request can then have 127 requests ahead of it, the 63
+older entries of its own queue and the 64 of the other, and with four merged
+layers the reset values miss the bound. The test ``sparing_random_merged4``
+measures a wait of 507 cycles against 392 under uniformly random traffic with
+64 requests open and the write queue full while a row is copied live.
 
 Capacity of one bank for one row
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2923,9 +2941,10 @@ training`_). The switch's budget is counted from the end of that wait.
    after SRE. The PHY raises ``phy_rate_ack`` once it runs at the new rate.
    The acknowledge is registered at the controller boundary, so
    ``phy_rate_req`` falls in the second cycle after ``phy_rate_ack`` rises,
-   and the PHY then lowers ``phy_rate_ack``. ``phy_rate_half`` changes only in
-   the cycle ``phy_rate_req`` rises, and ``phy_rate_req`` rises only while
-   ``phy_rate_ack`` has been low for at least one cycle.
+   and the PHY then lowers ``phy_rate_ack``. After initialization
+   ``phy_rate_half`` changes only in the cycle ``phy_rate_req`` rises, and
+   ``phy_rate_req`` rises only while ``phy_rate_ack`` has been low for at
+   least one cycle.
 #. The new set becomes active in a single cycle, at most 2 cycles after
    ``phy_rate_ack`` is first high, or after SRE when the rate does not change.
    Every other field of the same commit changes in the same cycle, which is
@@ -3068,14 +3087,16 @@ address map, the other shadow registers, both timing sets and the mode-register
 tables, and then ``INIT.START``. The controller then runs this sequence with
 ``STATUS.INIT_BUSY`` set:
 
-#. Every shadow is committed and ``BOOT`` is locked. ``phy_rate_half`` takes
-   the ``HALF_RATE`` of the selected set, and frames start in the next cycle.
+#. Every shadow is committed and ``BOOT`` is locked. Frames start in the next
+   cycle, and ``phy_rate_half`` shows the ``HALF_RATE`` of the selected set
+   from that cycle on.
 #. The controller waits for ``phy_init_done``. The stack is then idle with
    every bank precharged, outside power-down and self-refresh.
 #. Every enabled entry of the selected set's mode-register table is written
    with MRW (``phy_row_all_layers`` high), in index order, at least tMRD
    apart, after ``phy_init_done`` is seen.
-#. ``phy_train_req`` rises tMRD after the last MRW. The PHY raises
+#. ``phy_train_req`` rises tMRD + 8 - i cycles after the last MRW, where i is
+   the index of the last enabled entry. The PHY raises
    ``phy_train_ack`` while it trains and pulses ``phy_train_done`` when it has
    finished, lowering ``phy_train_ack`` no later than that cycle. The
    controller lowers ``phy_train_req`` in the second cycle after
