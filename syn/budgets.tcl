@@ -1,0 +1,379 @@
+# Loimaa-MC port budgets
+
+# Clocks and resets, which have their own rule in the constraints
+set clock_names {clk pclk}
+set reset_names {rst_n preset_n}
+
+# Pins of lmc_top, which keep 40 % of the period outside the block. A unit that
+# owns a pin (the AXI channels, the APB slave, the PHY pins) times it the same way.
+set pin_patterns {
+  axi_* apb_* phy_row_* phy_col_* phy_wr_* phy_rd_* phy_frame_start phy_init_done
+  phy_train_* phy_retrain_* phy_rate_* phy_temp_rate irq
+}
+set pin_outside_share 0.4
+
+# Interfaces between units. Each row names the ports and the share of the period
+# used on the driving side, from the clock edge to the port. A block that drives
+# the port must deliver it within that share, and a block that receives it gets the
+# rest, so both sides of a path add up to one period. Every port of a block that is
+# not a clock, a reset or a pin must match exactly one row.
+set interfaces {
+  {cfg* 0.1
+    "The cfg bus comes straight from the active configuration registers and changes
+     only at a commit, with the request path empty, so it is timed as leaving a flop
+     and crossing the channel."}
+  {regs_all_cfg* 0.1
+    "Same bus at its source. Its output budget checks that it is driven from flops."}
+  {sched_all_cmd* 0.1
+    "The issue register drives the PHY pins directly, so the receivers get all but
+     its clock-to-output delay and the wire across the channel."}
+  {sched_queue_pick* 0.6
+    "Stage 2 of the scheduler decides the pick combinationally in the cycle that loads
+     the issue register. The masks, the oldest-first pick and the field multiplexer
+     need the larger share. The queue only decodes the entry to free it and updates
+     row-hit bits."}
+  {{map_queue_req* map_queue_valid} 0.1
+    "The address-map output register feeds the enqueue and, on the idle fast path,
+     stage 2 directly. The scheduler gets nearly the whole period for the fast-path
+     compare and pick."}
+  {{queue_map_rd_ready queue_map_wr_ready} 0.1
+    "Per-direction ready is registered in the queue."}
+  {{queue_sched_rd_ent* queue_sched_wr_ent* queue_sched_rd_count* queue_sched_wr_count*
+    queue_sched_rd_free* queue_sched_rd_older* queue_sched_wr_older* queue_sched_rd_due*
+    queue_sched_wr_due*} 0.1
+    "Every field of the queue view is a register, so stage 1 of the scheduler gets the
+     period less the fan-out of the 64-entry bus."}
+  {sched_queue_wr_closed* 0.1
+    "The closed set of write entries is a scheduler register."}
+  {{bank_sched_*_ok* bank_sched_chan_ok*} 0.45
+    "The bank engine decodes readiness combinationally from its timers, the active
+     timing set and the command in the issue register, for the cycle in which stage 2
+     uses it, and stage 1 of the scheduler registers it per entry. The bank engine
+     needs about 1,250 ps of the period."}
+  {phy_slot_rd_beat* 0.45
+    "The PHY interface passes the read lanes from its pins to the slot engine through
+     one gate, so the driving side holds the pins' own 40 % and that gate. The slot
+     engine decodes the lanes at its input and registers the decoded beats."}
+  {slot_host_early_cpl* 0.7
+    "The last beat of a burst is decoded at the PHY pins and assembled into the line
+     that the host port loads into its R register in the same cycle, so the path is
+     timed whole at the top. The slot engine needs about 850 ps after the pins' 40 %,
+     and the host port gets the rest."}
+  {{slot_all_cpl* slot_scrub_addr*} 0.5
+    "The completion is assembled from the decoded capture register of the slot engine
+     and loaded into the R register, the queue and the scrubber. The host port needs
+     about 1,050 ps from the tag to the head of its read tags, so the period is split
+     evenly."}
+  {slot_host_early_next* 0.4
+    "The slot engine names the tag of the next cycle's early completion from its
+     calendar and read records. The read tags look it up over their 64 tags and
+     register the head and last-beat flags, with the promotion of this cycle's retire
+     behind the fire, so they get the larger share. The read data only registers the
+     valid."}
+  {tags_data_bypass_* 0.15
+    "The bypass flags are registers in the read tags behind a two-way select by a
+     register."}
+  {data_tags_bypass_fire 0.7
+    "The read data ANDs registered flags with the R channel's ready and the valid of
+     slot_all_cpl, so the fire settles within the share of slot_all_cpl and a few
+     gates. The fire sets only valid flags there. The read tags need the rest to
+     retire and promote behind the fire over their 64 tags."}
+  {split_tags_* 0.65
+    "Inside the host port, the read splitter works out each access from the AR channel
+     combinationally and the read tags only write it into the allocated tag, so the
+     splitter gets the larger share of the period after the AXI input delay."}
+  {{host_map_rd* host_map_wr*} 0.1
+    "The read and write accesses leave the host port from its output registers."}
+  {{scrub_map_req* seq_map_copy_req*} 0.3
+    "The scrubber and the copy engine build their request from registers through a
+     select whose control fans out to the 512-bit data field, which takes about 900 ps
+     with its buffer tree. The address map needs about 2,000 ps for the map, the
+     sparing compare and its output register."}
+  {regs_map_spare_raddr* 0.1
+    "The index of a sparing-table read is a register in the register block."}
+  {map_regs_spare_rdata* 0.8
+    "The register block loads the table entry straight into a register, so the address
+     map gets most of the period for its read multiplexer over the 32 table entries."}
+  {{host_seq_idle map_seq_idle queue_seq_empty scrub_seq_idle} 0.1
+    "The safe-point flags are registers in their units."}
+  {{limits* layer_enable ccd_enable} 0.1
+    "Inside the bank engine, the derived limits are registers per timing set behind a
+     select by the active set, and the layer enables come from the boot configuration."}
+  {chan_ok_next 0.2
+    "Inside the bank engine, the channel flag is decoded from the issue register and the
+     power-state and exit timers in a few gates."}
+  {{row_cmd* col_cmd*} 0.15
+    "Inside the bank engine, each layer engine takes its command from the issue register
+     through a layer compare and a two-way select, which the engine's glue spends after
+     the issue register's own share."}
+  {closed_next 0.55
+    "Inside the bank engine, the closed flags of the layer engines meet only an AND
+     across layers before the register of the closed flag for the quiesce handshake,
+     so the layer engine gets the larger share."}
+  {{act_ok* pre_ok* rd_ok* wr_ok* refpb_ok* refab_ok* idle_next prea_next} 0.45
+    "The layer engine's readiness leaves the bank engine as bank_sched_*_ok without
+     further logic, or through only an AND across layers, so it has the budget of
+     bank_sched_*_ok."}
+  {{init_sched_cmd* init_sched_quiesce pwr_sched_cmd* pwr_sched_quiesce bank_sched_powerdown
+    ref_sched_req*} 0.1
+    "Stage 2 of the scheduler and its issue enable read the maintenance commands,
+     the quiesce holds, the power-down flag and the refresh requests with no logic in
+     front, so they are registers in the PHY interface, the bank engine and the
+     refresh and power unit."}
+  {{seq_sched_cmd* seq_sched_quiesce} 0.1
+    "The sequencer loads its SRE, SRX and MRW command and its quiesce hold into
+     registers, because stage 2 and the issue enable read them like the other
+     maintenance commands."}
+  {{bank_pwr_powerdown bank_pwr_selfrefresh} 0.1
+    "The power state has one copy, the power-down and self-refresh flops of the bank
+     engine, which leave it without logic. The refresh and power unit, the sequencer
+     and the PHY interface read them in place of a copy of their own."}
+  {pwr_all_active 0.1
+    "The active flag of the refresh and power unit is a register. The sequencer and
+     the PHY interface AND it with the power-state flags of the bank engine."}
+  {bank_init_quiet 0.45
+    "The PDE readiness of the bank engine is decoded like bank_sched_*_ok, and the
+     PHY interface registers it at once for the retrain grant."}
+  {{host_pwr_wake host_sched_wake} 0.45
+    "Timing exception for power-down exit. The AXI address valids reach the port-0
+     command register of the scheduler through one OR gate in the host port, the only
+     path from the AXI inputs to the issue register. It lets PDX follow ARVALID or
+     AWVALID by one cycle, so tXP overlaps the request pipeline and the idle read
+     latency from power-down stays within its budget, and it withholds a PDE or an
+     idle SRE that was decided a cycle before the valid. The driving side holds the
+     AXI input delay and the gate, and the scheduler ANDs the wake with registered
+     flags only."}
+  {{phy_seq_rate_ack phy_pwr_temp_rate*} 0.1
+    "The PHY status inputs are registered at the boundary of the PHY interface and
+     reach the sequencer and the refresh and power unit from those flops."}
+  {{cdc_regs_req cdc_regs_write cdc_regs_addr cdc_regs_wdata regs_cdc_ack regs_cdc_rdata
+    regs_cdc_error} 0.1
+    "The APB crossing and the register block drive these from registers and capture
+     them in registers."}
+  {{host_regs_decerr init_regs_state pwr_regs_debt queue_regs_err queue_regs_rd_count
+    queue_regs_wr_count scrub_regs_err seq_regs_spare_done slot_regs_data_slots
+    slot_regs_err slot_regs_total_slots} 0.1
+    "Status, counts and error events for the register block are registers in their
+     units."}
+  {{regs_init_start regs_map_spare_wr regs_seq_commit regs_seq_spare_start} 0.1
+    "The commands of the register block are registers."}
+  {{bank_all_closed bank_all_open host_pwr_idle host_queue_fwd_ready init_all_done
+    init_host_open init_seq_training map_pwr_idle map_seq_copy_restart map_seq_restart_col
+    pwr_sched_yield queue_all_fwd queue_host_wr_ack queue_sched_rd_same queue_sched_rw_same
+    queue_sched_wr_same queue_slot_rtag queue_slot_rtag_valid sched_pwr_idle scrub_map_valid
+    seq_host_hold seq_init_switch seq_map_copy_valid seq_map_copy_window seq_pwr_block
+    slot_phy_wr_beat} 0.1
+    "Registers in the driving unit, some behind at most two gates (the open flags of the
+     layer engines ORed in the bank engine, the forward ready of the read data)."}
+  {bank_all_open_row 0.15
+    "The open rows of the layer engines are registers, selected per bank in the bank
+     engine. The queue, the scheduler and the slot engine compare them with the rows of
+     their requests."}
+  {{slot_sched_rd_ok slot_sched_wr_ok} 0.75
+    "The slot engine decodes them combinationally from its issue register and the active
+     timing set, through the slot arithmetic and the gap compares, in about 50 logic
+     levels. Stage 1 of the scheduler selects them by direction and registers them per
+     entry in about 22 levels."}
+  {map_host_rd_ready 0.5
+    "The read grant of the address map's request select, decoded from the queue's ready
+     and the competing requests. The read splitter takes it into its accept and burst
+     registers."}
+  {map_host_wr_ready 0.55
+    "The write grant of the same select. The write path of the host port takes it into
+     its accept registers."}
+  {map_seq_copy_ready 0.6
+    "The copy grant of the same select. The copy engine decides its next request and
+     its sparing-table write from it."}
+  {map_scrub_ready 0.8
+    "The scrub grant of the same select. The scrubber only loads its next state."}
+  {seq_map_spare_wr 0.85
+    "The copy engine builds the sparing-table write from map_seq_copy_ready in about 12
+     levels, and the address map writes it into the table."}
+  {seq_regs_commit_apply 0.65
+    "The apply step of the sequencer is decoded from its state and the safe-point flags.
+     The register block loads the active configuration with it."}
+  {seq_regs_busy 0.35
+    "Decoded from the state register of the sequencer, and read into the status word."}
+  {sched_all_quiesced 0.5
+    "The scheduler ANDs its quiesce hold, bank_all_closed and the empty issue stages.
+     The PHY interface decides its next state from it."}
+  {{sched_init_ready sched_pwr_ready} 0.7
+    "Grants of stage 2 to the maintenance commands, which the wake input can withdraw.
+     The PHY interface and the refresh and power unit advance their state with them."}
+  {sched_seq_ready 0.65
+    "The grant of stage 2 to the sequencer's command. The sequencer advances its state
+     with it."}
+  {pwr_init_debt_clear 0.55
+    "The refresh and power unit ANDs the cleared debts of the layers. The PHY interface
+     decides its training state from it."}
+  {init_pwr_training 0.85
+    "Decoded from the next training state of the PHY interface, which reads
+     sched_all_quiesced and pwr_init_debt_clear, and registered at once in the refresh
+     and power unit."}
+  {pwr_regs_state 0.4
+    "Encoded from bank_pwr_powerdown and bank_pwr_selfrefresh in one gate, and decoded
+     into the status word of the register block."}
+  {slot_phy_frame_start 0.3
+    "The frame start of the slot engine is combinational from the active configuration in
+     the cycle of a frame restart. The PHY interface passes it to phy_frame_start through
+     one gate, and that pin keeps its 40 %."}
+  {queue_slot_wline 0.85
+    "The write line of the issued entry comes from the data buffer's read port and the
+     queue's merge. The slot engine only registers it."}
+  {{capacity_log2 qos_threshold data_enable} 0.1
+    "Inside the host port, configuration fields and init_host_open pass to the
+     submodules without logic."}
+  {accept_enable 0.15
+    "Inside the host port, init_host_open and seq_host_hold meet in one gate."}
+  {{data_tags_complete data_tags_complete_resp data_tags_complete_tag split_burst_valid} 0.1
+    "Inside the host port, registers of the read data and the read splitter, some behind
+     one gate."}
+  {data_tags_select_enable 0.35
+    "Inside the host port, the read data decodes the enable of the next pick from its
+     capture registers in a few gates."}
+  {tags_split_available 0.7
+    "Inside the host port, the read tags find a free tag over their 64 tags. The read
+     splitter ANDs it into its accept and allocation."}
+  {tags_data_pick_valid 0.75
+    "Inside the host port, the read tags pick the next tag to return over their 64 tags.
+     The read data ANDs the valid into the bypass fire and registers the pick."}
+  {{tags_data_pick_burst_end tags_data_pick_id tags_data_pick_last_beat tags_data_pick_resp
+    tags_data_pick_tag tags_split_tag} 0.85
+    "Inside the host port, the fields of the picked and the free tag are selected after
+     the picks over 64 tags. The read data and the read splitter only register them."}
+  {{split_decerr_event write_decerr_event} 0.8
+    "Inside the host port, the read splitter and the write path decode the DECERR events
+     from the address channels. The glue sums them into the count register."}
+  {write_idle_next 0.85
+    "Inside the host port, the next idle flag of the write path is combinational from
+     its channels, and the glue registers host_seq_idle from it."}
+  {{open_q open_row_q} 0.1
+    "Inside the bank engine, registers of the layer engine."}
+  {{capture_beats capture_owner cycle_count slot_base merged} 0.1
+    "Inside the slot engine, registers and a boot field passed to the write and read
+     sides without logic."}
+  {{beats_log2 layer_mask read_latency step_log2 write_latency} 0.15
+    "Inside the slot engine, the slot geometry and the latencies are decoded from the
+     active timing set and the boot configuration in a few gates."}
+  {read_room 0.35
+    "Inside the slot engine, the read side compares its record count in a few levels,
+     and the glue ANDs it into slot_sched_rd_ok."}
+  {{read_expect read_expect_beat read_expect_layer write_beat_index write_beat_layer
+    enq_write_m1 fill_write_m1 rd_free_valid wr_pin_count wr_war_count} 0.1
+    "Registers that only the bound checkers read."}
+  {{read_done read_pins_expect fwd_busy hold_busy} 0.85
+    "Combinational outputs that only the bound checkers read, so nothing in the logic
+     receives them and the driving side gets most of the period."}
+  {{rd_alloc rd_drop rd_free_index rd_fwd rd_link rd_picked rd_src_ready rd_tag rd_war
+    war_dec_index war_dec_valid wr_addr wr_alloc wr_closed wr_filled wr_first_free_index
+    wr_free_valid wr_full wr_issued wr_newest wr_picked wr_poison wr_strb wr_waw
+    wr_waw_index wr_waw_ready wr_written issue_index issue_read_line sched_closed
+    war_link} 0.1
+    "Inside the command queue, registers of the entry arrays and the glue, and fields
+     of the issue register and the closed set passed without logic."}
+  {{alloc_poison alloc_qos_high alloc_strb alloc_tag enq_addr enq_write_data enq_write_strb
+    issue_read_valid issue_valid merge_poison merge_qos_high merge_strb} 0.15
+    "Inside the command queue, fields of the address-map request or the issue register
+     (10 %) behind one or two gates."}
+  {{enq_write_words merge_request} 0.2
+    "Inside the command queue, the word mask of an enqueued write and the merge request
+     of the fill unit, a few gates after registers."}
+  {{merge_grant wr_needs_fill wr_pinned} 0.25
+    "Inside the command queue, the merge grant decoded from the request, and the fill and
+     pin flags decoded from entry registers."}
+  {{enq_write_valid rd_first_free wr_complete wr_first_free wr_line_eq} 0.3
+    "Inside the command queue, the line compares of the entry arrays against the request
+     and the first free entries. The write enable of the data buffer follows the
+     merge grant."}
+  {{alloc_past_cap entry_line} 0.35
+    "Inside the command queue, the age compare of a new request and the line of the
+     entry that the fill unit serves."}
+  {{pin_claim rd_line_eq} 0.4
+    "Inside the command queue, the read line compare and the pin claim built from the
+     write line compare."}
+  {{alloc_drop alloc_link alloc_waw_index merge_index src_done_index fill_data_m1
+    fill_done_index} 0.45
+    "Inside the command queue, the hazard links chosen from the line compares, and the
+     fill completion and its data."}
+  {{alloc_row_state alloc_supersede alloc_valid enq_write_line merge_valid war_set} 0.5
+    "Inside the command queue, the allocation and merge decisions for a new request,
+     taken from the line compares, the free entries and bank_all_open_row."}
+  {{alloc_age alloc_war_any alloc_waw enq_write_rmw copy_request entry_hold
+    issue_data_m1} 0.55
+    "Inside the command queue, the age and hazard fields of a new entry, the copy request
+     and hold of the fill unit, and the data buffer's read for the issued entry."}
+  {{copy_grant copy_start_valid pick_fast pick_index src_done_valid entry_fill_ready
+    fill_done_valid} 0.6
+    "Inside the command queue, sched_queue_pick (60 %) passed to the entry arrays without
+     logic, and the copy grant and fill completion after a few gates."}
+  {{alloc_due pick_fill_valid pick_valid hold_busy_next} 0.65
+    "Inside the command queue, the pick decoded by direction, the due flag of a new
+     request and the next busy flag of the fill unit."}
+  {{alloc_src_ready alloc_waw_ready fill_write_line} 0.7
+    "Inside the command queue, readiness of the hazard source of a new request and the
+     line that the fill unit writes."}
+  {{alloc_fwd copy_start_index copy_owner portb_data_m1 portb_request} 0.75
+    "Inside the command queue, the forward decision of a new read, the copy source, and
+     the second port of the data buffer."}
+  {{alloc_war_count portb_grant portb_read_valid fill_done_bad fwd_busy_next} 0.8
+    "Inside the command queue, the hazard count of a new write, the grant of the second
+     data-buffer port and the next busy flag of the forward unit."}
+  {{copy_source fill_write_keep fill_write_valid fill_write_words fwd_denied
+    merge_pending_next poison_line poison_valid poison_words portb_line rd_free_valid_next
+    retire_index retire_valid unpin_index unpin_valid wr_free_valid_next fwd_retire_index
+    fwd_retire_valid pin_dec_index pin_dec_valid portb_read_line} 0.85
+    "Inside the command queue, the forward unit searches the read entries over 64 entries
+     and the entry arrays find their next free entry, so the driving side is deep, while
+     the receiving side only registers the result or writes the data buffer."}
+}
+
+# List the rules that a port name matches: clock, reset, or any number of pin and
+# row rules, of which a valid port has exactly one
+proc port_rules { name } {
+  global clock_names reset_names pin_patterns interfaces
+  if { $name in $clock_names } {
+    return clock
+  }
+  if { $name in $reset_names } {
+    return reset
+  }
+  set rules {}
+  foreach pattern $pin_patterns {
+    if { [string match $pattern $name] } {
+      lappend rules pin
+      break
+    }
+  }
+  set index 0
+  foreach interface $interfaces {
+    foreach pattern [lindex $interface 0] {
+      if { [string match $pattern $name] } {
+        lappend rules $index
+        break
+      }
+    }
+    incr index
+  }
+  return $rules
+}
+
+# Name the ports whose rules are not exactly one, each with what it matched
+proc unmatched_ports { names } {
+  set problems {}
+  foreach name [lsort -unique $names] {
+    set rules [port_rules $name]
+    if { $rules in {clock reset} || [llength $rules] == 1 } {
+      continue
+    }
+    if { [llength $rules] == 0 } {
+      lappend problems "$name (no row)"
+    } else {
+      set rows {}
+      foreach rule $rules {
+        lappend rows [expr { $rule == "pin" ? "pin" : [lindex $::interfaces $rule 0] }]
+      }
+      lappend problems "$name (several rows: [join $rows {, }])"
+    }
+  }
+  return $problems
+}
