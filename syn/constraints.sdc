@@ -11,9 +11,10 @@ if {[llength [get_ports -quiet pclk]] > 0} {
   set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
 }
 
-# Hold margins in ps, the same for every port
-set input_min  20
-set output_min 20
+# Earliest input change after the edge and hold margin at outputs, in ps, the same
+# for every port
+set input_min   20
+set hold_margin 20
 
 # Port rules and the budget table of the interfaces between units
 if {[info exists ::env(LMC_ROOT)]} {
@@ -25,7 +26,7 @@ if {[info exists ::env(LMC_ROOT)]} {
 # Time ports against the clock at one register of the block, so that after clock tree
 # synthesis they see the same insertion delay at every corner as a neighbouring block would
 proc port_budget { clock period share inputs outputs } {
-  global input_min output_min
+  global input_min hold_margin
   set reference [lindex [all_registers -clock $clock -clock_pins] 0]
   if {[llength $inputs] > 0} {
     set_input_delay -max [expr {$share * $period}] -clock $clock -reference_pin $reference \
@@ -35,7 +36,8 @@ proc port_budget { clock period share inputs outputs } {
   if {[llength $outputs] > 0} {
     set_output_delay -max [expr {(1.0 - $share) * $period}] -clock $clock \
       -reference_pin $reference $outputs
-    set_output_delay -min $output_min -clock $clock -reference_pin $reference $outputs
+    set_output_delay -min [expr {-$hold_margin}] -clock $clock -reference_pin $reference \
+      $outputs
   }
 }
 
