@@ -149,7 +149,8 @@ set interfaces {
   {{cdc_regs_req cdc_regs_write cdc_regs_addr cdc_regs_wdata regs_cdc_ack regs_cdc_rdata
     regs_cdc_error} 0.1
     "The APB crossing and the register block drive these from registers and capture
-     them in registers."}
+     them in registers. The payload and the response also have a maximum delay of one
+     clk period between the two clock domains."}
   {{host_regs_decerr init_regs_state pwr_regs_debt queue_regs_err queue_regs_rd_count
     queue_regs_wr_count scrub_regs_err seq_regs_spare_done slot_regs_data_slots
     slot_regs_err slot_regs_total_slots} 0.1

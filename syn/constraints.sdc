@@ -8,7 +8,6 @@ create_clock -name clk -period $core_period [get_ports clk]
 set apb_ports [get_ports -quiet apb_*]
 if {[llength [get_ports -quiet pclk]] > 0} {
   create_clock -name pclk -period $apb_period [get_ports pclk]
-  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
 }
 
 # Earliest input change after the edge and hold margin at outputs, in ps, the same
@@ -76,6 +75,35 @@ foreach interface $interfaces {
   set ports [get_ports -quiet $patterns]
   port_budget clk $core_period $share [delete_from_list $ports $out_ports] \
     [delete_from_list $ports $in_ports]
+}
+
+# APB crossing. The request, the acknowledge and the resets reach the other clock
+# only through two-flop synchronizers, so paths into them from the other clock are
+# false. The payload (address, write data, direction) and the response (read data,
+# error) are sampled only after the synchronized handshake, so every other path
+# between the clocks must settle within one clk period of data-path delay.
+if {[llength [get_ports -quiet pclk]] > 0} {
+  set clk_sync {}
+  foreach cell [all_registers -cells -clock clk] {
+    if {[string match *_sync.* [get_full_name $cell]]} {
+      lappend clk_sync $cell
+    }
+  }
+  set pclk_sync {}
+  foreach cell [all_registers -cells -clock pclk] {
+    if {[string match *_sync.* [get_full_name $cell]]} {
+      lappend pclk_sync $cell
+    }
+  }
+  if {[llength $clk_sync] == 0 || [llength $pclk_sync] == 0} {
+    error "constraints: no synchronizer flops found on both sides of the APB crossing"
+  }
+  set_max_delay $core_period -ignore_clock_latency -from [get_clocks pclk] -to [get_clocks clk]
+  set_max_delay $core_period -ignore_clock_latency -from [get_clocks clk] -to [get_clocks pclk]
+  set_false_path -hold -from [get_clocks pclk] -to [get_clocks clk]
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks pclk]
+  set_false_path -from [get_clocks pclk] -to $clk_sync
+  set_false_path -from [get_clocks clk] -to $pclk_sync
 }
 
 # Drive inputs from a small buffer and load outputs with about four BUFx4f inputs
