@@ -448,49 +448,127 @@ and keep the others.
 ### Timing constraints
 
 The core clock `clk` has a period of 3.0 ns and the APB clock `pclk` 5.0 ns,
-and the two are asynchronous. A port not listed below is given 40 % of the
-period outside the block, as input or output delay. Every input also has a
-minimum delay of 20 ps and every output a hold margin of 20 ps. Inputs are
-driven by a `BUFx2` and outputs load 3.9 fF.
+and the two are asynchronous. Inputs are driven by a `BUFx2` and outputs load
+3.9 fF. Every input has a minimum delay of 20 ps, because a receiving block
+assumes that its inputs change no earlier than 20 ps after the clock edge.
+Every output has a hold margin of 20 ps, written as a minimum output delay of
+-20 ps, so data at an output must hold for 20 ps after the edge.
 
-The interfaces between units get their own split of the period. For each
-group the table gives the share used on the driving side, from the clock edge
-to the port. The driving unit must deliver the signal within that share and
-the receiving unit gets the rest, so the layouts on both sides of a path add up
-to one period. Paths that cross a unit boundary combinationally are also timed
-whole in the synthesis of `lmc_top`.
+The pins of `lmc_top` (the AXI channels, the APB slave, the PHY pins and
+`irq`) are given 40 % of their clock period outside the block, as input or
+output delay, both in `lmc_top` and in the unit or submodule that owns them.
+Every other port of a block that `make synth` or `make pnr` builds, apart from
+the clocks and resets, lies on an interface between blocks and must match
+exactly one row of the budget table in `syn/budgets.tcl`, which the
+constraint file reads. A row gives the share of the period used on the
+driving side, from the clock edge to the port. The driving block must deliver
+the signal within that share and the receiving block gets the rest, so the
+two shares of every path between blocks add up to exactly one period. Paths
+that cross a unit boundary combinationally are also timed whole in the
+synthesis of `lmc_top`.
 
-| Ports | Driving side | Reason |
-|---|---|---|
-| `cfg`, `regs_all_cfg` | 10 % | Active configuration registers, changed only at a commit with the request path empty |
-| `sched_all_cmd` | 10 % | The issue register, which also drives the PHY pins |
-| `sched_queue_pick` | 60 % | Stage 2 of the scheduler picks combinationally in the cycle that loads the issue register, and the queue only decodes the entry |
-| `map_queue_req`, `map_queue_valid` | 10 % | Address-map output register, which feeds stage 2 directly on the idle fast path |
-| `queue_map_*_ready`, `queue_sched_*` | 10 % | Registers in the queue (per-direction ready and every field of the queue view) |
-| `sched_queue_wr_closed` | 10 % | Register in the scheduler |
-| `closed_next` of a layer engine | 55 % | Meets only an AND across layers before the register of the closed flag in the bank engine |
-| `bank_sched_*_ok` | 45 % | Decoded combinationally in the bank engine from its timers, the timing set and the issue register, and registered per entry by stage 1 of the scheduler. The bank engine needs about 1,250 ps |
-| `phy_slot_rd_beat` | 45 % | Passed from the PHY pins through one gate in the PHY interface, and decoded and registered in the slot engine |
-| `slot_host_early_cpl` | 70 % | The last beat of a burst, decoded at the PHY pins and assembled into the line that the host port loads into its R register in the same cycle. The slot engine needs about 850 ps after the 40 % of the pins |
-| `slot_all_cpl`, `slot_scrub_addr` | 50 % | Assembled from the decoded capture register of the slot engine and loaded into the R register, the queue and the scrubber. The host port needs about 1,050 ps from the tag to the head of its read tags |
-| `slot_host_early_next*` | 40 % | The tag of the next cycle's early completion, found in the calendar and read records of the slot engine. The read tags look it up over 64 tags and register the bypass flags |
-| `tags_data_bypass_*`, `data_tags_bypass_fire` | 15 %, 70 % | The bypass flags are registers in the read tags. The read data ANDs them with its own registered flags, the R channel's ready and the valid of `slot_all_cpl`, and the read tags retire and promote behind the fire |
-| `split_tags_*` | 65 % | Inside the host port, the read splitter decodes each access from the AR channel combinationally, and the read tags only write it into the allocated tag |
-| `host_seq_idle`, `map_seq_idle`, `queue_seq_empty`, `scrub_seq_idle` | 10 % | Safe-point flags, registered in their units |
-| `host_map_rd*`, `host_map_wr*` | 10 % | Output registers of the host port, read by the address map's request select |
-| `scrub_map_req*`, `seq_map_copy_req*` | 30 % | About six levels of logic after a register in the scrubber and the copy engine. The address map needs about 2,000 ps after them |
-| `regs_map_spare_raddr*`, `map_regs_spare_rdata*` | 10 %, 80 % | The index leaves a register of the register block, the address map reads its 32-entry sparing table, and the entry goes straight into a register of the register block |
-| `bank_pwr_powerdown`, `bank_pwr_selfrefresh` | 10 % | The power-down and self-refresh flops of the bank engine, the only copy of the power state, read by the refresh and power unit, the sequencer and the PHY interface |
-| `init_sched_cmd*`, `pwr_sched_cmd*`, `seq_sched_cmd*`, their quiesce holds, `bank_sched_powerdown`, `ref_sched_req*` | 10 % | Maintenance commands, holds and refresh requests, read by stage 2 and the issue enable with no logic in front, so they are registers in their units |
-| `pwr_all_active` | 10 % | Register in the refresh and power unit, ANDed with the power-state flags in the sequencer and the PHY interface |
-| `bank_init_quiet` | 45 % | The PDE readiness of the bank engine, decoded like `bank_sched_*_ok` and registered at once by the PHY interface for the retrain grant |
-| `host_pwr_wake`, `host_sched_wake` | 45 % | Timing exception for power-down exit. The AXI address valids reach the port-0 command register through one OR gate in the host port, so PDX follows ARVALID or AWVALID by one cycle and a PDE or idle SRE decided a cycle before the valid is withheld |
-| `phy_seq_rate_ack`, `phy_pwr_temp_rate*` | 10 % | PHY status inputs, registered at the boundary of the PHY interface |
-| `limits*`, `layer_enable`, `ccd_enable` inside the bank engine | 10 % | Registers per timing set behind the select by the active set, and the boot configuration |
-| `chan_ok_next` inside the bank engine | 20 % | A few gates from the issue register and the power-state and exit timers |
-| `row_cmd*`, `col_cmd*` inside the bank engine | 15 % | A layer compare and a two-way select after the issue register |
-| `act_ok*` to `prea_next` of a layer engine | 45 % | Leave the bank engine as `bank_sched_*_ok` with at most an AND across layers |
-| `rst_n`, `preset_n` of a unit | 10 % | Driven by a reset synchronizer in `lmc_top`, so the layout checks recovery and removal |
+The shares follow the delay on each side. A registered output gets 10 %. For
+a combinational output the driving side gets its logic depth over the depth
+of both sides, counted in a generic gate mapping of each block, rounded to
+5 % and kept between 10 % and 85 %. A port of a layout submodule that its
+parent feeds through glue logic from a port with a row gets that row's share
+plus the delay of the glue. Outputs that only the bound checkers read get
+10 % when registered and 85 % otherwise, because nothing in the logic receives
+them.
+
+`python3 syn/check_ports.py` elaborates every block that `make synth` and
+`make pnr` build (module or build names select some of them), lists its ports
+and fails on a port that is not a clock, a reset or a pin of `lmc_top` and
+matches no row or more than one. It takes under a minute for all 27 blocks.
+`syn/run` runs the check on the selected blocks before it starts and runs
+nothing if one fails, and the constraint file stops with an error on such a
+port when the flow loads it.
+
+The APB crossing is timed, not cut by clock groups. The request, the
+acknowledge and the resets reach the other clock only through two-flop
+synchronizers, and the paths into those flops from the other clock are false
+paths. Every other path between `pclk` and `clk` is the payload (address,
+write data, direction) into the register block or the response (read data,
+error) back. These paths have a maximum data-path delay of one `clk` period
+(`set_max_delay -ignore_clock_latency`) and no hold check, so they settle
+before the synchronized handshake samples them. The constraint file stops
+with an error when it finds no synchronizer flops on both sides.
+
+| Ports | Driving side | Receiving side | Reason |
+|---|---|---|---|
+| `cfg`, `regs_all_cfg` | 10 % | 90 % | Active configuration registers, changed only at a commit with the request path empty |
+| `sched_all_cmd` | 10 % | 90 % | The issue register, which also drives the PHY pins |
+| `sched_queue_pick` | 60 % | 40 % | Stage 2 of the scheduler picks combinationally in the cycle that loads the issue register, and the queue only decodes the entry |
+| `map_queue_req`, `map_queue_valid` | 10 % | 90 % | Address-map output register, which feeds stage 2 directly on the idle fast path |
+| `queue_map_rd_ready`, `queue_map_wr_ready`, `queue_sched_*` (entry view, counts, free, older, due) | 10 % | 90 % | Registers in the queue (per-direction ready and every field of the queue view) |
+| `sched_queue_wr_closed` | 10 % | 90 % | Register in the scheduler |
+| `bank_sched_*_ok` | 45 % | 55 % | Decoded combinationally in the bank engine from its timers, the timing set and the issue register, and registered per entry by stage 1 of the scheduler. The bank engine needs about 1,250 ps |
+| `slot_sched_rd_ok`, `slot_sched_wr_ok` | 75 % | 25 % | Decoded combinationally in the slot engine from the issue register and the timing set, through the slot arithmetic and the gap compares (about 50 logic levels). Stage 1 of the scheduler selects them by direction and registers them per entry (about 22 levels) |
+| `phy_slot_rd_beat` | 45 % | 55 % | Passed from the PHY pins through one gate in the PHY interface, and decoded and registered in the slot engine |
+| `slot_host_early_cpl` | 70 % | 30 % | The last beat of a burst, decoded at the PHY pins and assembled into the line that the host port loads into its R register in the same cycle. The slot engine needs about 850 ps after the 40 % of the pins |
+| `slot_all_cpl`, `slot_scrub_addr` | 50 % | 50 % | Assembled from the decoded capture register of the slot engine and loaded into the R register, the queue and the scrubber. The host port needs about 1,050 ps from the tag to the head of its read tags |
+| `slot_host_early_next*` | 40 % | 60 % | The tag of the next cycle's early completion, found in the calendar and read records of the slot engine. The read tags look it up over 64 tags and register the bypass flags |
+| `slot_phy_frame_start` | 30 % | 70 % | Combinational from the active configuration in the cycle of a frame restart. The PHY interface passes it to `phy_frame_start` through one gate, and that pin keeps its 40 % |
+| `queue_slot_wline` | 85 % | 15 % | The write line of the issued entry, from the data buffer's read port and the queue's merge, registered by the slot engine |
+| `host_seq_idle`, `map_seq_idle`, `queue_seq_empty`, `scrub_seq_idle` | 10 % | 90 % | Safe-point flags, registered in their units |
+| `host_map_rd*`, `host_map_wr*` | 10 % | 90 % | Output registers of the host port, read by the address map's request select |
+| `map_host_rd_ready`, `map_host_wr_ready` | 50 %, 55 % | 50 %, 45 % | Read and write grants of the address map's request select, decoded from the queue's ready and the competing requests, and taken into the accept registers of the host port |
+| `map_seq_copy_ready`, `map_scrub_ready` | 60 %, 80 % | 40 %, 20 % | Copy and scrub grants of the same select. The copy engine decides its next request and its sparing-table write from its grant, and the scrubber only loads its next state |
+| `scrub_map_req*`, `seq_map_copy_req*` | 30 % | 70 % | About six levels of logic after a register in the scrubber and the copy engine. The address map needs about 2,000 ps after them |
+| `seq_map_spare_wr` | 85 % | 15 % | Built in the copy engine from `map_seq_copy_ready` in about 12 levels, and written into the sparing table of the address map |
+| `regs_map_spare_raddr*`, `map_regs_spare_rdata*` | 10 %, 80 % | 90 %, 20 % | The index leaves a register of the register block, the address map reads its 32-entry sparing table, and the entry goes straight into a register of the register block |
+| `cdc_regs_*`, `regs_cdc_*` | 10 % | 90 % | Registers on both sides of the APB crossing, which also has its maximum delay of one `clk` period |
+| `host_regs_decerr`, `init_regs_state`, `pwr_regs_debt`, `queue_regs_err`, `queue_regs_rd_count`, `queue_regs_wr_count`, `scrub_regs_err`, `seq_regs_spare_done`, `slot_regs_data_slots`, `slot_regs_err`, `slot_regs_total_slots` | 10 % | 90 % | Status, counts and error events for the register block, registered in their units |
+| `regs_init_start`, `regs_map_spare_wr`, `regs_seq_commit`, `regs_seq_spare_start` | 10 % | 90 % | Commands of the register block, which are registers |
+| `seq_regs_commit_apply`, `seq_regs_busy` | 65 %, 35 % | 35 %, 65 % | The apply step, decoded from the state of the sequencer and the safe-point flags, loads the active configuration. The busy flag is decoded from the state register and read into the status word |
+| `pwr_regs_state` | 40 % | 60 % | Encoded from the power-state flags in one gate and decoded into the status word |
+| `bank_all_closed`, `bank_all_open`, `host_pwr_idle`, `host_queue_fwd_ready`, `init_all_done`, `init_host_open`, `init_seq_training`, `map_pwr_idle`, `map_seq_copy_restart`, `map_seq_restart_col`, `pwr_sched_yield`, `queue_all_fwd`, `queue_host_wr_ack`, `queue_sched_rd_same`, `queue_sched_rw_same`, `queue_sched_wr_same`, `queue_slot_rtag`, `queue_slot_rtag_valid`, `sched_pwr_idle`, `scrub_map_valid`, `seq_host_hold`, `seq_init_switch`, `seq_map_copy_valid`, `seq_map_copy_window`, `seq_pwr_block`, `slot_phy_wr_beat` | 10 % | 90 % | Registers in the driving unit, some behind at most two gates (the open flags of the layer engines ORed in the bank engine, the forward ready of the read data) |
+| `bank_all_open_row` | 15 % | 85 % | Open rows of the layer engines, selected per bank in the bank engine and compared with request rows in the queue, the scheduler and the slot engine |
+| `bank_pwr_powerdown`, `bank_pwr_selfrefresh` | 10 % | 90 % | The power-down and self-refresh flops of the bank engine, the only copy of the power state, read by the refresh and power unit, the sequencer and the PHY interface |
+| `init_sched_cmd*`, `pwr_sched_cmd*`, `seq_sched_cmd*`, their quiesce holds, `bank_sched_powerdown`, `ref_sched_req*` | 10 % | 90 % | Maintenance commands, holds and refresh requests, read by stage 2 and the issue enable with no logic in front, so they are registers in their units |
+| `sched_all_quiesced` | 50 % | 50 % | An AND of the scheduler's quiesce hold, `bank_all_closed` and the empty issue stages, from which the PHY interface decides its next state |
+| `sched_init_ready`, `sched_pwr_ready`, `sched_seq_ready` | 70 %, 70 %, 65 % | 30 %, 30 %, 35 % | Grants of stage 2 to the maintenance commands, which the wake input can withdraw. The PHY interface, the refresh and power unit and the sequencer advance their state with them |
+| `pwr_init_debt_clear`, `init_pwr_training` | 55 %, 85 % | 45 %, 15 % | The refresh and power unit ANDs the cleared debts of the layers, the PHY interface decodes its next training state from it, and the refresh and power unit registers that state at once |
+| `pwr_all_active` | 10 % | 90 % | Register in the refresh and power unit, ANDed with the power-state flags in the sequencer and the PHY interface |
+| `bank_init_quiet` | 45 % | 55 % | The PDE readiness of the bank engine, decoded like `bank_sched_*_ok` and registered at once by the PHY interface for the retrain grant |
+| `host_pwr_wake`, `host_sched_wake` | 45 % | 55 % | Timing exception for power-down exit. The AXI address valids reach the port-0 command register through one OR gate in the host port, so PDX follows ARVALID or AWVALID by one cycle and a PDE or idle SRE decided a cycle before the valid is withheld |
+| `phy_seq_rate_ack`, `phy_pwr_temp_rate*` | 10 % | 90 % | PHY status inputs, registered at the boundary of the PHY interface |
+| `split_tags_*` inside the host port | 65 % | 35 % | The read splitter decodes each access from the AR channel combinationally, and the read tags only write it into the allocated tag |
+| `tags_data_bypass_*`, `data_tags_bypass_fire` inside the host port | 15 %, 70 % | 85 %, 30 % | The bypass flags are registers in the read tags. The read data ANDs them with its own registered flags, the R channel's ready and the valid of `slot_all_cpl`, and the read tags retire and promote behind the fire |
+| `capacity_log2`, `qos_threshold`, `data_enable`, `accept_enable` inside the host port | 10 %, 10 %, 10 %, 15 % | 90 %, 90 %, 90 %, 85 % | Configuration fields and `init_host_open` passed without logic, and `accept_enable` after one gate with `seq_host_hold` |
+| `data_tags_complete*`, `split_burst_valid` inside the host port | 10 % | 90 % | Registers of the read data and the read splitter, some behind one gate |
+| `data_tags_select_enable` inside the host port | 35 % | 65 % | Decoded from the capture registers of the read data in a few gates |
+| `tags_split_available`, `tags_data_pick_valid` inside the host port | 70 %, 75 % | 30 %, 25 % | The read tags find a free tag and pick the next tag to return over their 64 tags. The read splitter ANDs the free flag into its accept, and the read data ANDs the pick into the bypass fire |
+| `tags_data_pick_burst_end`, `tags_data_pick_id`, `tags_data_pick_last_beat`, `tags_data_pick_resp`, `tags_data_pick_tag`, `tags_split_tag` inside the host port | 85 % | 15 % | Fields of the picked and the free tag, selected after the picks over 64 tags and only registered by the receiver |
+| `split_decerr_event`, `write_decerr_event`, `write_idle_next` inside the host port | 80 %, 80 %, 85 % | 20 %, 20 %, 15 % | Decoded from the AXI channels in the read splitter and the write path. The glue sums the events into the count register and registers `host_seq_idle` |
+| `limits*`, `layer_enable`, `ccd_enable` inside the bank engine | 10 % | 90 % | Registers per timing set behind the select by the active set, and the boot configuration |
+| `chan_ok_next` inside the bank engine | 20 % | 80 % | A few gates from the issue register and the power-state and exit timers |
+| `row_cmd*`, `col_cmd*` inside the bank engine | 15 % | 85 % | A layer compare and a two-way select after the issue register |
+| `act_ok*` to `prea_next` of a layer engine | 45 % | 55 % | Leave the bank engine as `bank_sched_*_ok` with at most an AND across layers |
+| `closed_next` of a layer engine | 55 % | 45 % | Meets only an AND across layers before the register of the closed flag in the bank engine |
+| `open_q`, `open_row_q` of a layer engine | 10 % | 90 % | Registers of the layer engine |
+| `capture_beats`, `capture_owner`, `cycle_count`, `slot_base`, `merged` inside the slot engine | 10 % | 90 % | Registers and a boot field passed to the write and read sides without logic |
+| `beats_log2`, `layer_mask`, `read_latency`, `step_log2`, `write_latency` inside the slot engine | 15 % | 85 % | Slot geometry and latencies, decoded from the timing set and the boot configuration in a few gates |
+| `read_room` inside the slot engine | 35 % | 65 % | A compare of the read records in a few levels, ANDed into `slot_sched_rd_ok` |
+| `read_expect*`, `write_beat_index`, `write_beat_layer`, `enq_write_m1`, `fill_write_m1`, `rd_free_valid`, `wr_pin_count`, `wr_war_count` | 10 % | 90 % | Registers that only the bound checkers read |
+| `read_done`, `read_pins_expect`, `fwd_busy`, `hold_busy` | 85 % | 15 % | Combinational outputs that only the bound checkers read |
+| `rd_alloc`, `rd_drop`, `rd_free_index`, `rd_fwd`, `rd_link`, `rd_picked`, `rd_src_ready`, `rd_tag`, `rd_war`, `war_dec_*`, `wr_addr`, `wr_alloc`, `wr_closed`, `wr_filled`, `wr_first_free_index`, `wr_free_valid`, `wr_full`, `wr_issued`, `wr_newest`, `wr_picked`, `wr_poison`, `wr_strb`, `wr_waw`, `wr_waw_index`, `wr_waw_ready`, `wr_written`, `issue_index`, `issue_read_line`, `sched_closed`, `war_link` inside the command queue | 10 % | 90 % | Registers of the entry arrays and the glue, and fields of the issue register and the closed set passed without logic |
+| `alloc_poison`, `alloc_qos_high`, `alloc_strb`, `alloc_tag`, `enq_addr`, `enq_write_data`, `enq_write_strb`, `issue_read_valid`, `issue_valid`, `merge_poison`, `merge_qos_high`, `merge_strb` inside the command queue | 15 % | 85 % | Fields of the address-map request or the issue register behind one or two gates |
+| `enq_write_words`, `merge_request` inside the command queue | 20 % | 80 % | The word mask of an enqueued write and the merge request of the fill unit, a few gates after registers |
+| `merge_grant`, `wr_needs_fill`, `wr_pinned` inside the command queue | 25 % | 75 % | The merge grant decoded from the request, and fill and pin flags decoded from entry registers |
+| `enq_write_valid`, `rd_first_free`, `wr_complete`, `wr_first_free`, `wr_line_eq` inside the command queue | 30 % | 70 % | Line compares against the request, the first free entries, and the data-buffer write enable behind the merge grant |
+| `alloc_past_cap`, `entry_line` inside the command queue | 35 % | 65 % | The age compare of a new request and the line that the fill unit serves |
+| `pin_claim`, `rd_line_eq` inside the command queue | 40 % | 60 % | The read line compare, and the pin claim built from the write line compare |
+| `alloc_drop`, `alloc_link`, `alloc_waw_index`, `merge_index`, `src_done_index`, `fill_data_m1`, `fill_done_index` inside the command queue | 45 % | 55 % | Hazard links chosen from the line compares, and the fill completion and its data |
+| `alloc_row_state`, `alloc_supersede`, `alloc_valid`, `enq_write_line`, `merge_valid`, `war_set` inside the command queue | 50 % | 50 % | Allocation and merge decisions for a new request, from the line compares, the free entries and `bank_all_open_row` |
+| `alloc_age`, `alloc_war_any`, `alloc_waw`, `enq_write_rmw`, `copy_request`, `entry_hold`, `issue_data_m1` inside the command queue | 55 % | 45 % | Age and hazard fields of a new entry, the copy request and hold of the fill unit, and the data-buffer read of the issued entry |
+| `copy_grant`, `copy_start_valid`, `pick_fast`, `pick_index`, `src_done_valid`, `entry_fill_ready`, `fill_done_valid` inside the command queue | 60 % | 40 % | `sched_queue_pick` passed to the entry arrays without logic, and the copy grant and fill completion after a few gates |
+| `alloc_due`, `pick_fill_valid`, `pick_valid`, `hold_busy_next` inside the command queue | 65 % | 35 % | The pick decoded by direction, the due flag of a new request and the next busy flag of the fill unit |
+| `alloc_src_ready`, `alloc_waw_ready`, `fill_write_line` inside the command queue | 70 % | 30 % | Readiness of the hazard source of a new request and the line that the fill unit writes |
+| `alloc_fwd`, `copy_start_index`, `copy_owner`, `portb_data_m1`, `portb_request` inside the command queue | 75 % | 25 % | The forward decision of a new read, the copy source, and the second data-buffer port |
+| `alloc_war_count`, `portb_grant`, `portb_read_valid`, `fill_done_bad`, `fwd_busy_next` inside the command queue | 80 % | 20 % | The hazard count of a new write, the grant of the second data-buffer port and the next busy flag of the forward unit |
+| `copy_source`, `fill_write_keep`, `fill_write_valid`, `fill_write_words`, `fwd_denied`, `merge_pending_next`, `poison_*`, `portb_line`, `portb_read_line`, `rd_free_valid_next`, `retire_*`, `unpin_*`, `fwd_retire_*`, `pin_dec_*`, `wr_free_valid_next` inside the command queue | 85 % | 15 % | The forward unit searches 64 read entries and the entry arrays find their next free entry, while the receiver only registers the result or writes the data buffer |
+| `rst_n`, `preset_n` of a unit | 10 % | 90 % | Driven by a reset synchronizer in `lmc_top`, so the layout checks recovery and removal |
 
 At `lmc_top` the reset ports are false paths, because they only clear the two
 reset synchronizers.
