@@ -62,3 +62,11 @@ endif
 ifeq ($(DESIGN_NAME),lmc_phy_if)
 export IO_CONSTRAINTS      = $(LMC_ROOT)/syn/io_feedthrough.tcl
 endif
+
+# Repair the hold of the PHY interface without a margin. Its feedthrough bits have
+# no cell between the pins, so each meets the output hold margin by its wire delay
+# alone (about 6 ps), which routing only lengthens, and a repair margin would put a
+# buffer on each of them until the resizer stops at its buffer limit.
+ifeq ($(DESIGN_NAME),lmc_phy_if)
+export HOLD_SLACK_MARGIN   = 0
+endif
