@@ -78,10 +78,14 @@ set interfaces {
      slot_all_cpl, so the fire settles within the share of slot_all_cpl and a few
      gates. The fire sets only valid flags there. The read tags need the rest to
      retire and promote behind the fire over their 64 tags."}
-  {split_tags_* 0.65
+  {{split_tags_id split_tags_last_beat split_tags_burst_end split_tags_decerr} 0.65
     "Inside the host port, the read splitter works out each access from the AR channel
      combinationally and the read tags only write it into the allocated tag, so the
      splitter gets the larger share of the period after the AXI input delay."}
+  {split_tags_alloc 0.7
+    "Inside the host port, the allocation leaves the read splitter a few gates after
+     tags_split_available, which the read tags deliver at 60 %, and enables the write
+     of the allocated tag."}
   {{host_map_rd* host_map_wr*} 0.1
     "The read and write accesses leave the host port from its output registers."}
   {{scrub_map_req* seq_map_copy_req*} 0.3
@@ -232,10 +236,10 @@ set interfaces {
   {data_tags_select_enable 0.35
     "Inside the host port, the read data decodes the enable of the next pick from its
      capture registers in a few gates."}
-  {tags_split_available 0.7
+  {tags_split_available 0.6
     "Inside the host port, the read tags find a free tag over their 64 tags. The read
      splitter ANDs it into its accept and allocation."}
-  {tags_data_pick_valid 0.75
+  {tags_data_pick_valid 0.6
     "Inside the host port, the read tags pick the next tag to return over their 64 tags.
      The read data ANDs the valid into the bypass fire and registers the pick."}
   {{tags_data_pick_burst_end tags_data_pick_id tags_data_pick_last_beat tags_data_pick_resp

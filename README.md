@@ -533,12 +533,13 @@ with an error when it finds no synchronizer flops on both sides.
 | `bank_init_quiet` | 45 % | 55 % | The PDE readiness of the bank engine, decoded like `bank_sched_*_ok` and registered at once by the PHY interface for the retrain grant |
 | `host_pwr_wake`, `host_sched_wake` | 45 % | 55 % | Timing exception for power-down exit. The AXI address valids reach the port-0 command register through one OR gate in the host port, so PDX follows ARVALID or AWVALID by one cycle and a PDE or idle SRE decided a cycle before the valid is withheld |
 | `phy_seq_rate_ack`, `phy_pwr_temp_rate*` | 10 % | 90 % | PHY status inputs, registered at the boundary of the PHY interface |
-| `split_tags_*` inside the host port | 65 % | 35 % | The read splitter decodes each access from the AR channel combinationally, and the read tags only write it into the allocated tag |
+| `split_tags_*` but the allocation inside the host port | 65 % | 35 % | The read splitter decodes each access from the AR channel combinationally, and the read tags only write it into the allocated tag |
+| `split_tags_alloc` inside the host port | 70 % | 30 % | A few gates after `tags_split_available` in the read splitter, and the write enable of the allocated tag in the read tags |
 | `tags_data_bypass_*`, `data_tags_bypass_fire` inside the host port | 15 %, 70 % | 85 %, 30 % | The bypass flags are registers in the read tags. The read data ANDs them with its own registered flags, the R channel's ready and the valid of `slot_all_cpl`, and the read tags retire and promote behind the fire |
 | `capacity_log2`, `qos_threshold`, `data_enable`, `accept_enable` inside the host port | 10 %, 10 %, 10 %, 15 % | 90 %, 90 %, 90 %, 85 % | Configuration fields and `init_host_open` passed without logic, and `accept_enable` after one gate with `seq_host_hold` |
 | `data_tags_complete*`, `split_burst_valid` inside the host port | 10 % | 90 % | Registers of the read data and the read splitter, some behind one gate |
 | `data_tags_select_enable` inside the host port | 35 % | 65 % | Decoded from the capture registers of the read data in a few gates |
-| `tags_split_available`, `tags_data_pick_valid` inside the host port | 70 %, 75 % | 30 %, 25 % | The read tags find a free tag and pick the next tag to return over their 64 tags. The read splitter ANDs the free flag into its accept, and the read data ANDs the pick into the bypass fire |
+| `tags_split_available`, `tags_data_pick_valid` inside the host port | 60 % | 40 % | The read tags find a free tag and pick the next tag to return over their 64 tags. The read splitter ANDs the free flag into its accept, and the read data ANDs the pick into the bypass fire |
 | `tags_data_pick_burst_end`, `tags_data_pick_id`, `tags_data_pick_last_beat`, `tags_data_pick_resp`, `tags_data_pick_tag`, `tags_split_tag` inside the host port | 85 % | 15 % | Fields of the picked and the free tag, selected after the picks over 64 tags and only registered by the receiver |
 | `split_decerr_event`, `write_decerr_event`, `write_idle_next` inside the host port | 80 %, 80 %, 85 % | 20 %, 20 %, 15 % | Decoded from the AXI channels in the read splitter and the write path. The glue sums the events into the count register and registers `host_seq_idle` |
 | `limits*`, `layer_enable`, `ccd_enable` inside the bank engine | 10 % | 90 % | Registers per timing set behind the select by the active set, and the boot configuration |
