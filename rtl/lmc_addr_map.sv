@@ -166,8 +166,8 @@ module lmc_addr_map
   // waits for a full queue and the two are of different directions and lines.
   // The offered request sits in its own register and is chosen a cycle ahead
   // from the readies of this cycle, because the readies arrive too late to
-  // steer the request bus. Once the oldest request has seen its direction
-  // ready it is offered until taken, so it cannot starve.
+  // steer the request bus. Once the oldest request has seen room in its own
+  // queue it is offered until taken, so it cannot starve.
   lmc_req_t head_req_q;
   logic     head_valid_q;
   logic     head_is_read_q;
@@ -382,6 +382,15 @@ module lmc_addr_map
     pass_req_aged.waited = is_host_kind(pass_req_q.kind) ? lmc_wait_step(pass_req_q.waited) : '0;
   end
 
+  // Count a ready as room for the next head only in a cycle that offered the
+  // other direction or nothing. An offer of the head's own direction takes
+  // the entry that the ready reports, and the queue may then be full.
+  logic read_room_left;
+  logic write_room_left;
+
+  assign read_room_left  = queue_map_rd_ready && !(head_valid_q && offer_is_read_q);
+  assign write_room_left = queue_map_wr_ready && !(head_valid_q && !offer_is_read_q);
+
   // Decide the contents of the next cycle
   logic     load_head_s0;
   logic     load_pass_s0;
@@ -399,7 +408,7 @@ module lmc_addr_map
   assign load_pass_s0      = next_valid_s0 && stay_head_valid;
   assign head_valid_next   = stay_head_valid || load_head_s0;
   assign head_is_read_next = load_head_s0 ? next_is_read_s0 : stay_head_is_read;
-  assign head_ready_now    = head_is_read_next ? queue_map_rd_ready : queue_map_wr_ready;
+  assign head_ready_now    = head_is_read_next ? read_room_left : write_room_left;
   assign head_seen_next    = (head_valid_q && !head_taken && head_seen_q) || head_ready_now;
   assign pass_valid_next   = stay_pass_valid || load_pass_s0;
   assign pass_is_read_next = load_pass_s0 ? next_is_read_s0 : pass_is_read_q;

@@ -94,6 +94,35 @@ module lmc_addr_map_checker
     end
   end
 
+  // Track whether the head has seen room in its own queue. A ready seen in a
+  // cycle whose offer had the same direction is that offer's entry, not room.
+  logic read_room;
+  logic write_room;
+  logic read_room_q;
+  logic write_room_q;
+  logic head_stayed_q;
+  logic head_room_seen;
+  logic head_room_seen_q;
+
+  assign read_room      = queue_map_rd_ready && !(map_queue_valid && reads(map_queue_req.kind));
+  assign write_room     = queue_map_wr_ready && !(map_queue_valid && !reads(map_queue_req.kind));
+  assign head_room_seen = head_valid_q && ((head_stayed_q && head_room_seen_q) ||
+                                           (reads(head_req_q.kind) ? read_room_q : write_room_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_room_q      <= 1'b0;
+      write_room_q     <= 1'b0;
+      head_stayed_q    <= 1'b0;
+      head_room_seen_q <= 1'b0;
+    end else begin
+      read_room_q      <= read_room;
+      write_room_q     <= write_room;
+      head_stayed_q    <= head_valid_q && !head_taken;
+      head_room_seen_q <= head_room_seen;
+    end
+  end
+
   // Held requests stay put until the queue takes them
   a_head_stable : assert property (@(posedge clk) disable iff (!rst_n)
     head_valid_q && !head_taken |=> head_valid_q && $stable(unaged(head_req_q)));
@@ -120,6 +149,10 @@ module lmc_addr_map_checker
   // A request passes only a blocked request of the other direction and another line
   a_pass_rule : assert property (@(posedge clk) disable iff (!rst_n)
     offer_pass_q |-> pass_valid_q && !share_line(head_req_q, pass_req_q));
+
+  // A request of the other direction and another line is offered until the head has seen room
+  a_pass_offered : assert property (@(posedge clk) disable iff (!rst_n)
+    pass_valid_q |-> offer_pass_q == (!share_line(head_req_q, pass_req_q) && !head_room_seen));
 
   a_offer_source : assert property (@(posedge clk) disable iff (!rst_n)
     map_queue_valid |-> (map_queue_req == (offer_pass_q ? pass_req_q : head_req_q)));
