@@ -367,10 +367,14 @@ module lmc_bank_layer
       .zero_next  (col_zero)
     );
 
-    // Readiness for a command two cycles ahead, counting the one issued now
+    // Readiness for a command two cycles ahead, counting the one issued now.
+    // PREA treats a bank with a row or a pending auto-precharge as a PRE
+    // would, until its precharge timer ends. The flops stand in for the next
+    // state, because a legal PRE or PREA that closes the bank now finds the
+    // timer at zero, and an auto-precharge leaves the timer running.
     assign idle              = !open_next && !pend_d && act_zero;
     assign bank_idle[b]      = idle;
-    assign bank_pre_ready[b] = !open_next || pre_zero;
+    assign bank_pre_ready[b] = !(act_hit || open_q[b] || pend_q) || pre_zero;
     assign act_ok[b]         = idle && layer_act_ok && rrd_long_zero[GROUP];
     assign refpb_ok[b]       = idle && layer_act_ok && rrd_long_zero[GROUP];
     assign pre_ok[b]         = open_next && pre_zero && layer_any_ok;

@@ -390,6 +390,10 @@ module tb_bank_timing;
             if (model_open[l][b] && (t < bank_deadline(K_PRE, l, b))) return 1'b0;
           end
         end
+        // A bank closed by auto-precharge counts as open until its precharge
+        foreach (pending[i]) begin
+          if ((pending[i].layer < model_layers()) && (t < pending[i].at)) return 1'b0;
+        end
         return 1'b1;
       end
       K_REFAB: begin
