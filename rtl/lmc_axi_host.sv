@@ -72,7 +72,7 @@ module lmc_axi_host
   output logic                          host_pwr_wake,
   output logic                          host_pwr_idle,
   output logic                          host_seq_idle,
-  output logic                          host_regs_decerr
+  output logic [1:0]                    host_regs_decerr
 );
 
   // Open after initialization, and stop new bursts under hold
@@ -259,28 +259,16 @@ module lmc_axi_host
   // Share the idle flag with the power unit
   assign host_pwr_idle = host_seq_idle;
 
-  // Pulse once per out-of-range access, carrying over when a read and a write meet
-  localparam int unsigned DECERR_PENDING_W   = 6;
-  localparam int unsigned DECERR_PENDING_MAX = (1 << DECERR_PENDING_W) - 1;
+  // Count the out-of-range accesses of each cycle, a read and a write at most
+  logic [1:0] decerr_step;
 
-  logic [DECERR_PENDING_W-1:0] decerr_pending_q;
-  logic [DECERR_PENDING_W:0]   decerr_pending_sum;
-  logic [DECERR_PENDING_W:0]   decerr_pending_left;
-
-  assign decerr_pending_sum  = {1'b0, decerr_pending_q}
-                               + (DECERR_PENDING_W + 1)'(split_decerr_event)
-                               + (DECERR_PENDING_W + 1)'(write_decerr_event);
-  assign decerr_pending_left = (decerr_pending_sum != '0) ? decerr_pending_sum - 1'b1 : '0;
+  assign decerr_step = {1'b0, split_decerr_event} + {1'b0, write_decerr_event};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      decerr_pending_q <= '0;
-      host_regs_decerr <= 1'b0;
+      host_regs_decerr <= '0;
     end else begin
-      host_regs_decerr <= decerr_pending_sum != '0;
-      decerr_pending_q <= (32'(decerr_pending_left) > DECERR_PENDING_MAX)
-                          ? DECERR_PENDING_W'(DECERR_PENDING_MAX)
-                          : DECERR_PENDING_W'(decerr_pending_left);
+      host_regs_decerr <= decerr_step;
     end
   end
 

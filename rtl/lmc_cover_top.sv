@@ -32,7 +32,7 @@ module lmc_cover_top
   input lmc_err_event_t                          slot_regs_err,
   input lmc_err_event_t                          queue_regs_err,
   input lmc_err_event_t                          scrub_regs_err,
-  input logic                                    host_regs_decerr,
+  input logic [1:0]                              host_regs_decerr,
   input logic                                    axi_arvalid,
   input logic                                    axi_awvalid,
   input logic                                    axi_rvalid,
@@ -225,7 +225,7 @@ module lmc_cover_top
     if (slot_regs_err.valid) error_kind[slot_regs_err.kind] = 1'b1;
     if (queue_regs_err.valid) error_kind[queue_regs_err.kind] = 1'b1;
     if (scrub_regs_err.valid) error_kind[scrub_regs_err.kind] = 1'b1;
-    error_kind[0] = host_regs_decerr;
+    error_kind[0] = host_regs_decerr != '0;
   end
 
   // Tell traffic in flight at a reset

@@ -37,7 +37,7 @@ module lmc_regs
   input logic [2:0]                     slot_regs_total_slots,
   input logic [LMC_LAYERS_MAX-1:0][4:0] pwr_regs_debt,
   input logic [1:0]                     pwr_regs_state,
-  input logic                           host_regs_decerr,
+  input logic [1:0]                     host_regs_decerr,
   input lmc_err_event_t                 slot_regs_err,
   input lmc_err_event_t                 queue_regs_err,
   input lmc_err_event_t                 scrub_regs_err,
@@ -108,7 +108,7 @@ module lmc_regs
 
   lmc_err_event_t [ERR_SOURCES-1:0]   err_in;
   lmc_err_event_t [ERR_SOURCES-1:0]   err_q;
-  logic                               decerr_q;
+  logic [1:0]                         decerr_q;
   logic                               log_ce;
   logic                               log_ue;
   logic                               log_phy;
@@ -351,7 +351,7 @@ module lmc_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_q    <= '0;
-      decerr_q <= 1'b0;
+      decerr_q <= '0;
     end else begin
       err_q    <= err_in;
       decerr_q <= host_regs_decerr;

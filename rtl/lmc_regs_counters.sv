@@ -13,7 +13,7 @@ module lmc_regs_counters
   input  logic [6:0]                                queue_regs_rd_count,
   input  logic [6:0]                                queue_regs_wr_count,
   input  lmc_err_event_t [ERR_SOURCES-1:0]          regs_counters_err_q,
-  input  logic                                      regs_counters_decerr_q,
+  input  logic [1:0]                                regs_counters_decerr_q,
   output logic [31:0]                               counters_regs_rdata
 );
 
@@ -52,7 +52,7 @@ module lmc_regs_counters
     end
   end
 
-  // Count events of each kind, up to one per source
+  // Count events of each kind, one per source and up to two DECERR
   always_comb begin
     err_step = '0;
     for (int kind = 0; kind < ERR_DECERR; kind++) begin
@@ -62,7 +62,7 @@ module lmc_regs_counters
         end
       end
     end
-    err_step[ERR_DECERR] = {1'b0, regs_counters_decerr_q};
+    err_step[ERR_DECERR] = regs_counters_decerr_q;
   end
 
   // A clear restarts every counter from this cycle's step, so an event in

@@ -178,7 +178,7 @@ module lmc_top
   logic              host_pwr_wake;
   logic              host_pwr_idle;
   logic              host_seq_idle;
-  logic              host_regs_decerr;
+  logic [1:0]        host_regs_decerr;
   logic              init_host_open;
   logic              seq_host_hold;
 

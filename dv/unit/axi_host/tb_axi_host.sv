@@ -70,7 +70,7 @@ module tb_axi_host;
   lmc_rd_cpl_t                     slot_host_early_ahead;
   logic                            host_pwr_wake;
   logic                            host_seq_idle;
-  logic                            host_regs_decerr;
+  logic [1:0]                      host_regs_decerr;
 
   lmc_axi_host u_dut (
     .clk                        (clk),
@@ -667,7 +667,7 @@ module tb_axi_host;
         end
       end
       b_wait = (axi_bvalid && !axi_bready) ? b_wait + 1 : 0;
-      if (host_regs_decerr) decerr_seen++;
+      decerr_seen += host_regs_decerr;
 
       if (r_wait > STALL_LIMIT || b_wait > STALL_LIMIT) fail("response stalled");
     end

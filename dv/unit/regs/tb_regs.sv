@@ -107,7 +107,7 @@ module tb_regs;
   logic [2:0]                     slot_regs_total_slots = '0;
   logic [LMC_LAYERS_MAX-1:0][4:0] pwr_regs_debt         = '0;
   logic [1:0]                     pwr_regs_state        = '0;
-  logic                           host_regs_decerr      = 1'b0;
+  logic [1:0]                     host_regs_decerr      = '0;
   lmc_err_event_t                 slot_regs_err         = '0;
   lmc_err_event_t                 queue_regs_err        = '0;
   lmc_err_event_t                 scrub_regs_err        = '0;
@@ -505,7 +505,7 @@ module tb_regs;
     queue_regs_wr_count   <= '0;
     slot_regs_data_slots  <= '0;
     slot_regs_total_slots <= '0;
-    host_regs_decerr      <= 1'b0;
+    host_regs_decerr      <= '0;
     slot_regs_err         <= '0;
     queue_regs_err        <= '0;
     scrub_regs_err        <= '0;
@@ -815,7 +815,7 @@ module tb_regs;
       logic [2:0]     valid;
       int             kind[3];
       log_entry_t     entry[3];
-      bit             decerr;
+      int unsigned    decerr;
       @(posedge clk);
       for (int src = 0; src < 3; src++) begin
         ev[src]            = '0;
@@ -833,13 +833,14 @@ module tb_regs;
         entry[src].col     = ev[src].addr.col;
         entry[src].row     = ev[src].addr.row;
       end
-      decerr = $urandom_range(99, 0) < density;
+      // A read and a write may each end out of range in one cycle
+      decerr = ($urandom_range(99, 0) < density) + ($urandom_range(99, 0) < density);
       slot_regs_err    <= ev[0];
       queue_regs_err   <= ev[1];
       scrub_regs_err   <= ev[2];
-      host_regs_decerr <= decerr;
+      host_regs_decerr <= 2'(decerr);
       m.error_events(valid, kind, entry);
-      if (decerr) m.count(ERR_DECERR, 1);
+      m.count(ERR_DECERR, decerr);
     end
     @(posedge clk);
     drive_quiet();
@@ -1049,7 +1050,7 @@ module tb_regs;
           int         kind[3];
           wait (core_rst_n);
           slot_regs_err    <= '{valid: 1'b1, kind: LMC_ERR_PHY, addr: lmc_dram_addr_t'($urandom), words: 8'hA5};
-          host_regs_decerr <= 1'b1;
+          host_regs_decerr <= 2'd2;
           @(posedge clk);
           kind           = '{3, 0, 0};
           entry[0].kind  = 3;
@@ -1060,7 +1061,7 @@ module tb_regs;
           entry[0].row   = slot_regs_err.addr.row;
           drive_quiet();
           m.error_events(3'b001, kind, entry);
-          m.count(ERR_DECERR, 1);
+          m.count(ERR_DECERR, 2);
         end
 
         // APB side: a transfer in the first pclk cycle after the core left reset
