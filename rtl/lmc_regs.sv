@@ -70,6 +70,8 @@ module lmc_regs
   logic                               shadow_hit;
   logic                               locked_hit;
   logic                               boot_bad;
+  logic                               latency_hit;
+  logic                               latency_bad;
   logic [31:0]                        read_word;
   logic [31:0]                        local_rdata;
   logic [31:0]                        config_rdata;
@@ -163,11 +165,16 @@ module lmc_regs
                       || ((sel_q.cfg.ts[1] != '0 || sel_q.cfg.mr[1] != '0) && set_locked[1]);
   assign boot_bad   = wdata_q[1:0] == 2'd0 || (32'd1 << wdata_q[1:0]) > 32'(LAYERS_MAX);
 
+  // Refuse latencies the data paths cannot serve, in either timing set
+  assign latency_hit = sel_q.cfg.ts[0][TS_LAT] || sel_q.cfg.ts[1][TS_LAT];
+  assign latency_bad = 32'(wdata_q[5:0]) < RL_MIN || 32'(wdata_q[13:8]) < WL_MIN;
+
   always_comb begin
     access_error = sel_q == '0;
     if (write_q) begin
       access_error |= status_hit;
       access_error |= sel_q.cfg.boot && (init_started || boot_bad);
+      access_error |= latency_hit && latency_bad;
       access_error |= locked_hit;
       access_error |= (shadow_hit || sel_q.commit) && commit_pending;
       access_error |= sel_q.commit && wdata_q[0] && !init_started;

@@ -2,6 +2,7 @@
 
 module lmc_regs_checker
   import lmc_pkg::*;
+  import lmc_regs_pkg::*;
 (
   input logic                 clk,
   input logic                 rst_n,
@@ -117,6 +118,12 @@ module lmc_regs_checker
                                    |-> $past(commit_go)
                                        && $stable(regs_all_cfg.timing[$past(regs_all_cfg.timing_sel)]));
   a_set_locked: assert property ($past(regs_seq_commit.valid) |-> $stable(regs_all_cfg.timing));
+
+  // Both timing sets keep latencies that the data paths serve
+  for (genvar set = 0; set < 2; set++) begin : g_latency
+    a_latency_served: assert property (32'(regs_all_cfg.timing[set].rl) >= RL_MIN
+                                       && 32'(regs_all_cfg.timing[set].wl) >= WL_MIN);
+  end
 
 endmodule
 

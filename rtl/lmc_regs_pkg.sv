@@ -38,6 +38,10 @@ package lmc_regs_pkg;
   localparam int unsigned TS_PWR  = 7;
   localparam int unsigned TS_SREF = 8;
 
+  // Shortest latencies that the read and write data paths serve
+  localparam int unsigned RL_MIN = 2;
+  localparam int unsigned WL_MIN = 4;
+
   localparam int unsigned PERF_CYCLES     = 0;
   localparam int unsigned PERF_SLOTS      = 1;
   localparam int unsigned PERF_RD_OCC     = 2;

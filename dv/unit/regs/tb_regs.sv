@@ -466,6 +466,10 @@ module tb_regs;
     logic [31:0] data;
     data = $urandom;
     if (offset == BOOT) data[1:0] = 2'($urandom_range(3, 1));
+    if (offset == ts_reg(0, TS_LAT_INDEX) || offset == ts_reg(1, TS_LAT_INDEX)) begin
+      data[5:0]  = 6'($urandom_range(63, LATENCY_READ_MIN));
+      data[13:8] = 6'($urandom_range(63, LATENCY_WRITE_MIN));
+    end
     return data;
   endfunction
 
@@ -599,6 +603,11 @@ module tb_regs;
       if (m.table_q[i].cls == CLS_STATUS) apb_write(m.table_q[i].offset, $urandom);
     end
     apb_write(BOOT, 32'h0000_0010);
+    for (int set = 0; set < 2; set++) begin
+      apb_write(ts_reg(set, TS_LAT_INDEX), 32'h0000_3F01);
+      apb_write(ts_reg(set, TS_LAT_INDEX), 32'h0001_033F);
+      apb_write(ts_reg(set, TS_LAT_INDEX), 32'h0000_0402);
+    end
     apb_write(COMMIT, 32'h1);
     apb_write(COMMIT, 32'h0);
     apb_write(INIT, 32'h0);

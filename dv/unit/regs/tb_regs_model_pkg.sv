@@ -38,6 +38,11 @@ package tb_regs_model_pkg;
   localparam int WR_ENTRIES      = 64;
   localparam int LOG_DEPTH       = 8;
 
+  // Latency register and the shortest latencies it accepts
+  localparam int TS_LAT_INDEX      = 4;
+  localparam int LATENCY_READ_MIN  = 2;
+  localparam int LATENCY_WRITE_MIN = 4;
+
   // Offsets used by name
   localparam int PARAMS            = 'h000;
   localparam int QUEUES            = 'h004;
@@ -283,6 +288,8 @@ package tb_regs_model_pkg;
       if (offset[1:0] != 0 || !find(offset, info)) return 1;
       if (info.cls == CLS_STATUS) return 1;
       if (offset == BOOT && (init_started || data[1:0] == 0 || (1 << data[1:0]) > LAYERS_MAX)) return 1;
+      if ((offset == ts_reg(0, TS_LAT_INDEX) || offset == ts_reg(1, TS_LAT_INDEX)) &&
+          (data[5:0] < LATENCY_READ_MIN || data[13:8] < LATENCY_WRITE_MIN)) return 1;
       if (info.group == GRP_SET0 && set_locked(0)) return 1;
       if (info.group == GRP_SET1 && set_locked(1)) return 1;
       if ((info.cls == CLS_SHADOW || offset == COMMIT) && pending) return 1;
