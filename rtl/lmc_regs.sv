@@ -37,7 +37,7 @@ module lmc_regs
   input logic [2:0]                     slot_regs_total_slots,
   input logic [LMC_LAYERS_MAX-1:0][4:0] pwr_regs_debt,
   input logic [1:0]                     pwr_regs_state,
-  input logic                           host_regs_decerr,
+  input logic [1:0]                     host_regs_decerr,
   input lmc_err_event_t                 slot_regs_err,
   input lmc_err_event_t                 queue_regs_err,
   input lmc_err_event_t                 scrub_regs_err,
@@ -70,6 +70,8 @@ module lmc_regs
   logic                               shadow_hit;
   logic                               locked_hit;
   logic                               boot_bad;
+  logic                               latency_hit;
+  logic                               latency_bad;
   logic [31:0]                        read_word;
   logic [31:0]                        local_rdata;
   logic [31:0]                        config_rdata;
@@ -108,7 +110,7 @@ module lmc_regs
 
   lmc_err_event_t [ERR_SOURCES-1:0]   err_in;
   lmc_err_event_t [ERR_SOURCES-1:0]   err_q;
-  logic                               decerr_q;
+  logic [1:0]                         decerr_q;
   logic                               log_ce;
   logic                               log_ue;
   logic                               log_phy;
@@ -163,11 +165,16 @@ module lmc_regs
                       || ((sel_q.cfg.ts[1] != '0 || sel_q.cfg.mr[1] != '0) && set_locked[1]);
   assign boot_bad   = wdata_q[1:0] == 2'd0 || (32'd1 << wdata_q[1:0]) > 32'(LAYERS_MAX);
 
+  // Refuse latencies the data paths cannot serve, in either timing set
+  assign latency_hit = sel_q.cfg.ts[0][TS_LAT] || sel_q.cfg.ts[1][TS_LAT];
+  assign latency_bad = 32'(wdata_q[5:0]) < RL_MIN || 32'(wdata_q[13:8]) < WL_MIN;
+
   always_comb begin
     access_error = sel_q == '0;
     if (write_q) begin
       access_error |= status_hit;
       access_error |= sel_q.cfg.boot && (init_started || boot_bad);
+      access_error |= latency_hit && latency_bad;
       access_error |= locked_hit;
       access_error |= (shadow_hit || sel_q.commit) && commit_pending;
       access_error |= sel_q.commit && wdata_q[0] && !init_started;
@@ -351,7 +358,7 @@ module lmc_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_q    <= '0;
-      decerr_q <= 1'b0;
+      decerr_q <= '0;
     end else begin
       err_q    <= err_in;
       decerr_q <= host_regs_decerr;

@@ -107,7 +107,7 @@ module tb_regs;
   logic [2:0]                     slot_regs_total_slots = '0;
   logic [LMC_LAYERS_MAX-1:0][4:0] pwr_regs_debt         = '0;
   logic [1:0]                     pwr_regs_state        = '0;
-  logic                           host_regs_decerr      = 1'b0;
+  logic [1:0]                     host_regs_decerr      = '0;
   lmc_err_event_t                 slot_regs_err         = '0;
   lmc_err_event_t                 queue_regs_err        = '0;
   lmc_err_event_t                 scrub_regs_err        = '0;
@@ -466,6 +466,10 @@ module tb_regs;
     logic [31:0] data;
     data = $urandom;
     if (offset == BOOT) data[1:0] = 2'($urandom_range(3, 1));
+    if (offset == ts_reg(0, TS_LAT_INDEX) || offset == ts_reg(1, TS_LAT_INDEX)) begin
+      data[5:0]  = 6'($urandom_range(63, LATENCY_READ_MIN));
+      data[13:8] = 6'($urandom_range(63, LATENCY_WRITE_MIN));
+    end
     return data;
   endfunction
 
@@ -505,7 +509,7 @@ module tb_regs;
     queue_regs_wr_count   <= '0;
     slot_regs_data_slots  <= '0;
     slot_regs_total_slots <= '0;
-    host_regs_decerr      <= 1'b0;
+    host_regs_decerr      <= '0;
     slot_regs_err         <= '0;
     queue_regs_err        <= '0;
     scrub_regs_err        <= '0;
@@ -599,6 +603,11 @@ module tb_regs;
       if (m.table_q[i].cls == CLS_STATUS) apb_write(m.table_q[i].offset, $urandom);
     end
     apb_write(BOOT, 32'h0000_0010);
+    for (int set = 0; set < 2; set++) begin
+      apb_write(ts_reg(set, TS_LAT_INDEX), 32'h0000_3F01);
+      apb_write(ts_reg(set, TS_LAT_INDEX), 32'h0001_033F);
+      apb_write(ts_reg(set, TS_LAT_INDEX), 32'h0000_0402);
+    end
     apb_write(COMMIT, 32'h1);
     apb_write(COMMIT, 32'h0);
     apb_write(INIT, 32'h0);
@@ -815,7 +824,7 @@ module tb_regs;
       logic [2:0]     valid;
       int             kind[3];
       log_entry_t     entry[3];
-      bit             decerr;
+      int unsigned    decerr;
       @(posedge clk);
       for (int src = 0; src < 3; src++) begin
         ev[src]            = '0;
@@ -833,13 +842,14 @@ module tb_regs;
         entry[src].col     = ev[src].addr.col;
         entry[src].row     = ev[src].addr.row;
       end
-      decerr = $urandom_range(99, 0) < density;
+      // A read and a write may each end out of range in one cycle
+      decerr = ($urandom_range(99, 0) < density) + ($urandom_range(99, 0) < density);
       slot_regs_err    <= ev[0];
       queue_regs_err   <= ev[1];
       scrub_regs_err   <= ev[2];
-      host_regs_decerr <= decerr;
+      host_regs_decerr <= 2'(decerr);
       m.error_events(valid, kind, entry);
-      if (decerr) m.count(ERR_DECERR, 1);
+      m.count(ERR_DECERR, decerr);
     end
     @(posedge clk);
     drive_quiet();
@@ -1049,7 +1059,7 @@ module tb_regs;
           int         kind[3];
           wait (core_rst_n);
           slot_regs_err    <= '{valid: 1'b1, kind: LMC_ERR_PHY, addr: lmc_dram_addr_t'($urandom), words: 8'hA5};
-          host_regs_decerr <= 1'b1;
+          host_regs_decerr <= 2'd2;
           @(posedge clk);
           kind           = '{3, 0, 0};
           entry[0].kind  = 3;
@@ -1060,7 +1070,7 @@ module tb_regs;
           entry[0].row   = slot_regs_err.addr.row;
           drive_quiet();
           m.error_events(3'b001, kind, entry);
-          m.count(ERR_DECERR, 1);
+          m.count(ERR_DECERR, 2);
         end
 
         // APB side: a transfer in the first pclk cycle after the core left reset
