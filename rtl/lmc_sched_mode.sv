@@ -70,10 +70,13 @@ module lmc_sched_mode
     other_capped = mode_write_q ? read_capped : write_capped;
     age_switch   = other_capped && (switch_count_q >= sched_cfg.switch_after);
 
-    // Stay in write mode below the low mark while a write is past the cap and no read is
+    // Leave write mode at the low mark only below the high mark, so that no occupancy both enters and leaves.
+    // Stay in write mode below the low mark while a write is past the cap and no read is.
     if (mode_write_q) begin
       mark_switch = !write_pending ||
-                    ((queue_sched_wr_count <= sched_cfg.wr_low_mark) && read_pending && (read_capped || !write_capped));
+                    ((queue_sched_wr_count <= sched_cfg.wr_low_mark) &&
+                     (queue_sched_wr_count < sched_cfg.wr_high_mark) && read_pending &&
+                     (read_capped || !write_capped));
     end else begin
       mark_switch = write_pending &&
                     ((queue_sched_wr_count >= sched_cfg.wr_high_mark) || !read_pending);

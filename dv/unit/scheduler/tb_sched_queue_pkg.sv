@@ -31,6 +31,7 @@ package tb_sched_queue_pkg;
     int layers_used  = 8;
     int retire_delay = 6;
     int fill_delay   = 20;
+    int wr_max       = 0;
   endclass
 
   class queue_model;
@@ -142,7 +143,7 @@ package tb_sched_queue_pkg;
           rd[i] = make_entry(now, 0);
         end
       end
-      if ($urandom_range(99) < knobs.wr_pct) begin
+      if ($urandom_range(99) < knobs.wr_pct && (knobs.wr_max == 0 || wr_count() < knobs.wr_max)) begin
         int i;
         i = free_slot(1);
         if (i >= 0) begin

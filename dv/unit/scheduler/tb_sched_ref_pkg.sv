@@ -998,6 +998,8 @@ package tb_sched_ref_pkg;
       bit age_switch;
       bit mark_switch;
       bit any_valid;
+      int high_mark;
+      int low_mark;
       int load;
 
       read_pending  = 0;
@@ -1030,12 +1032,15 @@ package tb_sched_ref_pkg;
       owed_left = hold;
       hold = hold && (hold_left != 0 || !other_capped);
       age_switch   = other_capped && count >= in.cfg.sched.switch_after;
+      high_mark = in.cfg.sched.wr_high_mark;
+      low_mark  = in.cfg.sched.wr_low_mark;
       if (mode_write) begin
-        // Below the low mark write mode stays while a write is past the cap and no read is
+        // Leave at the low mark only below the high mark, and stay while a write is past the cap and no read is
         mark_switch = !write_pending ||
-                      (in.wr_count <= in.cfg.sched.wr_low_mark && read_pending && (read_capped || !write_capped));
+                      (in.wr_count <= low_mark && in.wr_count < high_mark && read_pending &&
+                       (read_capped || !write_capped));
       end else begin
-        mark_switch = write_pending && (in.wr_count >= in.cfg.sched.wr_high_mark || !read_pending);
+        mark_switch = write_pending && (in.wr_count >= high_mark || !read_pending);
       end
       mode_change = !hold && (age_switch || mark_switch);
       if (mode_change && owed_left) hold_releases++;

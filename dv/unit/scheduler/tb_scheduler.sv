@@ -40,6 +40,7 @@ module tb_scheduler #(
     int          cycles;
     int          rd_pct;
     int          wr_pct;
+    int          wr_max;
     int          fill_pct;
     int          wait_pct;
     int          qos_pct;
@@ -1152,6 +1153,7 @@ module tb_scheduler #(
     queue.merged            = p.merged;
     queue.knobs.rd_pct      = p.rd_pct;
     queue.knobs.wr_pct      = p.wr_pct;
+    queue.knobs.wr_max      = p.wr_max;
     queue.knobs.fill_pct    = p.fill_pct;
     queue.knobs.wait_pct    = p.wait_pct;
     queue.knobs.qos_pct     = p.qos_pct;
@@ -1308,6 +1310,7 @@ module tb_scheduler #(
     p.cycles           = 8000;
     p.rd_pct           = 25;
     p.wr_pct           = 15;
+    p.wr_max           = 0;
     p.fill_pct         = 15;
     p.wait_pct         = 10;
     p.qos_pct          = 20;
@@ -1458,6 +1461,25 @@ module tb_scheduler #(
     phases.push_back(p);
     p.name   = "r9-merged";
     p.merged = 1;
+    phases.push_back(p);
+
+    // Write marks in every order
+    p              = base_phase("marks-equal", 2, 0);
+    p.throttle_pct = 0;
+    p.layers_used  = 2;
+    p.banks_used   = 2;
+    p.rows_used    = 2;
+    p.rd_pct       = 40;
+    p.wr_pct       = 40;
+    p.wr_high      = 9;
+    p.wr_low       = 9;
+    p.wr_max       = 9;
+    p.starve_limit = 3000;
+    phases.push_back(p);
+    p.name    = "marks-inverted";
+    p.wr_high = 6;
+    p.wr_low  = 20;
+    p.wr_max  = 14;
     phases.push_back(p);
 
     // Idle fast path
