@@ -65,6 +65,20 @@ module lmc_sched_mode
   assign read_capped   = |(rd_urgent_s0 & rd_read_ready) || |(wr_urgent_s0 & wr_read_ready);
   assign write_capped  = |(wr_urgent_s0 & wr_write_ready);
 
+  // Lower both marks by the excess of the high mark over the queue depth, so a full write queue always reaches
+  // the high mark and a batch keeps the size that the two marks set
+  localparam logic [6:0] WR_DEPTH = 7'(WR_ENTRIES);
+
+  logic [6:0] high_mark;
+  logic [6:0] low_mark;
+  logic [6:0] mark_excess;
+
+  always_comb begin
+    mark_excess = (sched_cfg.wr_high_mark > WR_DEPTH) ? sched_cfg.wr_high_mark - WR_DEPTH : '0;
+    high_mark   = sched_cfg.wr_high_mark - mark_excess;
+    low_mark    = (sched_cfg.wr_low_mark > mark_excess) ? sched_cfg.wr_low_mark - mark_excess : '0;
+  end
+
   // Decide the next direction
   always_comb begin
     other_capped = mode_write_q ? read_capped : write_capped;
@@ -74,12 +88,10 @@ module lmc_sched_mode
     // Stay in write mode below the low mark while a write is past the cap and no read is.
     if (mode_write_q) begin
       mark_switch = !write_pending ||
-                    ((queue_sched_wr_count <= sched_cfg.wr_low_mark) &&
-                     (queue_sched_wr_count < sched_cfg.wr_high_mark) && read_pending &&
-                     (read_capped || !write_capped));
+                    ((queue_sched_wr_count <= low_mark) && (queue_sched_wr_count < high_mark) &&
+                     read_pending && (read_capped || !write_capped));
     end else begin
-      mark_switch = write_pending &&
-                    ((queue_sched_wr_count >= sched_cfg.wr_high_mark) || !read_pending);
+      mark_switch = write_pending && ((queue_sched_wr_count >= high_mark) || !read_pending);
     end
 
     mode_change_s0 = !switch_hold && (age_switch || mark_switch);

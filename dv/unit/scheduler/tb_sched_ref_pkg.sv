@@ -57,6 +57,7 @@ package tb_sched_ref_pkg;
     bit                                wake;
     bit                                quiesce;
     int                                wr_count;
+    int                                wr_entries;
     // Look-ahead readiness for stage 1; the fields above are its registered copy
     bit [BANKS-1:0]                    la_act_ok;
     bit [BANKS-1:0]                    la_pre_ok;
@@ -121,6 +122,7 @@ package tb_sched_ref_pkg;
     longint         limit_holds;
     longint         fresh_keeps;
     longint         hold_releases;
+    longint         full_turns;
     int             idle_count     [BANKS];
     bit             idle_seen      [BANKS];
     int             serve_count    [    8];
@@ -223,6 +225,7 @@ package tb_sched_ref_pkg;
       limit_holds   = 0;
       fresh_keeps   = 0;
       hold_releases = 0;
+      full_turns    = 0;
       foreach (serve_count[l]) begin
         serve_count[l] = 0;
       end
@@ -998,6 +1001,7 @@ package tb_sched_ref_pkg;
       bit age_switch;
       bit mark_switch;
       bit any_valid;
+      int excess;
       int high_mark;
       int low_mark;
       int load;
@@ -1032,8 +1036,12 @@ package tb_sched_ref_pkg;
       owed_left = hold;
       hold = hold && (hold_left != 0 || !other_capped);
       age_switch   = other_capped && count >= in.cfg.sched.switch_after;
+      // A high mark above the queue depth lowers both marks by its excess
       high_mark = in.cfg.sched.wr_high_mark;
       low_mark  = in.cfg.sched.wr_low_mark;
+      excess    = (high_mark > in.wr_entries) ? high_mark - in.wr_entries : 0;
+      high_mark = high_mark - excess;
+      low_mark  = (low_mark > excess) ? low_mark - excess : 0;
       if (mode_write) begin
         // Leave at the low mark only below the high mark, and stay while a write is past the cap and no read is
         mark_switch = !write_pending ||
@@ -1044,6 +1052,7 @@ package tb_sched_ref_pkg;
       end
       mode_change = !hold && (age_switch || mark_switch);
       if (mode_change && owed_left) hold_releases++;
+      if (mode_change && !mode_write && !age_switch && read_pending && in.wr_count >= in.wr_entries) full_turns++;
 
       // Urgent entries at an age switch are owed a column before the direction may change again
       if (owed.size() != ent.size()) begin

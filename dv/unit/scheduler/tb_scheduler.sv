@@ -651,6 +651,7 @@ module tb_scheduler #(
     in.wake       = host_wake;
     in.quiesce    = seq_quiesce || init_quiesce || pwr_quiesce;
     in.wr_count   = wr_count;
+    in.wr_entries = WR_ENTRIES;
     ref_model.in  = in;
   endfunction
 
@@ -1288,6 +1289,10 @@ module tb_scheduler #(
     if (stat_back_to_back < p.min_back_to_back)
       fail("merged organization issued no back-to-back column commands");
     if (p.refresh_permille > 0 && stat_refresh == 0) fail("no refresh issued");
+    if (p.wr_high > WR_ENTRIES) begin
+      $display("  turns to write mode at a full write queue with reads ready: %0d", ref_model.full_turns);
+      if (use_reference && ref_model.full_turns == 0) fail("a full write queue never turned the direction");
+    end
   endtask
 
   function automatic phase_t base_phase(string name, int layers_log2, bit merged);
@@ -1463,7 +1468,7 @@ module tb_scheduler #(
     p.merged = 1;
     phases.push_back(p);
 
-    // Write marks in every order
+    // Write marks in every order, and a high mark above the queue depth
     p              = base_phase("marks-equal", 2, 0);
     p.throttle_pct = 0;
     p.layers_used  = 2;
@@ -1480,6 +1485,13 @@ module tb_scheduler #(
     p.wr_high = 6;
     p.wr_low  = 20;
     p.wr_max  = 14;
+    phases.push_back(p);
+    p.name    = "marks-above-depth";
+    p.wr_max  = 0;
+    p.rd_pct  = 30;
+    p.wr_pct  = 70;
+    p.wr_high = WR_ENTRIES + 30;
+    p.wr_low  = WR_ENTRIES / 2;
     phases.push_back(p);
 
     // Idle fast path
