@@ -175,7 +175,7 @@ module lmc_sched_refresh
       end else begin
         action_ok[l]       = ref_go[l];
         action_cmd[l].op   = all_bank ? LMC_ROW_REFAB : LMC_ROW_REFPB;
-        action_cmd[l].bank = ref_live_s0[l].bank;
+        action_cmd[l].bank = all_bank ? '0 : ref_live_s0[l].bank;
         action_chan[l]     = merged && all_bank;
       end
       action_cmd[l].valid = action_ok[l] && !maint_pending_s0;

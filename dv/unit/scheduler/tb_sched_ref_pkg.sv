@@ -651,10 +651,10 @@ package tb_sched_ref_pkg;
         end
         return 0;
       end
-      r.bank = in.ref_req[l].bank;
       if (!in.cfg.power.all_bank) begin
         int b;
         b       = l * 16 + in.ref_req[l].bank;
+        r.bank  = in.ref_req[l].bank;
         r.op    = LMC_ROW_REFPB;
         r.valid = in.refpb_ok[b] && !act_blocked(b) && !pre_blocked(b);
       end else if (merged) begin

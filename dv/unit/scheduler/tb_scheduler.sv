@@ -469,7 +469,8 @@ module tb_scheduler #(
           ) < ph.refresh_permille) begin
         rq_valid[l]  = 1;
         rq_forced[l] = 0;
-        rq_bank[l]   = ph.all_bank ? 0 : $urandom_range(15);
+        // All-bank mode keeps the pointer that per-bank mode left, so a REFAB can meet any pointer bank
+        rq_bank[l]   = $urandom_range(15);
         rq_start[l]  = now;
       end
     end
