@@ -40,6 +40,7 @@ module tb_scheduler #(
     int          cycles;
     int          rd_pct;
     int          wr_pct;
+    int          wr_max;
     int          fill_pct;
     int          wait_pct;
     int          qos_pct;
@@ -468,7 +469,8 @@ module tb_scheduler #(
           ) < ph.refresh_permille) begin
         rq_valid[l]  = 1;
         rq_forced[l] = 0;
-        rq_bank[l]   = ph.all_bank ? 0 : $urandom_range(15);
+        // All-bank mode keeps the pointer that per-bank mode left, so a REFAB can meet any pointer bank
+        rq_bank[l]   = $urandom_range(15);
         rq_start[l]  = now;
       end
     end
@@ -650,6 +652,7 @@ module tb_scheduler #(
     in.wake       = host_wake;
     in.quiesce    = seq_quiesce || init_quiesce || pwr_quiesce;
     in.wr_count   = wr_count;
+    in.wr_entries = WR_ENTRIES;
     ref_model.in  = in;
   endfunction
 
@@ -1152,6 +1155,7 @@ module tb_scheduler #(
     queue.merged            = p.merged;
     queue.knobs.rd_pct      = p.rd_pct;
     queue.knobs.wr_pct      = p.wr_pct;
+    queue.knobs.wr_max      = p.wr_max;
     queue.knobs.fill_pct    = p.fill_pct;
     queue.knobs.wait_pct    = p.wait_pct;
     queue.knobs.qos_pct     = p.qos_pct;
@@ -1286,6 +1290,10 @@ module tb_scheduler #(
     if (stat_back_to_back < p.min_back_to_back)
       fail("merged organization issued no back-to-back column commands");
     if (p.refresh_permille > 0 && stat_refresh == 0) fail("no refresh issued");
+    if (p.wr_high > WR_ENTRIES) begin
+      $display("  turns to write mode at a full write queue with reads ready: %0d", ref_model.full_turns);
+      if (use_reference && ref_model.full_turns == 0) fail("a full write queue never turned the direction");
+    end
   endtask
 
   function automatic phase_t base_phase(string name, int layers_log2, bit merged);
@@ -1308,6 +1316,7 @@ module tb_scheduler #(
     p.cycles           = 8000;
     p.rd_pct           = 25;
     p.wr_pct           = 15;
+    p.wr_max           = 0;
     p.fill_pct         = 15;
     p.wait_pct         = 10;
     p.qos_pct          = 20;
@@ -1458,6 +1467,32 @@ module tb_scheduler #(
     phases.push_back(p);
     p.name   = "r9-merged";
     p.merged = 1;
+    phases.push_back(p);
+
+    // Write marks in every order, and a high mark above the queue depth
+    p              = base_phase("marks-equal", 2, 0);
+    p.throttle_pct = 0;
+    p.layers_used  = 2;
+    p.banks_used   = 2;
+    p.rows_used    = 2;
+    p.rd_pct       = 40;
+    p.wr_pct       = 40;
+    p.wr_high      = 9;
+    p.wr_low       = 9;
+    p.wr_max       = 9;
+    p.starve_limit = 3000;
+    phases.push_back(p);
+    p.name    = "marks-inverted";
+    p.wr_high = 6;
+    p.wr_low  = 20;
+    p.wr_max  = 14;
+    phases.push_back(p);
+    p.name    = "marks-above-depth";
+    p.wr_max  = 0;
+    p.rd_pct  = 30;
+    p.wr_pct  = 70;
+    p.wr_high = WR_ENTRIES + 30;
+    p.wr_low  = WR_ENTRIES / 2;
     phases.push_back(p);
 
     // Idle fast path
