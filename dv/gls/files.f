@@ -20,6 +20,7 @@ dv/tests/lmc_power_window_tests.sv
 dv/tests/lmc_target_tests.sv
 dv/tests/lmc_policy_tests.sv
 dv/tests/lmc_bank_policy_tests.sv
+dv/tests/lmc_admission_tests.sv
 dv/tests/lmc_tests.sv
 dv/tb/tb_top.sv
 dv/gls/fakeregfile_64x64.v
