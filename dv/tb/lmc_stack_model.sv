@@ -60,6 +60,13 @@ module lmc_stack_model
   localparam longint      NEVER  = -(64'sd1 << 40);
   localparam int unsigned PRINT_LIMIT = 30;
 
+  // SECDED data masks of check bits 0 to 7, and the syndrome of a poisoned word
+  localparam logic [63:0] ECC_MASK [8] = '{
+    64'hDF04225844B12CB7, 64'hEF0844A88952555B, 64'hF710893112649A6D, 64'h7B2111C22388E38E,
+    64'hBD421E043C0F03F0, 64'h3E83E007C00FFC00, 64'hC0FC0007FFF00000, 64'h00FFFFF800000000
+  };
+  localparam logic [7:0]  ECC_POISON = 8'h03;
+
 
   // Output registers, driven with nonblocking assignments each edge
   logic                                     init_done_r;
@@ -443,7 +450,39 @@ module lmc_stack_model
     return phy_retrain_ack;
   endfunction
 
+  // Replace every number in a violation message by N
+  function automatic string violation_kind(input string message);
+    string kind;
+    bit    in_number;
+    kind      = "";
+    in_number = 1'b0;
+    for (int index = 0; index < message.len(); index++) begin
+      if (message[index] >= "0" && message[index] <= "9") begin
+        if (!in_number) kind = {kind, "N"};
+        in_number = 1'b1;
+      end else begin
+        kind      = $sformatf("%s%c", kind, message[index]);
+        in_number = 1'b0;
+      end
+    end
+    return kind;
+  endfunction
+
   function automatic void summary();
+    int unsigned kinds [string];
+
+    // Count the violations by kind once more are logged than printed
+    if (violation_count > PRINT_LIMIT) begin
+      foreach (violation_log[index]) begin
+        string kind;
+        kind = violation_kind(violation_log[index]);
+        if (!kinds.exists(kind)) kinds[kind] = 0;
+        kinds[kind]++;
+      end
+      foreach (kinds[kind]) begin
+        $display("stack model: %0d violations of the kind: %s", kinds[kind], kind);
+      end
+    end
     $display("stack model: %0d violations, %0d reads, %0d writes, %0d ACT, %0d REFPB, %0d REFAB, slot use %0.1f%%, debt %0d to %0d",
              violation_count, stat_reads, stat_writes, stat_commands[LMC_ROW_ACT],
              stat_commands[LMC_ROW_REFPB], stat_commands[LMC_ROW_REFAB], 100.0 * slot_use(-1),
@@ -638,6 +677,43 @@ module lmc_stack_model
     end
   endfunction
 
+  // Compute the check bits of one 64-bit word
+  function automatic logic [7:0] ecc_check_bits(input logic [63:0] data);
+    logic [7:0] check;
+    for (int index = 0; index < 8; index++) begin
+      check[index] = ^(data & ECC_MASK[index]);
+    end
+    return check;
+  endfunction
+
+  // Check that the fields a row command does not use are zero
+  function automatic void check_row_fields(input int unsigned port, input lmc_row_op_e op);
+    bit    channel;
+    string scope;
+    channel = op inside {LMC_ROW_PDE, LMC_ROW_PDX, LMC_ROW_SRE, LMC_ROW_SRX, LMC_ROW_MRW};
+    scope   = "";
+    if (!channel) scope = " in the merged organization";
+    if ((channel || cfg_merged) && !phy_row_all_layers[port]) begin
+      violation($sformatf("%s on row port %0d without phy_row_all_layers%s", op.name(), port, scope));
+    end
+    if (phy_row_all_layers[port] && phy_row_layer[port] != '0) begin
+      violation($sformatf("%s on row port %0d carries %0d in phy_row_layer with phy_row_all_layers high", op.name(),
+                          port, phy_row_layer[port]));
+    end
+    if (!(op inside {LMC_ROW_ACT, LMC_ROW_PRE, LMC_ROW_REFPB}) && phy_row_bank[port] != '0) begin
+      violation($sformatf("%s on row port %0d carries %0d in phy_row_bank, which it does not use", op.name(), port,
+                          phy_row_bank[port]));
+    end
+    if (op != LMC_ROW_ACT && phy_row_addr[port] != '0) begin
+      violation($sformatf("%s on row port %0d carries %0d in phy_row_addr, which it does not use", op.name(), port,
+                          phy_row_addr[port]));
+    end
+    if (op != LMC_ROW_MRW && (phy_row_mr_addr[port] != '0 || phy_row_mr_data[port] != '0)) begin
+      violation($sformatf("%s on row port %0d carries 0x%02h in phy_row_mr_addr and 0x%02h in phy_row_mr_data, which it does not use",
+                          op.name(), port, phy_row_mr_addr[port], phy_row_mr_data[port]));
+    end
+  endfunction
+
   // One row command
   function automatic void row_command(input int unsigned port);
     lmc_row_op_e op;
@@ -655,6 +731,7 @@ module lmc_stack_model
       violation($sformatf("row port %0d: invalid command %0d", port, op));
       return;
     end
+    check_row_fields(port, op);
     if (port == 1 && (cfg_merged || phy_row_all_layers[1])) begin
       violation("row port 1 used for a merged or channel-wide command");
     end
@@ -723,6 +800,8 @@ module lmc_stack_model
         end
       end
 
+      // A bank closed by auto-precharge counts as open until its precharge at tp. A precharged bank
+      // ignores PREA, so it starts no tRP there.
       LMC_ROW_PREA: begin
         for (int unsigned l = first; l <= last; l++) begin
           for (int b = 0; b < BANKS; b++) begin
@@ -730,6 +809,9 @@ module lmc_stack_model
               check_pre_bank(l, b, "PREA");
               bank_open[l][b] = 1'b0;
               bank_pre[l][b]  = cyc;
+            end else if (bank_close_at[l][b] != NEVER && cyc < bank_close_at[l][b]) begin
+              violation($sformatf("PREA to layer %0d inside the auto-precharge of bank %0d: tp in cycle %0d, %0d cycles later",
+                                  l, b, bank_close_at[l][b], bank_close_at[l][b] - cyc));
             end
           end
         end
@@ -1076,8 +1158,17 @@ module lmc_stack_model
         new_value = old_value;
         for (int word = 0; word < 2; word++) begin
           if (!phy_wr_mask[lane][word]) begin
+            logic [7:0] syndrome;
             new_value[word*64 +: 64]       = phy_wr_data[lane][word*64 +: 64];
             new_value[128 + word*8 +: 8]   = phy_wr_check[lane][word*8 +: 8];
+
+            // Accept a codeword or a poisoned word only
+            syndrome = phy_wr_check[lane][word*8 +: 8] ^ ecc_check_bits(phy_wr_data[lane][word*64 +: 64]);
+            if (syndrome != '0 && syndrome != ECC_POISON) begin
+              violation($sformatf("write beat %0d word %0d to layer %0d bank %0d row %0d col %0d carries check bits 0x%02h, its data needs 0x%02h",
+                                  owner.beat, word, owner.layer, owner.bank, owner.row, owner.col,
+                                  phy_wr_check[lane][word*8 +: 8], ecc_check_bits(phy_wr_data[lane][word*64 +: 64])));
+            end
           end
         end
         storage[key] = new_value;

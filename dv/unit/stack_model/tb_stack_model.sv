@@ -109,15 +109,21 @@ module tb_stack_model;
 
   // Present one column command in the next cycle
   task automatic col(input bit write, input int unsigned layer, input int unsigned bank,
-                     input int unsigned column);
+                     input int unsigned column, input bit auto_pre = 1'b0);
     @(negedge clk);
     idle_inputs();
-    phy_col_valid = 1'b1;
-    phy_col_write = write;
-    phy_col_layer = layer[2:0];
-    phy_col_bank  = bank[3:0];
-    phy_col_addr  = column[5:0];
+    phy_col_valid    = 1'b1;
+    phy_col_write    = write;
+    phy_col_auto_pre = auto_pre;
+    phy_col_layer    = layer[2:0];
+    phy_col_bank     = bank[3:0];
+    phy_col_addr     = column[5:0];
   endtask
+
+  // Check bits of both words of a beat, with some check bits flipped
+  function automatic logic [15:0] beat_check(input logic [127:0] data, input logic [7:0] flip = '0);
+    return {u_stack.ecc_check_bits(data[127:64]) ^ flip, u_stack.ecc_check_bits(data[63:0]) ^ flip};
+  endfunction
 
   // Restart the model and bring it to the state after initialization
   task automatic start(input int unsigned layers, input bit merged, input bit half_rate = 1'b0);
@@ -151,13 +157,24 @@ module tb_stack_model;
     end
   endtask
 
+  // Expect no new violation over a case
+  task automatic expect_clean(input string name, input int unsigned baseline);
+    step(4);
+    if (u_stack.violations() == baseline) begin
+      $display("  clean: %s", name);
+    end else begin
+      $display("  FLAGGED: %s", name);
+      failures++;
+    end
+  endtask
+
   // Drive the four beats of a write burst to layer 0, four layers at full rate
-  task automatic drive_write_burst(input logic [127:0] seed);
+  task automatic drive_write_burst(input logic [127:0] seed, input logic [7:0] flip = '0);
     for (int beat = 0; beat < 4; beat++) begin
       @(negedge clk);
       phy_wr_valid       = 4'b0001;
       phy_wr_data[0]     = seed + beat;
-      phy_wr_check[0]    = 16'(beat);
+      phy_wr_check[0]    = beat_check(seed + beat, flip);
       phy_wr_mask[0]     = 2'b00;
     end
     @(negedge clk);
@@ -202,7 +219,7 @@ module tb_stack_model;
         if (beat >= 0) begin
           phy_wr_valid[lane] = 1'b1;
           phy_wr_data[lane]  = 128'hA000 + beat;
-          phy_wr_check[lane] = 16'(beat);
+          phy_wr_check[lane] = beat_check(128'hA000 + beat);
           phy_wr_mask[lane]  = 2'b00;
         end
       end
@@ -288,7 +305,7 @@ module tb_stack_model;
     for (int wait_cycle = 0; wait_cycle < 40; wait_cycle++) begin
       @(posedge clk);
       if (phy_rd_valid[0]) begin
-        if (phy_rd_data[0] != 128'h1234 + returned || phy_rd_check[0] != 16'(returned)) begin
+        if (phy_rd_data[0] != 128'h1234 + returned || phy_rd_check[0] != beat_check(128'h1234 + returned)) begin
           $display("  read beat %0d wrong: %h", returned, phy_rd_data[0]);
           failures++;
         end
@@ -487,6 +504,127 @@ module tb_stack_model;
     phy_row_addr       = '0;
     step(1);
     expect_violation("two row commands to one layer", baseline, "two row commands");
+
+    // A bank closed by auto-precharge counts as open for PREA until tp
+    $display("auto-precharge and PREA");
+    start(4, 1'b0);
+    baseline = u_stack.violations();
+    row(0, LMC_ROW_ACT, 0, 0, 5, 1'b0);
+    step(timing.t_ras);
+    col(1'b1, 0, 0, 3, 1'b1);
+    step(timing.wl - 1);
+    fork
+      drive_write_burst(128'h77);
+      begin
+        step(3);
+        row(0, LMC_ROW_PREA, 0, 0, 0, 1'b0);
+      end
+    join
+    expect_violation("PREA inside the write recovery of an auto-precharge", baseline, "inside the auto-precharge");
+
+    start(4, 1'b0);
+    baseline = u_stack.violations();
+    row(0, LMC_ROW_ACT, 0, 0, 5, 1'b0);
+    step(timing.t_rcd - 1);
+    col(1'b0, 0, 0, 3, 1'b1);
+    row(0, LMC_ROW_PREA, 0, 0, 0, 1'b0);
+    expect_violation("PREA before tRAS of a bank closed by a read with auto-precharge", baseline,
+                     "inside the auto-precharge");
+
+    // PREA exactly at tp is legal: the write closes at WL + D + tWR
+    start(4, 1'b0);
+    baseline = u_stack.violations();
+    row(0, LMC_ROW_ACT, 0, 0, 5, 1'b0);
+    step(timing.t_ras);
+    col(1'b1, 0, 0, 3, 1'b1);
+    step(timing.wl - 1);
+    fork
+      drive_write_burst(128'h88);
+      step(timing.t_wr + 3);
+    join
+    row(0, LMC_ROW_PREA, 0, 0, 0, 1'b0);
+    expect_clean("PREA at tp of a write with auto-precharge", baseline);
+
+    // PREA leaves a precharged bank alone, so it starts no tRP there
+    start(4, 1'b0);
+    baseline = u_stack.violations();
+    row(0, LMC_ROW_ACT, 0, 1, 5, 1'b0);
+    step(timing.t_ras);
+    row(0, LMC_ROW_PRE, 0, 1, 0, 1'b0);
+    step(timing.t_rp);
+    row(0, LMC_ROW_PREA, 0, 0, 0, 1'b0);
+    row(0, LMC_ROW_ACT, 0, 1, 6, 1'b0);
+    expect_clean("ACT right after PREA to a precharged bank", baseline);
+
+    start(4, 1'b0);
+    baseline = u_stack.violations();
+    row(0, LMC_ROW_PREA, 0, 0, 0, 1'b0);
+    row(0, LMC_ROW_REFAB, 0, 0, 0, 1'b0);
+    expect_clean("REFAB right after PREA to a precharged layer", baseline);
+
+    start(4, 1'b0);
+    baseline = u_stack.violations();
+    row(0, LMC_ROW_ACT, 0, 1, 5, 1'b0);
+    step(timing.t_ras);
+    row(0, LMC_ROW_PREA, 0, 0, 0, 1'b0);
+    row(0, LMC_ROW_ACT, 0, 1, 6, 1'b0);
+    expect_violation("ACT right after PREA closed its bank (tRP)", baseline, "(tRP)");
+
+    // Unused row-command fields
+    $display("unused fields");
+    start(4, 1'b0);
+    baseline = u_stack.violations();
+    row(0, LMC_ROW_REFAB, 0, 6, 0, 1'b0);
+    expect_violation("REFAB with a bank", baseline, "REFAB on row port 0 carries 6 in phy_row_bank");
+
+    start(4, 1'b0);
+    baseline = u_stack.violations();
+    row(0, LMC_ROW_PREA, 2, 3, 0, 1'b0);
+    expect_violation("PREA with a bank", baseline, "PREA on row port 0 carries 3 in phy_row_bank");
+
+    start(4, 1'b0);
+    baseline = u_stack.violations();
+    row(0, LMC_ROW_ACT, 0, 1, 5, 1'b0);
+    step(timing.t_ras);
+    row(0, LMC_ROW_PRE, 0, 1, 9, 1'b0);
+    expect_violation("PRE with a row", baseline, "in phy_row_addr");
+
+    start(4, 1'b0);
+    baseline = u_stack.violations();
+    row(0, LMC_ROW_PDE, 0, 0, 0, 1'b1);
+    phy_row_layer[0] = 3'd2;
+    expect_violation("PDE with a layer", baseline, "in phy_row_layer");
+
+    start(4, 1'b0);
+    baseline = u_stack.violations();
+    row(0, LMC_ROW_SRE, 0, 0, 0, 1'b0);
+    expect_violation("SRE without every layer", baseline, "without phy_row_all_layers");
+
+    start(4, 1'b0);
+    baseline = u_stack.violations();
+    row(1, LMC_ROW_ACT, 1, 2, 5, 1'b0);
+    phy_row_mr_data[1] = 8'h5A;
+    expect_violation("ACT with mode-register data", baseline, "in phy_row_mr_data");
+
+    // Check bits of written words
+    $display("written check bits");
+    start(4, 1'b0);
+    baseline = u_stack.violations();
+    row(0, LMC_ROW_ACT, 0, 0, 5, 1'b0);
+    step(timing.t_rcd - 1);
+    col(1'b1, 0, 0, 3);
+    step(timing.wl - 1);
+    drive_write_burst(128'h99, 8'h10);
+    expect_violation("written word whose check bits do not match", baseline, "carries check bits");
+
+    start(4, 1'b0);
+    baseline = u_stack.violations();
+    row(0, LMC_ROW_ACT, 0, 0, 5, 1'b0);
+    step(timing.t_rcd - 1);
+    col(1'b1, 0, 0, 3);
+    step(timing.wl - 1);
+    drive_write_burst(128'hAA, 8'h03);
+    expect_clean("poisoned word written", baseline);
 
     u_stack.summary();
     if (failures == 0) begin
