@@ -1356,10 +1356,16 @@ and no refresh precharge to its bank.
 Read and write direction
 ------------------------
 
-The scheduler enters write mode when the write-queue occupancy reaches
-``WR_HIGH_MARK`` or when no read is ready and a write is, and leaves it at
-``WR_LOW_MARK`` or when no write is ready. It does not leave at
-``WR_LOW_MARK`` while a write is past the age cap and no read is.
+The scheduler enters write mode when the write-queue occupancy reaches the
+high mark or when no read is ready and a write is. It leaves write mode when
+the occupancy is at or below the low mark and also below the high mark, or
+when no write is ready. It does not leave at the low mark while a write is
+past the age cap and no read is. The high and low marks are ``WR_HIGH_MARK``
+and ``WR_LOW_MARK``, both lowered by the amount by which ``WR_HIGH_MARK``
+exceeds the depth of the write queue (the low mark no further than 0), so a
+full write queue always reaches the high mark. Any pair of values is
+allowed. With the low mark at or above the high mark, write mode ends as
+soon as the occupancy falls below the high mark.
 
 While a request of the other direction is past the age cap, the scheduler
 counts the cycles of the current direction in which a column command issues
@@ -1459,6 +1465,7 @@ An access returns ``PSLVERR`` and has no effect in these cases:
   ``COPY`` before initialization is done;
 * ``BOOT.LAYERS_LOG2`` written with 0 or with a value above
   log2(``LAYERS_MAX``);
+* ``TSn_LAT`` of either set written with ``RL`` below 2 or ``WL`` below 4;
 * any transfer while the core is in reset (see `Clocks and resets`_).
 
 .. list-table:: Register map
@@ -2210,7 +2217,8 @@ the register of set ``n``.
      - ``TSn_LAT``
      - 5:0, 13:8, 16
      - ``RL``, ``WL``, ``HALF_RATE``
-     - Latencies in cycles, rate of the set
+     - Latencies in cycles, rate of the set. ``RL`` takes 2 to 63 and ``WL``
+       4 to 63, and ``WL`` may equal or exceed ``RL``
    * - 0x14
      - ``TSn_REFI``
      - 15:0
@@ -2648,7 +2656,11 @@ the set of allowed read results.
        write entry. A request whose queue is full is held at the output of the
        request pipeline. One request of the other direction may then take its
        place ahead of the held one, but only when the two touch different lines
-       (a mirrored write touches its line in both rows). A request to the held
+       (a mirrored write touches its line in both rows). Such requests pass
+       one at a time until the held request's queue reports a free entry in a
+       cycle in which it takes no other request of that direction, and from
+       the next cycle on the held request is offered until it is taken. A
+       request to the held
        request's line waits behind it, so a copy read never overtakes an older
        host write to its line. Requests of one direction never overtake each
        other
@@ -2805,7 +2817,8 @@ Errors
      - DECERR, with no DRAM access. On a read burst every beat of such an
        access returns DECERR with zero data. On a write burst B is DECERR if
        any access of the burst is beyond the capacity, and the accesses within
-       it are written normally. Each such access counts in ``ERR_DECERR``, but
+       it are written normally. Each such access counts in ``ERR_DECERR`` in the
+       cycle it ends, so a read and a write that end together add 2, but
        is not logged and raises no interrupt
    * - Uncorrectable or poisoned word in the line of a read
      - SLVERR on every R beat that the access serves. The data of such a beat

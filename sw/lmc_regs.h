@@ -205,6 +205,8 @@
 #define LMC_TS_LAT_RL_WIDTH               6
 #define LMC_TS_LAT_WL_SHIFT               8
 #define LMC_TS_LAT_WL_WIDTH               6
+#define LMC_TS_LAT_RL_MIN                 2u  /* smaller values end with PSLVERR */
+#define LMC_TS_LAT_WL_MIN                 4u
 #define LMC_TS_LAT_HALF_RATE              (1u << 16)
 
 #define LMC_TS_REFI(set)                  (LMC_TS_BASE(set) + 0x14u)
