@@ -19,5 +19,6 @@ dv/tests/lmc_power_window_tests.sv
 dv/tests/lmc_target_tests.sv
 dv/tests/lmc_policy_tests.sv
 dv/tests/lmc_bank_policy_tests.sv
+dv/tests/lmc_wait_bound_tests.sv
 dv/tests/lmc_tests.sv
 dv/tb/tb_top.sv

@@ -16,6 +16,7 @@ package lmc_tests_pkg;
   import lmc_bank_policy_tests_pkg::*;
   import lmc_power_switch_tests_pkg::*;
   import lmc_power_window_tests_pkg::*;
+  import lmc_wait_bound_tests_pkg::*;
 
   // Random mixed traffic with backpressure
   class test_random extends lmc_test;
@@ -280,6 +281,7 @@ package lmc_tests_pkg;
         test = lmc_target_test_factory(name);
         if (test == null) test = lmc_power_switch_test_factory(name);
         if (test == null) test = lmc_power_window_test_factory(name);
+        if (test == null) test = lmc_wait_bound_test_factory(name);
 
         // Take name_seedN as name, so that the list can run a test under further seeds
         for (int cut = name.len() - 6; (test == null) && (cut > 0); cut--) begin
