@@ -21,5 +21,6 @@ dv/tests/lmc_policy_tests.sv
 dv/tests/lmc_bank_policy_tests.sv
 dv/tests/lmc_admission_tests.sv
 dv/tests/lmc_dram_rule_tests.sv
+dv/tests/lmc_wait_bound_tests.sv
 dv/tests/lmc_tests.sv
 dv/tb/tb_top.sv
