@@ -73,6 +73,7 @@ module lmc_bank_layer
     .rst_n      (rst_n),
     .load       (layer_act),
     .load_value (limits.rrd_short),
+    .load_zero  ((limits.rrd_short == '0)),
     .zero_q     (),
     .zero_next  (rrd_short_zero)
   );
@@ -85,6 +86,7 @@ module lmc_bank_layer
       .rst_n      (rst_n),
       .load       (group_act[g]),
       .load_value (limits.rrd_long),
+      .load_zero  ((limits.rrd_long == '0)),
       .zero_q     (),
       .zero_next  (rrd_long_zero[g])
     );
@@ -114,6 +116,7 @@ module lmc_bank_layer
       .rst_n      (rst_n),
       .load       (layer_act && (faw_pointer_q == 2'(e))),
       .load_value (limits.faw),
+      .load_zero  ((limits.faw == '0)),
       .zero_q     (),
       .zero_next  (faw_zero[e])
     );
@@ -132,6 +135,7 @@ module lmc_bank_layer
     .rst_n      (rst_n),
     .load       (layer_refab),
     .load_value (limits.rfcab),
+    .load_zero  ((limits.rfcab == '0)),
     .zero_q     (),
     .zero_next  (rfcab_zero)
   );
@@ -147,6 +151,7 @@ module lmc_bank_layer
     .rst_n      (rst_n),
     .load       (layer_write),
     .load_value (limits.wtr_short),
+    .load_zero  ((limits.wtr_short == '0)),
     .zero_q     (),
     .zero_next  (wtr_short_zero)
   );
@@ -159,6 +164,7 @@ module lmc_bank_layer
       .rst_n      (rst_n),
       .load       (group_write[g]),
       .load_value (limits.wtr_long),
+      .load_zero  ((limits.wtr_long == '0)),
       .zero_q     (),
       .zero_next  (wtr_long_zero[g])
     );
@@ -186,6 +192,7 @@ module lmc_bank_layer
         .rst_n      (rst_n),
         .load       (dir_col),
         .load_value (limits.ccd_short),
+        .load_zero  ((limits.ccd_short == '0)),
         .zero_q     (),
         .zero_next  (short_zero[d])
       );
@@ -198,6 +205,7 @@ module lmc_bank_layer
           .rst_n      (rst_n),
           .load       (dir_col && (col_group == GROUP_W'(g))),
           .load_value (limits.ccd_long),
+          .load_zero  ((limits.ccd_long == '0)),
           .zero_q     (),
           .zero_next  (long_zero[d][g])
         );
@@ -251,9 +259,11 @@ module lmc_bank_layer
     logic                        fire_now;
     logic                        act_load;
     logic [LMC_BANK_LONG_W-1:0]  act_value;
+    logic                        act_value_zero;
     logic                        act_zero;
     logic                        pre_load;
     logic [LMC_BANK_MID_W-1:0]   pre_value;
+    logic                        pre_value_zero;
     logic                        pre_zero_now;
     logic                        pre_zero;
     logic                        col_zero;
@@ -320,6 +330,13 @@ module lmc_bank_layer
       end
     end
 
+    // Decode the zero flag of each load value ahead of the select, because the
+    // flag feeds the readiness outputs within their share of the period
+    assign act_value_zero = act_hit   ? (limits.rc == '0)
+                          : refpb_hit ? (limits.rfcpb == '0)
+                          : pre_hit   ? (limits.rp == '0)
+                          :             (limits.precharge_fire == '0);
+
     lmc_bank_timer #(
       .WIDTH (LMC_BANK_LONG_W)
     ) u_act (
@@ -327,6 +344,7 @@ module lmc_bank_layer
       .rst_n      (rst_n),
       .load       (act_load),
       .load_value (act_value),
+      .load_zero  (act_value_zero),
       .zero_q     (),
       .zero_next  (act_zero)
     );
@@ -344,6 +362,10 @@ module lmc_bank_layer
       end
     end
 
+    assign pre_value_zero = act_hit ? (limits.ras == '0)
+                          : wr_hit  ? (limits.write_recovery == '0)
+                          :           (limits.rtp == '0);
+
     lmc_bank_timer #(
       .WIDTH (LMC_BANK_MID_W)
     ) u_pre (
@@ -351,6 +373,7 @@ module lmc_bank_layer
       .rst_n      (rst_n),
       .load       (pre_load),
       .load_value (pre_value),
+      .load_zero  (pre_value_zero),
       .zero_q     (pre_zero_now),
       .zero_next  (pre_zero)
     );
@@ -363,6 +386,7 @@ module lmc_bank_layer
       .rst_n      (rst_n),
       .load       (act_hit),
       .load_value (limits.rcd),
+      .load_zero  ((limits.rcd == '0)),
       .zero_q     (),
       .zero_next  (col_zero)
     );

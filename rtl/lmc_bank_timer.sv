@@ -7,6 +7,7 @@ module lmc_bank_timer #(
   input  logic             rst_n,
   input  logic             load,
   input  logic [WIDTH-1:0] load_value,
+  input  logic             load_zero,
   output logic             zero_q,
   output logic             zero_next
 );
@@ -23,8 +24,9 @@ module lmc_bank_timer #(
   assign count_d  = (load && (load_value > count_less)) ? load_value : count_less;
   assign count_en = load || (count_q != '0);
 
-  // Flag a zero count for the next cycle without waiting for the mux
-  assign zero_next = (count_q[WIDTH-1:1] == '0) && (!load || (load_value == '0));
+  // Flag a zero count for the next cycle without waiting for the mux. The caller
+  // decodes the zero flag of a selected load value ahead of its select.
+  assign zero_next = (count_q[WIDTH-1:1] == '0) && (!load || load_zero);
   assign zero_q    = (count_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin

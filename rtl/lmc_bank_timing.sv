@@ -126,6 +126,7 @@ module lmc_bank_timing
     .rst_n      (rst_n),
     .load       (exit_load),
     .load_value (exit_value),
+    .load_zero  ((exit_value == '0)),
     .zero_q     (),
     .zero_next  (exit_zero)
   );
@@ -148,6 +149,7 @@ module lmc_bank_timing
     .rst_n      (rst_n),
     .load       (stay_load),
     .load_value (stay_value),
+    .load_zero  ((stay_value == '0)),
     .zero_q     (),
     .zero_next  (stay_zero)
   );
@@ -168,6 +170,7 @@ module lmc_bank_timing
     .rst_n      (rst_n),
     .load       (burst_load),
     .load_value (burst_value),
+    .load_zero  ((burst_value == '0)),
     .zero_q     (),
     .zero_next  (burst_zero)
   );
@@ -195,6 +198,7 @@ module lmc_bank_timing
     .rst_n      (rst_n),
     .load       (refresh_load),
     .load_value (refresh_value),
+    .load_zero  ((refresh_value == '0)),
     .zero_q     (),
     .zero_next  (refresh_zero)
   );
