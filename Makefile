@@ -68,6 +68,14 @@ $(BUILD)/top/Vtb: $(RTL_F) rtl/*.sv rtl/lmc_cover.f dv/tb/* dv/tests/*.sv sw/lmc
 	  -f dv/tb/files.f -f rtl/lmc_cover.f -o ../Vtb --build-jobs $(JOBS) > $(dir $@)build.log 2>&1 \
 	  || (tail -40 $(dir $@)build.log; exit 1)
 
+# Build the top-level testbench at the reduced depth of 16 read and 16 write entries. It has no
+# counters, since the full-size build covers the same lines and its runs repeat full-size tests
+$(BUILD)/reduced/Vtb: $(RTL_F) rtl/*.sv dv/tb/* dv/tests/*.sv sw/lmc_regs.h
+	@mkdir -p $(dir $@)
+	$(VERILATOR) --binary $(VFLAGS) -GRD_ENTRIES=16 -GWR_ENTRIES=16 --top-module tb_top -Mdir $(dir $@)obj \
+	  -f dv/tb/files.f -o ../Vtb --build-jobs $(JOBS) > $(dir $@)build.log 2>&1 \
+	  || (tail -40 $(dir $@)build.log; exit 1)
+
 # Build the two-instance testbench
 $(BUILD)/dual/Vtb: $(RTL_F) rtl/*.sv dv/tb/* dv/tests/*.sv
 	@mkdir -p $(dir $@)

@@ -30,6 +30,9 @@ SHIPPED_BUILDS = {
     "reduced": ["-GRD_ENTRIES=16", "-GWR_ENTRIES=16"],
 }
 
+# Queue depth of the reduced build as the top-level tests read it
+REDUCED_ENTRIES = ["+rd_entries=16", "+wr_entries=16"]
+
 # Slang warnings switched off, each with its reason
 SLANG_WAIVERS = {
 }
@@ -173,6 +176,12 @@ def build_top(binary, label="top-level", log_name="build_top.log", group="test",
     return ok
 
 
+def after_build(build, other):
+    # Give the result of one build once another has ended as well
+    concurrent.futures.wait([other])
+    return build.result()
+
+
 def check_test():
     tool("verilator")
     checks = []
@@ -191,8 +200,10 @@ def check_test():
     tops = [(name, args) for name, args in top_tests() if selected(f"top_{name}")]
     if tops:
         binary = f"{BUILD_REL}/top/Vtb"
-        builder = concurrent.futures.ThreadPoolExecutor(max_workers=2)
-        built = builder.submit(build_top, binary, jobs=BUILD_JOBS)
+        builder = concurrent.futures.ThreadPoolExecutor(max_workers=4)
+        built = None
+        if any(not name.startswith(("dual_", "reduced_")) for name, _ in tops):
+            built = builder.submit(build_top, binary, jobs=BUILD_JOBS)
 
         # Tests named dual_ run on the two-instance testbench, built beside the first one at the
         # lower weight. It has no counters, since its logic is the same top
@@ -200,10 +211,25 @@ def check_test():
         dual_built = None
         if any(name.startswith("dual_") for name, _ in tops):
             dual_built = builder.submit(build_top, dual_binary, "two-instance", "build_dual.log", nice=CHECK_NICE)
+
+        # Tests named reduced_ run the named test on the testbench of 16 read and 16 write entries,
+        # built beside the others at the lower weight. It has no counters either. Its tests start
+        # only once the full-size build has ended too, because the proofs in CI wait for the first
+        # top-level result so as not to compete with that build
+        reduced_binary = f"{BUILD_REL}/reduced/Vtb"
+        reduced_built = None
+        if any(name.startswith("reduced_") for name, _ in tops):
+            reduced_built = builder.submit(build_top, reduced_binary, "reduced", "build_reduced.log", nice=CHECK_NICE)
+            if built is not None:
+                reduced_built = builder.submit(after_build, reduced_built, built)
         for name, args in tops:
             if name.startswith("dual_"):
                 checks.append((f"top_{name}", [dual_binary, f"+test={name}", "+verilator+rand+reset+2", *args],
                                900, "TEST PASSED", dual_built))
+            elif name.startswith("reduced_"):
+                checks.append((f"top_{name}", [reduced_binary, f"+test={name.removeprefix('reduced_')}",
+                                               "+verilator+rand+reset+2", *REDUCED_ENTRIES, *args],
+                               900, "TEST PASSED", reduced_built))
             else:
                 checks.append((f"top_{name}", [binary, f"+test={name}", "+verilator+rand+reset+2", *args,
                                                f"+verilator+coverage+file+{data_rel}/top_{name}.dat"],
@@ -303,9 +329,11 @@ def coverage_figures(runs):
     ok, note = coverage_exclusions()
     results.append(("coverage_exclusions", ok, note))
 
-    # Every passing run must leave a data file, except the two-instance test, which has no
-    # counters. A known failure may stop before it writes one, and its data is merged when it does.
-    runs = [r for r in runs if r["name"].startswith(("unit_", "top_")) and not r["name"].startswith("top_dual_")]
+    # Every passing run must leave a data file, except those of the two-instance and reduced
+    # testbenches, which have no counters. A known failure may stop before it writes one, and its
+    # data is merged when it does.
+    runs = [r for r in runs if r["name"].startswith(("unit_", "top_"))
+            and not r["name"].startswith(("top_dual_", "top_reduced_"))]
     names = {r["name"] for r in runs}
     files = sorted(path for path in COVERAGE_DATA.glob("*.dat") if path.stem in names) if COVERAGE_DATA.exists() else []
     present = {path.stem for path in files}

@@ -2,11 +2,15 @@
 
 `include "lmc_stack_access.svh"
 
-module tb_top;
+module tb_top
   import lmc_pkg::*;
   import lmc_tb_pkg::*;
   import lmc_test_base_pkg::*;
   import lmc_tests_pkg::*;
+#(
+  parameter int unsigned RD_ENTRIES = LMC_RD_ENTRIES,
+  parameter int unsigned WR_ENTRIES = LMC_WR_ENTRIES
+);
 
   logic clk;
   logic pclk;
@@ -77,7 +81,13 @@ module tb_top;
     core_cycle <= core_cycle + 1;
   end
 
-  lmc_top u_dut (
+  // A gate-level netlist has no parameters, so the override is dropped there and its depth
+  // reaches the checks through +rd_entries and +wr_entries alone
+  /* verilator lint_off PINNOTFOUND */
+  lmc_top #(
+    .RD_ENTRIES (RD_ENTRIES),
+    .WR_ENTRIES (WR_ENTRIES)
+  ) u_dut (
     .clk                 (clk),
     .rst_n               (rst_n),
     .pclk                (pclk),
@@ -163,6 +173,7 @@ module tb_top;
     .phy_temp_rate       (phy_temp_rate),
     .irq                 (irq)
   );
+  /* verilator lint_on PINNOTFOUND */
 
   lmc_stack_model u_stack (
     .clk                 (clk),
@@ -322,6 +333,18 @@ module tb_top;
     if (!$value$plusargs("verilator+seed+%d", seed)) begin
       seed = 0;
     end
+
+    // Refuse a build of other depth without the depth plusargs, because the checks take 64 then.
+    // A plusarg that differs from the parameter fails the boot read of REG_QUEUES instead, since a
+    // gate-level netlist keeps the depth of its synthesis whatever the parameter says.
+    if ((!$test$plusargs("rd_entries=") && RD_ENTRIES != 32'(queue_entries("rd_entries"))) ||
+        (!$test$plusargs("wr_entries=") && WR_ENTRIES != 32'(queue_entries("wr_entries")))) begin
+      $display("TEST FAILED: this testbench has %0d read and %0d write entries and needs +rd_entries=%0d +wr_entries=%0d",
+               RD_ENTRIES, WR_ENTRIES, RD_ENTRIES, WR_ENTRIES);
+      $fatal(1);
+    end
+    $display("queue depth: %0d read and %0d write entries, testbench parameters %0d and %0d",
+             queue_entries("rd_entries"), queue_entries("wr_entries"), RD_ENTRIES, WR_ENTRIES);
     stack       = new();
     board       = new();
     phy_monitor = new();
