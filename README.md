@@ -120,8 +120,8 @@ testbenches named in the table) are built with `-fno-inline -fno-dfg
 temporaries are numbered across modules. The test stage builds each of them
 once, and the mutant copies use the same flags and the same ccache, so a copy
 recompiles only the files of its faulted module. The other unit testbenches
-keep Verilator's grouped files. Every testbench but the two-instance one
-carries the coverage counters, so each test runs once in CI. The test stage records each
+keep Verilator's grouped files. Every testbench but the two-instance and
+reduced ones carries the coverage counters, so each test runs once in CI. The test stage records each
 result as it ends, and a mutant row starts as soon as its own test has passed
 on the product. A row whose test fails, or has no result when the test stage
 ends, fails without being run. Each row runs only the test that it names. The
@@ -179,6 +179,16 @@ Tests whose names begin with `dual_` run on a second testbench, built as
 each and have their own AXI traffic and stack model. The stack model checks
 every command against the timing set active at that moment in every
 top-level test.
+
+Tests whose names begin with `reduced_` run the test named by the rest of the
+name on `build/reduced/Vtb`, the top-level testbench built with its
+parameters `RD_ENTRIES` and `WR_ENTRIES` at 16, the queue depth of the
+reduced build. The suite passes `+rd_entries=16 +wr_entries=16`, from which
+the checks take the depth, and the testbench refuses to run at another depth
+without them. It is built only when the list names such a test, beside the
+top-level testbench at the lower weight, and its tests start once both are
+built. It carries no coverage counters, because its tests repeat full-size
+tests on the same lines. It takes about 300 s of CPU to compile.
 
 To run some checks only, name them after the group, for example
 `python3 dv/run_suite.py test top_random_indep4 unit_regs`. Checks that fail
@@ -923,8 +933,8 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   when spared), not the system address, because the log has no room for it.
 - The ECC decoders of the read lanes see the PHY pins every cycle, which
   costs power on idle lanes.
-- The two-instance test does not run in `make coverage`, because it has no
-  coverage build. Its logic is the same `lmc_top`.
+- The two-instance and reduced tests do not run in `make coverage`, because
+  they have no coverage build. Their logic is the same `lmc_top`.
 - The slot engine's lane placement (`slot_placement`) is a bounded check of
   72 cycles, not a proof. Two attempts at an inductive version were not
   inductive or gave no answer within about 11 minutes. On a heavily loaded
