@@ -11,7 +11,8 @@ first synthesis, rows R18 to R22 from a review of the revision that
 followed the full-size synthesis, and rows R23 to R27 from a review of
 the revision of the stage-1 bank policy. Rows T1 to T3 come from a reading of the
 RTL, and T1 and T2 and the switch half of T3 were shown with failing
-top-level tests before they were fixed. The last column names the test or run that covers each case. Top-level
+top-level tests before they were fixed. Rows T4 to T11 come from tests at the
+top-level ports of the RTL, and each was shown with a failing top-level test. The last column names the test or run that covers each case. Top-level
 tests are named as in the test list, unit tests by their unit.
 
 .. list-table::
@@ -395,3 +396,91 @@ tests are named as in the test list, unit tests by their unit.
        ``train_sr_soft_indep``, ``train_sr_idle_indep``, sequencer unit test
        (training races), stack model check of tXP and tXS before the retrain
        acknowledge
+   * - T4
+     - A write held on a full write queue stops every later read. The flag
+       that the held request has seen room in its queue is set from the ready
+       that the request leaving the head takes in the same cycle, so no read
+       is offered past the held write until a write entry frees.
+     - Latency, specification
+     - A ready counts as room for the next head only in a cycle whose offer
+       had the other direction or none. Checker assertion ``a_pass_offered``
+       states the passing rule.
+     - ``queue_held_write_reads_pass``, ``queue_held_read_writes_pass``,
+       ``queue_held_write_same_line`` and their ``reduced_`` runs,
+       address-map unit test
+   * - T5
+     - With ``WR_LOW_MARK`` at or above ``WR_HIGH_MARK`` the scheduler enters
+       write mode at the high mark and leaves it at the low mark in the next
+       cycle, and so on every cycle, so no column command issues and the
+       channel hangs.
+     - Hang
+     - Write mode is left at the low mark only while the occupancy is also
+       below the high mark.
+     - ``sched_marks_equal_1``, ``_9``, ``_40``, ``sched_marks_low_above_high``,
+       ``reduced_sched_marks_equal_9``,
+       ``reduced_sched_marks_low_above_high``, scheduler unit test
+       (``marks-equal``, ``marks-inverted``)
+   * - T6
+     - In the 16+16 build the reset ``WR_HIGH_MARK`` (48) lies above the
+       write-queue depth, so a full write queue never turns the scheduler to
+       writes, and once reads pass a held write that write can wait far past
+       the bound.
+     - Latency
+     - Both marks are lowered by the excess of ``WR_HIGH_MARK`` over the
+       depth, so a full write queue always reaches the high mark.
+     - ``reduced_sched_held_write_wait`` over ten seeds (four miss the bound
+       by up to 20 cycles, listed as known failures),
+       ``sched_held_write_wait``, scheduler unit test (``marks-above-depth``)
+   * - T7
+     - ``TSn_LAT`` accepts any 6-bit ``WL`` and ``RL``. With ``WL`` 3 the
+       write path sends words with the check bits of other data, and with
+       ``WL`` 1 or 2 write beats miss their slots.
+     - Data corruption
+     - A write of ``TSn_LAT`` with ``RL`` below 2 or ``WL`` below 4 ends with
+       ``PSLVERR`` and has no effect. Checker assertion ``a_latency_served``.
+     - ``dram_latency_refused``, ``dram_latency_wl4_rl2``, ``_wl4_rl3``,
+       ``_wl6_rl6``, ``_wl8_rl4``, stack model check of the check bits of
+       every written word, register unit test
+   * - T8
+     - A bank closed by a column command with auto-precharge counts as
+       closed for PREA at once, so the PREA of a training, switch,
+       self-refresh or reset quiesce can come before ``tp`` and cut the
+       write recovery short.
+     - Data corruption
+     - A bank with a pending auto-precharge holds PREA until its precharge
+       timer ends, as it holds a PRE.
+     - ``dram_prea_retrain_indep4``, ``dram_prea_switch_indep4``,
+       ``dram_prea_self_refresh_indep4``, ``dram_prea_reset_indep4``,
+       ``dram_prea_long_twr_indep4``, ``switch_refresh_owed_drain``, stack
+       model check of PREA against ``tp``, bank-timing unit test
+   * - T9
+     - REFAB carries the layer's per-bank refresh pointer in
+       ``phy_row_bank`` after a commit from per-bank to all-bank refresh.
+     - Protocol
+     - REFAB carries bank 0.
+     - ``dram_refab_bank_indep4``, ``dram_refab_bank_merged4``,
+       ``commit_sched_fields`` and its seeds, stack model check of unused
+       command fields, scheduler unit test (``all-bank-refresh``)
+   * - T10
+     - ``ERR_DECERR`` loses counts when reads and writes beyond the capacity
+       end in the same cycles, because two events a cycle pass through a
+       saturating carry into a count of one a cycle.
+     - Counter
+     - The host port passes a count of 0, 1 or 2 each cycle and the counter
+       adds it.
+     - ``decerr_count_mixed``, ``decerr_count_writes``, ``decerr_count_reads``
+   * - T11
+     - Under uniformly random traffic with 64 reads and 64 writes open and
+       four independent layers, a request in the snapshot of a forced refresh
+       misses its column command within the serve window, because the window
+       counts from the forcing whatever the scheduler issues and nothing
+       keeps the request's direction or bank. The refresh then adds tRFCpb
+       and tRCD to a request already past the cap.
+     - Latency target
+     - Not fixed. Two attempts held the direction for the snapshot's
+       requests while the window runs. Both met the bound without a copy but
+       made waits with a live row copy and the merged all-bank case worse, so
+       neither is in the design. The specification states the window as the
+       design keeps it.
+     - ``wait_bound_random_indep4``, ``wait_bound_copy_indep4`` and their
+       balanced forms over listed seeds (known failures with their figures)

@@ -1159,12 +1159,17 @@ refresh is forced. The scheduler then opens no new row in the bank and
 precharges it. Before it starts the refresh it first serves the requests to
 that bank that were queued or in the address-map output register when the
 refresh became forced and that would pass the age cap before the refresh
-ends, so a forced refresh cannot push a request past the bound in
-`Performance targets`_. Requests that arrive later wait for the refresh, so a
-host that keeps the queue full cannot hold it off.
+ends. Requests that arrive later wait for the refresh, so a host that keeps
+the queue full cannot hold it off.
 
 The scheduler serves those requests for at most tRFCpb cycles (tRFCab in
-all-bank mode) after the refresh becomes forced. It then precharges the bank,
+all-bank mode), counted from the cycle the refresh becomes forced, whatever it
+issues meanwhile. The requests of that snapshot rank as past the cap, but
+neither the direction rules nor the bank policy keep their direction or their
+bank for them. A request of the snapshot that has had no column command when
+the window ends waits for the precharge, the refresh and a new activate, and
+can then wait longer than ``AGE_CAP`` + 64 cycles (see `Default age cap and
+hit limit`_). After the window the scheduler precharges the bank,
 which can wait for the write recovery of a burst issued at the end of that
 window, and starts the refresh tRP later. At the quarter interval of the
 default set, polite refreshes spaced tRFCpb (44 cycles) apart cannot keep up
@@ -2003,9 +2008,9 @@ issue register take 3 more.
 The requests that the age cap catches (a saturating stream of the other
 direction, a high-QoS stream to other banks) wait after the cap only for the
 forced switch after ``SWITCH_AFTER`` counted cycles, the turnaround, the
-close of the open row, tFAW and tRCD. A refresh does not add to that, because
-a forced refresh first serves the requests that would pass the cap before it
-ends. That residual must fit in 64 cycles.
+close of the open row, tFAW and tRCD. A forced refresh adds nothing to that
+when the requests of its snapshot take their column commands within its serve
+window (see `Refresh`_). That residual must fit in 64 cycles.
 
 In the table, D is the burst span and C is the spacing of column commands to
 one bank (4 L / B cycles for an independent layer, tCCD_L for the merged
