@@ -143,6 +143,12 @@ def check_elab():
 LONG_UNITS = ["scheduler", "slot_engine", "cmd_queue"]
 
 
+def unit_parts(unit):
+    # Number of processes that share the phases of a unit testbench
+    path = ROOT / "dv" / "unit" / unit / "parts"
+    return int(path.read_text().strip()) if path.exists() else 1
+
+
 def unit_tests():
     units = sorted(p.name for p in (ROOT / "dv" / "unit").glob("*") if (p / "files.f").exists())
     return sorted(units, key=lambda unit: LONG_UNITS.index(unit) if unit in LONG_UNITS else len(LONG_UNITS))
@@ -188,13 +194,18 @@ def check_test():
 
     data_rel = os.path.relpath(COVERAGE_DATA, ROOT)
 
-    # Build each unit testbench in the slot that then runs it
+    # Build each unit testbench in the slot that then runs it. A unit whose folder names a count of
+    # parts runs its phases in that many processes side by side, which merge their coverage.
     for unit in unit_tests():
         binary = f"{BUILD_REL}/unit/{unit}/Vtb"
-        checks.append((f"unit_{unit}",
-                       f"make -s BUILD={BUILD_REL} {binary} && {binary} +verilator+seed+1 +verilator+rand+reset+2"
-                       f" +verilator+coverage+file+{data_rel}/unit_{unit}.dat",
-                       UNIT_TIMEOUT.get(unit, 1500), "TEST PASSED", None))
+        data = f"{data_rel}/unit_{unit}.dat"
+        parts = unit_parts(unit)
+        if parts > 1:
+            command = f"make -s BUILD={BUILD_REL} {binary} && bash dv/unit/run_parts.sh {binary} {parts} {data}"
+        else:
+            command = (f"make -s BUILD={BUILD_REL} {binary} && {binary} +verilator+seed+1 +verilator+rand+reset+2"
+                       f" +verilator+coverage+file+{data}")
+        checks.append((f"unit_{unit}", command, UNIT_TIMEOUT.get(unit, 1500), "TEST PASSED", None))
 
     # Start every top-level test once its shared binary exists, built only when a test needs it
     tops = [(name, args) for name, args in top_tests() if selected(f"top_{name}")]

@@ -89,6 +89,9 @@ def binary_of(test):
 def command_of(test):
     binary = binary_of(test)
     if test.startswith("unit_"):
+        parts = ROOT / "dv" / "unit" / test.removeprefix("unit_") / "parts"
+        if parts.exists():
+            return ["bash", "dv/unit/run_parts.sh", binary, parts.read_text().strip()]
         return [binary, "+verilator+seed+1", "+verilator+rand+reset+2"]
     return [binary, f"+test={test.removeprefix('top_')}", "+verilator+rand+reset+2", *TOP_ARGS.get(test, [])]
 

@@ -1341,6 +1341,8 @@ module tb_scheduler #(
     phase_t phases[$];
     string  only;
     int     seed;
+    int     parts;
+    int     part;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
@@ -1605,11 +1607,21 @@ module tb_scheduler #(
     p.cycles = 6000;
     phases.push_back(p);
 
+    // Run one phase by name, or every phase of one part so that parts can run side by side
     if (!$value$plusargs("phase=%s", only)) begin
       only = "";
     end
+    if (!$value$plusargs("parts=%d", parts) || parts < 1) begin
+      parts = 1;
+    end
+    if (!$value$plusargs("part=%d", part) || part < 0 || part >= parts) begin
+      part = 0;
+    end
+    if (parts > 1) begin
+      $display("tb_scheduler: part %0d of %0d, every %0d-th phase", part, parts, parts);
+    end
     foreach (phases[n]) begin
-      if (only == "" || only == phases[n].name) begin
+      if ((only == "" || only == phases[n].name) && (n % parts == part)) begin
         run_phase(phases[n]);
       end
     end
