@@ -228,9 +228,16 @@ Figures come from `make test`, printed by the top-level tests named below as
 | Timing-set switch to set 1 at full rate with longer core timings, and back | `switch_same_rate` | 137 and 89 cycles | at most 300, met |
 | Timing-set switches committed with refresh owed, quarter refresh interval | `switch_refresh_owed` | 162 to 174 cycles, highest debt 8 | at most 300 and a debt of at most 8, met |
 | Same with the write queue above `WR_HIGH_MARK` at each commit | `switch_refresh_owed_drain` | 151 to 170 cycles, highest debt 8 | at most 300 and a debt of at most 8, met |
-| Row sparing: longest wait of any request while a row is copied live under uniform random traffic over the capacity, 64 open, 1 % of requests on the row under copy, write queue full during the copy, reset values, four independent and four merged layers | `sparing_random_indep4`, `sparing_random_merged4` | 368 and 507 cycles, no stale read | `AGE_CAP` + 64 = 392, missed with merged layers |
-| Longest wait while a row is copied live with 10 % of requests on it (a hot row), write queue full during the copy, reset values | `sparing_live` | 484 cycles | 392, missed |
-| Same at the organization's `AGE_CAP` and `HIT_LIMIT`, four independent and four merged layers | `sparing_live_org_indep4`, `sparing_live_org_merged4` | 378 and 635 cycles | 257 and 391, missed |
+| Row sparing: longest wait of any request while a row is copied live under uniform random traffic over the capacity, 64 open, 1 % of requests on the row under copy, write queue full during the copy, reset values, four independent and four merged layers | `sparing_random_indep4`, `sparing_random_merged4` | 370 and 585 cycles, no stale read | `AGE_CAP` + 64 = 392, missed with merged layers |
+| Longest wait while a row is copied live with 10 % of requests on it (a hot row), write queue full during the copy, reset values | `sparing_live` | 425 cycles | 392, missed |
+| Same at the organization's `AGE_CAP` and `HIT_LIMIT`, four independent and four merged layers | `sparing_live_org_indep4`, `sparing_live_org_merged4` | 443 and 562 cycles | 257 and 391, missed |
+| Worst wait under uniformly random full lines with 64 reads and 64 writes open, 20 % high QoS, four independent layers, reset values, 30,000 cycles, four seeds | `wait_bound_random_indep4` | 459 to 487 cycles | 392, missed |
+| Same with half reads and half writes, at most 64 of each open, two seeds | `wait_bound_random_indep4_balanced` | 355 and 357 cycles | 392, met |
+| Same traffic with 1 % of it on one row that is copied and swapped live, saturating (four seeds) and balanced (four seeds) | `wait_bound_copy_indep4`, `wait_bound_copy_indep4_balanced` | 490 to 656 and 389 to 493 cycles | 392, missed |
+| Reads sent behind a write held on the full write queue in self-refresh, and writes behind a held read, both depths | `queue_held_write_reads_pass`, `queue_held_read_writes_pass` and their `reduced_` runs | 8 of 8 enter their queue | 8, met |
+| Worst wait with writes held behind the full write queue, 16+16 build at the reset marks, ten seeds | `reduced_sched_held_write_wait` | 370 to 412 cycles, four seeds above 392 | 392, missed on four seeds |
+| Same in the full-size build with `WR_HIGH_MARK` 127 above the depth | `sched_held_write_wait` | 429 cycles | 392, missed |
+| `ERR_DECERR` after 100 read and 100 write bursts beyond the capacity offered together | `decerr_count_mixed` | every access counted, read right after the last response | exact, met |
 | Copy reads of one column that a host writes every cycle during its copy | `sparing_restart_limit` | 0 reach the PHY, the copy completes | at most 5, met |
 | Sibling completions in 14 bins of 1,000 cycles while the other controller switches timing sets twice, commits a map and spares a row | `dual_sibling_throughput` | 4,459, equal to the quiet run in every bin | equal, met |
 | Switch overhead of the reconfigured controller in that run | `dual_sibling_throughput` | 29 and 132 cycles | at most 300, met |
@@ -268,7 +275,9 @@ from their list settings:
 
 For example, `build/top/Vtb +test=sparing_live +verilator+seed+93
 +organization=merged4 +org_limits +row_percent=20`. The sweeps below ran
-with the list seeds (93 and 104). For `sparing_live` the share is the one
+with the list seeds (93 and 104) on commit 9aeb8a5, before reads could pass a
+held write and before the repairs of the watermarks and PREA. On the present
+tree `sparing_live` at 10 % measures 425 cycles. For `sparing_live` the share is the one
 set with the mirror (writes are half of the requests, 60 % during the
 copy), and the sent share comes out at about 0.9 of it. For
 `sched_hot_row_bank_misses` it is the measured share of finished requests,
@@ -723,12 +732,13 @@ return tag picked as a one-hot grant with its fields selected by AND-OR).
 <!-- pnr table begin -->
 | Unit | Parameters | Commit | Cells | Cell area (um^2) | Setup WC | Setup BC | Hold WC | Hold BC | Unrouted nets | DRC | Check |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `lmc_refresh_power` |  | d87dad6 | 2,621 | 296 | +120 | +220 | +24 | +21 | 0 | 0 | passed |
-| `lmc_phy_if` |  | 6683d56 | 1,148 | 112 | +50 | +104 | +20 | +16 | 0 | 0 | passed |
-| `lmc_apb_cdc` |  | 32a62a1+ff2f82f+d7db6fc+f3ae0a6 | 531 | 69 | +1,625 | +1,722 | +21 | +17 | 0 | 0 | passed |
+| `lmc_refresh_power` |  | 05d547f | 2,752 | 312 | +59 | +198 | +13 | +17 | 0 | 0 | passed |
+| `lmc_phy_if` |  | c7f0c84 | 1,134 | 112 | +20 | +104 | +8 | +6 | 0 | 0 | passed |
+| `lmc_apb_cdc` |  | 05d547f | 532 | 69 | +129 | +223 | +20 | +17 | 0 | 0 | passed |
 | `lmc_scrub` |  | dff1a3d | 4,592 | 575 | +118 | +219 | +42 | +22 | 0 | 0 | passed |
-| `lmc_host_read_split` |  | d87dad6 | 1,369 | 174 | +49 | +213 | +21 | +18 | 0 | 0 | passed |
+| `lmc_host_read_split` |  | d71ac78 | 1,368 | 174 | +55 | +212 | +19 | +17 | 0 | 0 | passed |
 | `lmc_host_read_tags` |  | e50ab2f | 15,653 | 2,050 | +101 | +305 | +37 | +26 | 0 | 0 | passed |
+| `lmc_bank_layer` | HAS_CCD 1 | fe4d40a | 11,698 | 1,364 | +56 | +196 | +19 | +18 | 0 | 0 | passed |
 <!-- pnr table end -->
 
 `lmc_phy_if` places each feedthrough input pin beside the output that it
