@@ -883,14 +883,39 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   pin without any command to its bank, and the direction switch changes the
   set for every bank at once.
 - The row-sparing target is missed with four merged layers. Under the
-  requirement's traffic `sparing_random_merged4` measures 507 cycles against
-  392, on a write to a bank other than the copied one. With 1 % of the
-  requests on the row under copy this lies far below every share in the
-  specification's capacity table, and `sparing_live` misses as well with
-  four merged layers, no copy and no request to the row (515 cycles), so the
-  phase with the full write queue causes it. No stale read and no stack-model
-  violation was seen. With four independent layers `sparing_random_indep4`
-  measured 368 cycles.
+  requirement's traffic `sparing_random_merged4` measures 585 cycles against
+  392 (507 on commit 9aeb8a5, before reads could pass a write held on the
+  full write queue). With 1 % of the requests on the row under copy this lies
+  far below every share in the specification's capacity table, and on commit
+  9aeb8a5 `sparing_live` missed as well with four merged layers, no copy and
+  no request to the row (515 cycles), so the phase with the full write queue
+  causes it. No stale read and no stack-model violation was seen. With four
+  independent layers `sparing_random_indep4` measures 370 cycles.
+- The wait bound is missed with four independent layers under uniformly
+  random traffic that keeps 64 reads and 64 writes open, at the reset
+  values: `wait_bound_random_indep4` measures 459 to 487 cycles over its four
+  listed seeds, and with 1 % of the traffic on a row copied live
+  `wait_bound_copy_indep4` measures 490 to 656 cycles. With half reads and
+  half writes the bound holds without a copy (355 and 357 cycles) and is
+  missed on three of four seeds with the copy (up to 493 cycles). In nearly
+  every worst case a forced refresh of the request's bank falls inside its
+  wait. The serve window of a forced refresh counts tRFCpb from the forcing
+  whatever the scheduler issues, and neither the direction rules nor the
+  bank policy keep the snapshot's direction or bank, so the window can end
+  before the request's column command and the refresh then adds tRFCpb and
+  tRCD. Two repairs were tried and are not in the design: holding the
+  direction for the snapshot's requests while the window runs, against mark
+  and age switches, and against mark switches only. Both met the bound
+  without a copy in `sparing_random_indep4` (worst 380 instead of 436 on six
+  seeds) but raised `sparing_live` from 484 to 602 cycles and made
+  `refresh_all_bank_mode` miss with merged writes (414 and 396 against 392).
+- With writes held behind the full write queue the bound is missed in
+  `reduced_sched_held_write_wait` on four of ten seeds in the 16+16 build at
+  the reset marks (reads of 398 to 412 cycles), and in the full-size
+  `sched_held_write_wait` and `sched_held_write_wait_low_at_depth`, which set
+  `WR_HIGH_MARK` to 127 above the 64 entries (429 and 457 cycles). There the
+  marks lowered to the depth make every turn to writes by the mark drain the
+  write queue, and the specification derives the bound for the reset marks.
 - At the organization's `AGE_CAP` and `HIT_LIMIT` of the wait budget the
   bound is missed below the DRAM's share, and so below the design's share as
   well: `sparing_live_org_indep4` 378 cycles against 257 (320 with no request
@@ -905,11 +930,9 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   from its copy write at the PHY. `STATUS.SPARE_BUSY` clears when the last
   copy writes are enqueued, so three or four of them reach the PHY after the
   test stops recording, and their columns count as uncopied.
-- The wait bound of `AGE_CAP` + 64 (392 at the reset values) is missed in
-  two tests:
-  - `sparing_live` 484 cycles (860 before the hit limit counted only hits
-    that pass an older request and the hold for owed requests was bounded,
-    441 on the previous scheduler). The spare row shares the bank of the
+- The wait bound of `AGE_CAP` + 64 (392 at the reset values) is also missed
+  in two hot-row tests:
+  - `sparing_live` 425 cycles (484 on commit 9aeb8a5). The spare row shares the bank of the
     source row, so the mirrored writes pile on two rows of one bank, and both
     directions are past the cap at once. The derivation of the defaults in
     the specification covers neither that pile nor the owed hold of 96 cycles
