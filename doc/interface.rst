@@ -1975,8 +1975,10 @@ Default age cap and hit limit
 
 The reset values of ``AGE_CAP`` and ``HIT_LIMIT`` are derived from the queue
 depth and the set 0 defaults so that no request waits longer than
-``AGE_CAP`` + 64 cycles under random traffic that keeps neither queue full, in
-every organization.
+``AGE_CAP`` + 64 cycles under random traffic that does not keep both queues
+full, in every organization. With four independent layers the test
+``wait_bound_random_indep4_balanced`` (half reads and half writes, at most 64
+of each open) stays within it.
 
 The age cap alone cannot give that bound. Requests that miss in one bank while
 another request streams hits to its open row are all held until they pass the
@@ -2103,10 +2105,13 @@ it.
 
 Requests of both directions also stay past the cap when random traffic keeps
 both queues full. A request can then have 127 requests ahead of it, the 63
-older entries of its own queue and the 64 of the other, and with four merged
-layers the reset values miss the bound. The test ``sparing_random_merged4``
-measures a wait of 507 cycles against 392 under uniformly random traffic with
-64 requests open and the write queue full while a row is copied live.
+older entries of its own queue and the 64 of the other, and the reset values
+miss the bound. With four merged layers the test ``sparing_random_merged4``
+measures a wait of 585 cycles against 392 under uniformly random traffic with
+64 requests open and the write queue full while a row is copied live. With
+four independent layers and 64 reads and 64 writes open the test
+``wait_bound_random_indep4`` measures 459 to 487 cycles, most of it behind a
+forced refresh whose serve window ended first (see `Refresh`_).
 
 Capacity of one bank for one row
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
