@@ -720,14 +720,14 @@ timers of the bank engine) is covered only by the synthesis of the unit and of
 utilization, or larger where the ports need more edge than that gives (about
 0.1 um per port bit).
 
-`make pnr` gives these figures, with slack in ps. The row of `lmc_apb_cdc`
-comes from a merge of commits 32a62a1, ff2f82f, d7db6fc and f3ae0a6. Of the
-rows below, those of `lmc_apb_cdc`, `lmc_scrub` and `lmc_host_read_split`
-match the RTL of the present tree. The others have changed since their rows:
-`lmc_refresh_power` (one copy of the power state, the pull-in before its own
-self-refresh, the interval length fixed at its start), `lmc_phy_if` (the
-retrain grant's exit time from the bank engine) and `lmc_host_read_tags` (the
-return tag picked as a one-hot grant with its fields selected by AND-OR).
+`make pnr` gives these figures, with slack in ps. The rows of
+`lmc_refresh_power`, `lmc_phy_if`, `lmc_apb_cdc`, `lmc_regs`,
+`lmc_host_read_split` and `lmc_bank_layer` match the RTL and the port budgets
+of the present tree. The row of `lmc_scrub` matches its RTL but was laid out
+under the earlier budgets, with the default 40 % on the ports that had no row
+and a hold credit of 20 ps at the outputs instead of a margin. The row of
+`lmc_host_read_tags` predates both its present RTL (the return tag picked as
+a one-hot grant with its fields selected by AND-OR) and the present budgets.
 
 <!-- pnr table begin -->
 | Unit | Parameters | Commit | Cells | Cell area (um^2) | Setup WC | Setup BC | Hold WC | Hold BC | Unrouted nets | DRC | Check |
@@ -736,6 +736,7 @@ return tag picked as a one-hot grant with its fields selected by AND-OR).
 | `lmc_phy_if` |  | c7f0c84 | 1,134 | 112 | +20 | +104 | +8 | +6 | 0 | 0 | passed |
 | `lmc_apb_cdc` |  | 05d547f | 532 | 69 | +129 | +223 | +20 | +17 | 0 | 0 | passed |
 | `lmc_scrub` |  | dff1a3d | 4,592 | 575 | +118 | +219 | +42 | +22 | 0 | 0 | passed |
+| `lmc_regs` |  | 18fd8cd | 20,595 | 2,861 | +76 | +200 | +10 | +12 | 0 | 0 | passed |
 | `lmc_host_read_split` |  | d71ac78 | 1,368 | 174 | +55 | +212 | +19 | +17 | 0 | 0 | passed |
 | `lmc_host_read_tags` |  | e50ab2f | 15,653 | 2,050 | +101 | +305 | +37 | +26 | 0 | 0 | passed |
 | `lmc_bank_layer` | HAS_CCD 1 | fe4d40a | 11,698 | 1,364 | +56 | +196 | +19 | +18 | 0 | 0 | passed |
@@ -745,7 +746,23 @@ return tag picked as a one-hot grant with its fields selected by AND-OR).
 drives (`syn/io_feedthrough.tcl`), because the floorplan removes the buffers of
 about 1,260 feedthrough bits and nothing else tied the two pins together. Its
 detailed route had grown past 5 GB with the pins apart, and peaks at 2.1 GB
-with them paired.
+with them paired. Its hold is repaired without the flow's margin of 15 ps,
+because each feedthrough bit meets the output hold margin by its wire delay
+alone (about 6 ps), and a repair margin made the resizer stop at its buffer
+limit after 470 buffers. The sign-off check is unchanged.
+
+`lmc_bank_layer` decodes the zero flag of each timer load value from the
+timing limits ahead of the value select. With the flag decoded after the
+select, the paths from `row_cmd` to `refab_ok`, `idle_next` and `prea_next`
+had -0.0 ps at global route, and with it ahead +26 ps at global route and
++56 ps after detailed route. Yosys `equiv_induct` showed the two versions of
+the unit equivalent (4,028 equivalence points).
+
+`lmc_host_read_split` first missed by 294 ps on `tags_split_available` to
+`split_tags_alloc`, a path through the splitter that the budget table had
+given 70 % on the way in and 65 % on the way out. The read tags now deliver
+the free flag and the pick valid at 60 %, as in their earlier layout, and the
+allocation has a row of its own at 70 %.
 
 Detailed route of `lmc_host_read_tags` took 76 minutes with two threads on a
 loaded machine and peaked at 5.4 GB. Its first pass left 4,207 violations,
@@ -757,17 +774,16 @@ whole run took 2 h 27 min with three threads on a loaded machine, of which
 detailed route took 67 minutes and peaked at 4.9 GB. Its first pass left 869
 violations and the sixth none.
 
-Every other layout unit has not been run to the end on the present design.
-These runs gave partial results, none of them a finished layout:
+Every other layout unit has not been run to the end on the present design,
+and none of them under the present budgets. These runs gave partial results,
+none of them a finished layout, all under the earlier budgets:
 
 | Unit | Commit | Stage reached | Setup WC | Setup BC | Hold WC, BC | Note |
 |---|---|---|---|---|---|---|
-| `lmc_bank_layer` (tCCD logic) | dff1a3d | detailed route, stopped | +0.4 ps | | | After placement it missed by 9.4 ps on the paths from `row_cmd` to `refab_ok`, `idle_next` and `prea_next`, which compare the selected timer load value with zero after the value select, and timing repair left +0.4 ps at global route. The first detailed-route pass took 48 minutes and ended with 3,657 violations at 4.0 GB, and the run was stopped in its second pass. A zero flag of the load value decoded from the timing limits ahead of the select gave +31.8 ps at global route in a trial that was not merged, and its layout had not finished |
-| `lmc_regs` | 5364b5d | global route | +93 ps | +202 ps | +23, +17 ps | Detailed route was killed when the machine ran out of memory, at 5.4 GB, after showing 980 violations 40 % into its first pass |
 | `lmc_host_read_data` | 12e8ba7 | detailed route, stopped | +376 ps | +497 ps | +51, +26 ps | Global route figures, the same as on the earlier commit. The worst path runs from `slot_all_cpl` to the output `data_tags_bypass_fire`. The first detailed-route pass of its 15,959 cells (8 macros) took 32 minutes and ended with 4,046 violations, a third of them end-of-line keep-out on M2, at a peak of 6.1 GB. The run was stopped unfinished halfway through the second pass (2,999 violations), with 6.8 GB of virtual memory against its limit of 7 GB |
 | `lmc_reconfig_seq` | 4b4283c | detailed route, stopped | +26.7 ps | +330 ps | +28.6, +19.6 ps | Global route figures. The first detailed-route pass ended with 3,341 violations at 6.2 GB, and the run was stopped 70 % into the first optimization pass (1,651 violations) after 2 h 13 min on a loaded machine. The later budget of 30 % for `seq_map_copy_req` asks 183 ps more of its copy-request path than this run had |
 | `lmc_addr_map` | 4b4283c | placement | -282 ps, 2,291 endpoints | | | With the default budget of 40 % on every input. Timed again with the present budgets (host accesses 10 %, scrub and copy requests 30 %, sparing-table read 10 % in and 80 % back), the same placement has +82 ps at WC. Not laid out since |
-| `lmc_slot_write`, `lmc_slot_read`, `lmc_host_write` | | not run | | | | |
+| `lmc_slot_write`, `lmc_slot_read`, `lmc_host_write`, the queue submodules, `lmc_scheduler` at 16+16 | | not run | | | | |
 
 The address-map budgets were set from that placement. The host-port
 accesses leave output registers of the host port, and the sparing-table
