@@ -650,6 +650,7 @@ Within `lmc_top` of commit e50ab2f the scheduler's worst endpoint has
 | `lmc_top` | 64+64 | 5a8e5e9 | 1,124,193 | +209 | 0 | +209 | 147 | u_regs/u_config/active_timing_sel_q$_DFFE_PN0P_/QN -> u_cmd_queue/u_wr_entries/wr_pin_count[6]$_DFFE_PN0P_/D (reg2reg, 65 levels) |
 | `lmc_top` | 64+64 | d029231 | 1,220,361 | +469 | 0 | +469 | 168 | u_scheduler/sched_all_cmd[4]$_DFF_PN0_/QN -> u_cmd_queue/u_wr_entries/wr_pin_count[159]$_DFFE_PN0P_/D (reg2reg, 45 levels) |
 | `lmc_top` | 64+64 | e50ab2f | 1,130,685 | +484 | 0 | +484 | 95 | u_scheduler/sched_all_cmd[5]$_DFF_PN0_/QN -> u_cmd_queue/u_wr_entries/wr_pin_count[446]$_DFFE_PN0P_/D (reg2reg, 47 levels) |
+| `lmc_top` | 16+16 | 18fd8cd | 578,713 | +582 | 0 | +582 | 37 | u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN -> u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D (reg2reg, 46 levels) |
 <!-- synth table end -->
 
 On commit 6dded72, before the rebuilt scheduler, `lmc_top` missed 3.0 ns at
