@@ -861,16 +861,30 @@ checks were run one at a time, with `LMC_GLS_CHECKS` set to each.
 | Reset from an unknown state (Icarus) | passed: 3,095 cycles checked, 353 row commands, no unknown control output | 91 s compile, 544 s run | 6.1 GB compile, 2.2 GB run |
 | `ordering_read_after_b` (Verilator) | passed: 240 line reads and 272 write bursts checked, no stack-model violation | 548 s Verilator, 639 s compile, 27 s run | 4.7 GB Verilator, 1.7 GB compile, 43 MB run |
 
+On the netlist of commit 18fd8cd (578,713 cell instances at 16+16 entries,
+37 minutes of synthesis, +582 ps at WC), the reset check passed: 3,095
+cycles checked, 353 row commands, no unknown control output, 60 s compile at
+6.0 GB and 477 s run at 2.1 GB. `ordering_read_after_b` on the same netlist
+passed in Verilator: 240 line reads and 272 write bursts checked, no
+stack-model violation, 343 s Verilator at 4.6 GB, 309 s compile and 13 s
+run. The two checks were run one at a time, with `LMC_GLS_CHECKS` set to
+each. The RTL of commit 18fd8cd holds every repair of the present tree. Later
+commits changed the RTL only in the bank engine, whose timers take the zero
+flag of their load value from the caller, decoded ahead of the value select.
+Yosys `equiv_induct` showed the layer engine of the two commits equivalent,
+and the four channel timers of the bank engine take the same compare of
+their load value through the new port.
+
 On the netlist of commit d029231 (575,980 cell instances at 16+16 entries,
-70 minutes of synthesis, +511 ps at WC), whose RTL is that of the present
-tree, the reset check passed: 3,095 cycles checked, 353 row commands, no
+70 minutes of synthesis, +511 ps at WC), the reset check passed: 3,095 cycles checked, 353 row commands, no
 unknown control output, 230 s compile and 929 s run on a loaded machine.
 `ordering_read_after_b` on the same netlist passed in Verilator: 240 line
 reads and 272 write bursts checked, no stack-model violation, 556 s
 Verilator at 4.6 GB, 544 s compile and 32 s run. The two checks were run one
 at a time, with `LMC_GLS_CHECKS` set to each.
 Any later change to `rtl/` needs a new netlist, because the script refuses
-one of other RTL.
+one of other RTL, so the checks of commit 18fd8cd were run in a checkout of
+that commit.
 
 ## Known issues
 
@@ -992,9 +1006,10 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
 - In its own synthesis `lmc_slot_engine` misses by 158 ps only on the early
   completion from the PHY read pins through SECDED decode and line assembly
   (20 levels), a path between its ports that passes within `lmc_top`.
-- `make gls` ran its two checks one at a time on the 16+16 netlist of the
-  present RTL (commit d029231), not in one run with both, and the full-size
-  netlist is too large to simulate (see "Gate level").
+- `make gls` ran its two checks one at a time on the 16+16 netlist of commit
+  18fd8cd, not in one run with both. That RTL differs from the present tree
+  only in the bank engine's timer zero flags (see "Gate level"), and the
+  full-size netlist is too large to simulate.
 - `.ci/run` took 1,607 s on eight cores beside a full-size synthesis (commit
   ef452a7), and 3,848 s on commit 3d31ef8 beside a synthesis, a gate-level
   check and a layout, against a limit of 2,100 s. No run of the present tree
