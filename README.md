@@ -130,43 +130,31 @@ ROWS="M47"`), and `python3 dv/mutants/draw.py --repoint` moves rows whose
 line has moved after an RTL change. Both are described in
 [doc/coverage.rst](doc/coverage.rst).
 
-The last `.ci/run`, on a clean clone of commit ef452a7 with an empty `HOME`,
-took 1,607 s (27 minutes) for its checks and ended with 248 passed and 0
-failed. A full-size synthesis ran beside it on the same machine. The
+The last `.ci/run`, on a clean clone of commit b4bc12c with an empty `HOME`,
+took 2,063 s (34 minutes) for its checks and ended with 297 passed and 0
+failed. A full-size synthesis ran beside it on the same machine for the whole
+run, and a layout and a gate-level check for its first 25 minutes. The
 mutants end last, because each row waits for its own test, and the rows of
 the top-level tests start only once the top-level testbench is built and
-their test has passed. The compiler cache of the test builds served 95 % of
+their test has passed. The compiler cache of the test builds served 92 % of
 the compiles of the mutant copies.
 
-| Stage (commit ef452a7) | Jobs on 8 cores | Start | Time |
+| Stage (commit b4bc12c) | Jobs on 8 cores | Start | Time |
 |---|---|---|---|
-| lint | 1 | +0 s | 345 s |
-| elab | 1 | +0 s | 251 s |
-| test | 7 | +0 s | 1,081 s |
-| coverage | 1 | +1,081 s | 6 s |
-| formal | 2 | +541 s | 466 s |
-| mutants | 8 | +0 s | 1,607 s |
+| lint | 1 | +0 s | 357 s |
+| elab | 1 | +0 s | 140 s |
+| test | 7 | +0 s | 907 s |
+| coverage | 1 | +907 s | 4 s |
+| formal | 2 | +426 s | 257 s |
+| mutants | 8 | +0 s | 2,063 s |
 
-The last run, on commit 3d31ef8, had a full-size synthesis, a gate-level
-check and the end of a layout beside it (a load average of about 30 on the
-eight cores). It failed only the scheduler unit test, on its limit of
-1,500 s, and the three mutant rows that wait for that test (M01, M03 and
-M34), which were therefore not run. Lint took 585 s, elab 278 s, the test
-stage 1,880 s (119 passed), coverage 10 s and the proofs 634 s (22 of 22).
-Of the other 43 mutant rows, 37 were killed by their test, 4 proved
-equivalent (M05, M27, M29, M46) and 1 waived (M37), and M47 was killed by
-`train_pd_long_txp_indep`. The checks took 3,848 s, far past the limit of
-2,100 s, because of the load beside them. The scheduler unit test of that build took
-989 s of wall time and 978 s of CPU in a run of its own, so its limit is
-now 2,400 s, build included. The whole run has not been repeated with that
-limit. The stage table above is from the run on commit ef452a7.
-
-The top-level testbench was built at +530 s and the two-instance testbench at
-+1,056 s. The scheduler unit test, the longest check, took 793 s. The run
-before this one, on commit 20c1b06 while a synthesis and a layout ran beside
-it, took 2,608 s, and its scheduler unit test passed its limit of 1,500 s at
-the lower weight, which is why that test now keeps the default weight. The
-run on commit c81948a, on a quieter machine, took 1,396 s.
+The top-level testbench was built at +415 s, the reduced testbench at
++747 s and the two-instance testbench at +888 s. The scheduler unit test
+runs its phases in four processes side by side (`dv/unit/run_parts.sh`,
+with the count in `dv/unit/scheduler/parts`) and merges their coverage, and
+took 342 s with its build. Its mutant rows run it the same way. The last
+row to end was M47, whose test `train_pd_long_txp_indep` passes late in the
+test stage and whose copy then compiled with one job, 825 s in all.
 Measured on a loaded machine
 with the flags of the test build, the top-level testbench takes 2,260 s of CPU
 to compile with the coverage counters, and the Verilator front end of a mutant
@@ -1010,14 +998,16 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   18fd8cd, not in one run with both. That RTL differs from the present tree
   only in the bank engine's timer zero flags (see "Gate level"), and the
   full-size netlist is too large to simulate.
-- `.ci/run` took 1,607 s on eight cores beside a full-size synthesis (commit
-  ef452a7), and 3,848 s on commit 3d31ef8 beside a synthesis, a gate-level
-  check and a layout, against a limit of 2,100 s. No run of the present tree
-  has been timed on a machine without other work. On a machine with fewer
-  cores it takes longer in proportion to its CPU work (see "Continuous
-  integration").
-- Layout (see "Layout"): only the units in the layout table have been laid
-  out on the present design.
+- `.ci/run` took 2,063 s on eight cores beside a full-size synthesis (commit
+  b4bc12c), against a limit of 2,100 s, so the margin is small. No run of the
+  present tree has been timed on a machine without other work. The last
+  mutant row (M47) sets the length, because its test passes late in the test
+  stage. On a machine with fewer cores the run takes longer in proportion to
+  its CPU work (see "Continuous integration").
+- Layout (see "Layout"): the address map, the scheduler at 16+16, the read
+  tags and data, the write path, the slot engine halves, the queue
+  submodules and the sequencer have not been laid out under the present RTL
+  and port budgets, and the scrubber's layout predates the present budgets.
 - In `sched_hit_conflict_classes` the merged-rank cases run with tWR and
   tWTR_L raised to 40 cycles, because the boot of the merged rank keeps the
   timing set 0 that the independent cases of a capped request beside an
