@@ -592,14 +592,16 @@ from its launching to its capturing register and the port budgets apply only
 at the pins of `lmc_top`.
 
 `make synth` gave these figures at WC, with slack in ps. `lmc_top` at full
-size (64+64 entries, eight layers) meets 3.0 ns on commit e50ab2f with
+size (64+64 entries, eight layers) meets 3.0 ns on commit 18fd8cd with
 +484 ps, from register to register, with no failing endpoint and the port
-budgets of the SDC. Its worst path runs from the scheduler's issue register
-through the queue's write entries to a pin count (47 levels). Later commits
-changed the scheduler's bank policy and mode (the hit limit per passing hit,
-the owed hold, the protected new row), registered `SCHED.IN_ORDER` for stage
-2 and took the retrain grant's exit time from the bank engine, and have not
-been synthesized at full size. The rows of commit 6dded72 predate the rebuilt
+budgets of the SDC (1,212,598 cells, 88 minutes of synthesis beside the
+checks of `.ci/run` and two layouts). Its worst path runs from the
+scheduler's issue register through the queue's write entries to a
+write-entry due flag (47 levels). At 16+16 entries the same commit meets
+3.0 ns with +582 ps. Commit 18fd8cd holds every repair of the present tree,
+and later commits changed the RTL only in the bank engine, whose timers now
+take the zero flag of their load value decoded ahead of the value select
+(see "Gate level"). The rows of commit 6dded72 predate the rebuilt
 scheduler, and the rows of commit 4b4283c predate the later changes to the
 read return, the power-state ownership and the address-map budgets. Minutes
 are the elapsed time of the synthesis steps, which depends on the load of
@@ -614,8 +616,8 @@ input through stage 2 to `sched_queue_pick` (51 levels, -679 ps). Within
 at registers and the scheduler's worst endpoint has +515 ps. Stage 2 has
 since read registered copies of the organization and the column-rule scopes
 instead of the configuration, and registered open rows on the fast path.
-Within `lmc_top` of commit e50ab2f the scheduler's worst endpoint has
-+539 ps.
+Within `lmc_top` of commit 18fd8cd the scheduler's worst endpoint has
++497 ps, at the switch count of the direction mode.
 
 <!-- synth table begin -->
 | Unit | Entries | Commit | Cells | Worst slack | Failing endpoints | Register to register | Minutes | Worst path |
@@ -639,31 +641,32 @@ Within `lmc_top` of commit e50ab2f the scheduler's worst endpoint has
 | `lmc_top` | 64+64 | d029231 | 1,220,361 | +469 | 0 | +469 | 168 | u_scheduler/sched_all_cmd[4]$_DFF_PN0_/QN -> u_cmd_queue/u_wr_entries/wr_pin_count[159]$_DFFE_PN0P_/D (reg2reg, 45 levels) |
 | `lmc_top` | 64+64 | e50ab2f | 1,130,685 | +484 | 0 | +484 | 95 | u_scheduler/sched_all_cmd[5]$_DFF_PN0_/QN -> u_cmd_queue/u_wr_entries/wr_pin_count[446]$_DFFE_PN0P_/D (reg2reg, 47 levels) |
 | `lmc_top` | 16+16 | 18fd8cd | 578,713 | +582 | 0 | +582 | 37 | u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN -> u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D (reg2reg, 46 levels) |
+| `lmc_top` | 64+64 | 18fd8cd | 1,212,598 | +484 | 0 | +484 | 88 | u_scheduler/sched_all_cmd[4]$_DFF_PN0_/QN -> u_cmd_queue/u_wr_entries/queue_sched_wr_due[19]$_DFF_PN0_/D (reg2reg, 47 levels) |
 <!-- synth table end -->
 
 On commit 6dded72, before the rebuilt scheduler, `lmc_top` missed 3.0 ns at
 full size by 1,605 ps, and by 832 ps from register to register, on 2,465
 endpoints in the scheduler and the queue. `lmc_axi_host` and
 `lmc_slot_engine` miss in their own synthesis only on paths between their
-ports, which the budgets split. Within `lmc_top` of commit e50ab2f the host
-port has +734 ps and the slot engine +1,111 ps.
+ports, which the budgets split. Within `lmc_top` of commit 18fd8cd the host
+port has +708 ps and the slot engine +1,121 ps.
 
 The first table below gives the worst path of each combinational crossing
-between units in the synthesis of `lmc_top` at full size (commit e50ab2f).
+between units in the synthesis of `lmc_top` at full size (commit 18fd8cd).
 
 <!-- crossing table begin -->
 | Path | Slack | Levels | Startpoint | Endpoint |
 |---|---|---|---|---|
-| stage-2 issue to the queue | +484 | 47 | `u_scheduler/sched_all_cmd[5]$_DFF_PN0_/QN` | `u_cmd_queue/u_wr_entries/wr_pin_count[446]$_DFFE_PN0P_/D` |
-| stage-2 issue to the bank engine | +1,524 | 28 | `u_scheduler/sched_all_cmd[69]$_DFF_PN0_/QN` | `u_bank_timing/bank_all_closed$_DFF_PN0_/D` |
-| stage-2 issue to the slot engine | +1,598 | 25 | `u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN` | `u_slot_engine/layer_last_q[67]$_DFF_PN1_/D` |
-| idle fast path | +1,682 | 26 | `u_addr_map/map_queue_req[644]$_DFFE_PP_/Q` | `u_scheduler/sched_all_cmd[69]$_DFF_PN0_/D` |
-| queue view to stage 1 | +1,080 | 41 | `u_cmd_queue/u_rd_entries/rd_view_valid[47]$_DFF_PN0_/QN` | `u_scheduler/sched_all_cmd[69]$_DFF_PN0_/D` |
-| bank readiness to the scheduler | +1,676 | 25 | `u_bank_timing/limits_q[25]$_DFF_PN0_/QN` | `u_scheduler/rd_stage_q[113]$_DFF_PN0_/D` |
-| PHY read pins to the R register | +746 | 24 | `phy_rd_data[108]` | `u_axi_host/u_read_data/axi_rresp[1]$_DFFE_PP_/D` |
-| PHY read pins to the read capture | +1,111 | 15 | `phy_rd_data[9]` | `u_slot_engine/u_read/capture_decoded_q[130]$_DFFE_PP_/D` |
-| read completion to the R register | +1,012 | 35 | `u_slot_engine/cycle_count_q[0]$_DFF_PN0_/QN` | `u_axi_host/u_read_tags/early_now[10]$_DFFE_PP_/D` |
-| read completion to the queue | +1,817 | 24 | `u_slot_engine/u_read/capture_expect_q[15]$_DFF_PN0_/QN` | `u_cmd_queue/queue_map_rd_ready$_DFF_PN0_/D` |
+| stage-2 issue to the queue | +484 | 47 | `u_scheduler/sched_all_cmd[4]$_DFF_PN0_/QN` | `u_cmd_queue/u_wr_entries/queue_sched_wr_due[19]$_DFF_PN0_/D` |
+| stage-2 issue to the bank engine | +1,432 | 26 | `u_scheduler/sched_all_cmd[62]$_DFF_PN0_/QN` | `u_bank_timing/bank_all_closed$_DFF_PN0_/D` |
+| stage-2 issue to the slot engine | +1,593 | 23 | `u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN` | `u_slot_engine/layer_last_q[70]$_DFF_PN0_/D` |
+| idle fast path | +1,626 | 32 | `u_addr_map/map_queue_req[644]$_DFFE_PP_/Q` | `u_scheduler/sched_all_cmd[69]$_DFF_PN0_/D` |
+| queue view to stage 1 | +1,008 | 43 | `u_cmd_queue/u_wr_entries/queue_sched_wr_ent[555]$_DFFE_PP_/Q` | `u_scheduler/u_mode/rd_owed_q[30]$_DFF_PN0_/D` |
+| bank readiness to the scheduler | +1,365 | 39 | `u_bank_timing/limits_q[307]$_DFF_PN0_/QN` | `u_scheduler/u_mode/switch_count_q[2]$_DFFE_PN0P_/D` |
+| PHY read pins to the R register | +784 | 22 | `phy_rd_data[44]` | `u_axi_host.u_read_data/axi_rresp[1]$_DFFE_PP_/D` |
+| PHY read pins to the read capture | +1,136 | 14 | `phy_rd_data[73]` | `u_slot_engine/u_read/capture_decoded_q[131]$_DFFE_PP_/D` |
+| read completion to the R register | +979 | 37 | `u_slot_engine/cycle_count_q[1]$_DFF_PN0_/QN` | `u_axi_host.u_read_tags/early_now[8]$_DFFE_PP_/D` |
+| read completion to the queue | +1,859 | 25 | `u_slot_engine/u_read/read_expect_beat[1]$_DFF_PN0_/QN` | `u_cmd_queue/queue_map_rd_ready$_DFF_PN0_/D` |
 <!-- crossing table end -->
 
 The second table gives the worst path that ends in each unit instance,
@@ -672,20 +675,20 @@ wherever it starts.
 <!-- top unit table begin -->
 | Unit instance | Slack | Levels | Startpoint | Endpoint |
 |---|---|---|---|---|
-| u_addr_map | +990 | 43 | `u_addr_map/copy_turn_q$_DFF_PN0_/QN` | `u_addr_map/map_queue_req[7]$_DFFE_PP_/D` |
-| u_apb_cdc | +2,768 | 6 | `apb_psel` | `u_apb_cdc.apb_prdata[18]$_DFFE_PN0P_/D` |
+| u_addr_map | +946 | 42 | `u_addr_map/copy_turn_q$_DFF_PN0_/QN` | `u_addr_map/map_queue_req[347]$_DFFE_PP_/D` |
+| u_apb_cdc | +2,661 | 6 | `u_regs/regs_cdc_error$_DFFE_PN0P_/QN` | `u_apb_cdc.apb_prdata[0]$_DFFE_PN0P_/D` |
 | u_apb_rst_sync | +4,871 | 1 | `u_apb_rst_sync.meta$_DFF_PN0_/QN` | `u_apb_rst_sync.q$_DFF_PN0_/D` |
-| u_axi_host | +734 | 48 | `u_regs/u_config/active_timing_sel_q$_DFFE_PN0P_/QN` | `u_axi_host/u_read_tags/early_now[10]$_DFFE_PP_/D` |
-| u_bank_timing | +1,439 | 25 | `u_regs/u_config/active_timing_sel_q$_DFFE_PN0P_/QN` | `u_bank_timing/bank_all_closed$_DFF_PN0_/D` |
-| u_cmd_queue | +484 | 47 | `u_scheduler/sched_all_cmd[5]$_DFF_PN0_/QN` | `u_cmd_queue/u_wr_entries/wr_pin_count[446]$_DFFE_PN0P_/D` |
+| u_axi_host | +708 | 49 | `u_regs/u_config/active_timing_sel_q$_DFFE_PN0P_/QN` | `u_axi_host.u_read_tags/early_now[8]$_DFFE_PP_/D` |
+| u_bank_timing | +1,358 | 25 | `u_regs/u_config/active_timing_sel_q$_DFFE_PN0P_/QN` | `u_bank_timing/bank_all_closed$_DFF_PN0_/D` |
+| u_cmd_queue | +484 | 47 | `u_scheduler/sched_all_cmd[4]$_DFF_PN0_/QN` | `u_cmd_queue/u_wr_entries/queue_sched_wr_due[19]$_DFF_PN0_/D` |
 | u_core_rst_sync | +2,871 | 1 | `u_core_rst_sync.meta$_DFF_PN0_/QN` | `u_core_rst_sync.q$_DFF_PN0_/D` |
-| u_phy_if | +1,098 | 17 | `axi_arvalid` | `u_phy_if/init_sched_cmd[10]$_DFF_PN0_/D` |
-| u_reconfig_seq | +1,126 | 16 | `axi_arvalid` | `u_reconfig_seq/seq_sched_cmd[10]$_DFF_PN0_/D` |
-| u_refresh_power | +882 | 22 | `axi_arvalid` | `u_refresh_power/pwr_sched_yield$_DFF_PN0_/D` |
-| u_regs | +1,876 | 18 | `u_regs/sel_q[40]$_DFFE_PN0P_/QN` | `u_regs/u_counters/err_count_q[96]$_DFFE_PN0P_/D` |
-| u_scheduler | +539 | 44 | `u_scheduler/sched_all_cmd[5]$_DFF_PN0_/QN` | `u_scheduler/sched_all_cmd[69]$_DFF_PN0_/D` |
-| u_scrub | +1,754 | 25 | `u_reconfig_seq/u_copy/out_write_q$_DFFE_PN0P_/QN` | `u_scrub/block_q[2]$_DFFE_PN0P_/D` |
-| u_slot_engine | +1,111 | 15 | `phy_rd_data[9]` | `u_slot_engine/u_read/capture_decoded_q[130]$_DFFE_PP_/D` |
+| u_phy_if | +1,104 | 14 | `axi_arvalid` | `u_phy_if.init_sched_cmd[10]$_DFF_PN0_/D` |
+| u_reconfig_seq | +1,108 | 15 | `axi_arvalid` | `u_reconfig_seq/seq_sched_cmd[10]$_DFF_PN0_/D` |
+| u_refresh_power | +910 | 23 | `axi_arvalid` | `u_refresh_power/pwr_sched_yield$_DFF_PN0_/D` |
+| u_regs | +1,851 | 20 | `u_regs/sel_q[6]$_DFFE_PN0P_/QN` | `u_regs/u_counters/err_count_q[144]$_DFFE_PN0P_/D` |
+| u_scheduler | +497 | 48 | `u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN` | `u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D` |
+| u_scrub | +1,859 | 24 | `u_slot_engine/u_read/read_expect_beat[1]$_DFF_PN0_/QN` | `u_scrub/block_q[2]$_DFFE_PN0P_/D` |
+| u_slot_engine | +1,121 | 37 | `u_regs/u_config/active_timing_sel_q$_DFFE_PN0P_/QN` | `u_slot_engine/u_read/slot_host_early_cpl[542]$_DFFE_PP_/D` |
 <!-- top unit table end -->
 
 ### Layout
@@ -878,15 +881,10 @@ that commit.
 
 Each failing check below is listed in `dv/tests/known_failures.txt`.
 
-- `lmc_top` meets 3.0 ns at full size on commit e50ab2f (`make synth`,
-  +484 ps). A full-size synthesis of commit d029231, whose
-  RTL is that of the present tree, mapped the per-entry bank policy in abc in
-  about 70 minutes (the per-bank version had not finished after 96). The
-  whole synthesis took 168 minutes on a loaded machine and meets 3.0 ns at
-  WC with +469 ps (1,220,361 cells, worst path from the issue register to a
-  write-entry pin count, 45 levels). The crossing and unit tables below are
-  still those of commit e50ab2f. At 16+16 entries the
-  same commit meets 3.0 ns with +511 ps. The bank policy of stage 1
+- `lmc_top` meets 3.0 ns at full size on commit 18fd8cd (`make synth`,
+  +484 ps, 1,212,598 cells), whose RTL differs from the present tree only in
+  the bank engine's timer zero flags, which were not synthesized at full
+  size. The bank policy of stage 1
   (`lmc_sched_policy`) now reads same-bank matrices that the queue keeps, in
   place of a bank decoder per entry and a compare of bank indices for every
   pair of entries. Alone at 64+64 entries it has 474,659 generic Yosys cells
