@@ -291,11 +291,9 @@ from the copy.
 
 ## Coverage and mutants
 
-`make coverage` measured, in the `.ci/run` on commit ef452a7, 99.2 % of
-the design's lines (of 4,074) and 98.4 % of its branches (of 10,657) over the
-unit tests and the top-level suite, against a target of 90 % for each. The
-run on commit 3d31ef8 gave 99.3 % of 4,007 lines and 98.3 % of 9,061
-branches without the scheduler unit test, which passed its time limit there.
+`make coverage` measured, in the `.ci/run` on commit b4bc12c, 99.3 % of
+the design's lines (of 4,014) and 98.4 % of its branches (of 10,579) over the
+unit tests and the top-level suite, against a target of 90 % for each.
 Checkers and cover modules are excluded, each with its reason in
 `dv/coverage/exclusions.vlt`. All 59 cover points of the test plan are hit.
 The points and the tests that hit them are listed in
@@ -305,8 +303,7 @@ The rows of `dv/mutants/table.tsv` are deliberate test bugs, each applied by
 `make mutants` to a copy of the design and run against the one test that the
 row names. The table has 45 of the 46 rows drawn so far (30 in the first draw
 and 16 in the second) and M47, a row written by hand that drops the exit-time
-wait of the retrain grant. M47 was added after the run counted below and was
-run alone, killed by `train_pd_long_txp_indep`. Seven rows had been taken out when their text left its
+wait of the retrain grant. Seven rows had been taken out when their text left its
 line (M04 and M29 with the read-return change, M13 with the rework of the
 address map's grants, and M01, M32, M34 and M40 with the rebuilt scheduler),
 although only the job of M40 is gone from the design. The line of M32 only
@@ -329,12 +326,12 @@ urgent bit is clear take the urgent candidates). M22's line reads the bank
 engine's self-refresh flag since the sequencer lost its own copy, and the
 row applies the same operator to the new operand.
 
-The last `.ci/run` (commit ef452a7) ran all 45 rows, each against the one
+The last `.ci/run` (commit b4bc12c) ran all 46 rows, each against the one
 test it names, and printed this count:
 
 | Result | Rows | Count |
 |---|---|---|
-| Killed by its test | every other row | 40 |
+| Killed by its test | every other row | 41 |
 | Proved equivalent with eqy | M05, M27, M29, M46 | 4 |
 | Waived | M37 | 1 |
 | Failed | | 0 |
@@ -431,7 +428,8 @@ and `lmc_regs_checker`.
 
 Synthesis and layout use the stock OpenROAD flow on ASAP7, with one flow
 configuration (`syn/config.mk`) and one constraint file
-(`syn/constraints.sdc`) for every block. You need OpenROAD-flow-scripts with
+(`syn/constraints.sdc`, which reads the budget table of `syn/budgets.tcl`)
+for every block. You need OpenROAD-flow-scripts with
 `FLOW_HOME` naming its `flow` folder, Icarus Verilog and Verilator. Each
 target writes under `build/` and prints its progress as it runs. None of them
 runs in CI, because together they take hours.
