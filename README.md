@@ -599,7 +599,8 @@ write-entry due flag (47 levels). At 16+16 entries the same commit meets
 3.0 ns with +582 ps. Commit 18fd8cd holds every repair of the present tree,
 and later commits changed the RTL only in the bank engine, whose timers now
 take the zero flag of their load value decoded ahead of the value select
-(see "Gate level"). The rows of commit 6dded72 predate the rebuilt
+(see "Gate level"). The present RTL (commit 103bdd3) meets 3.0 ns at 16+16
+entries with +457 ps and has not been synthesized at full size. The rows of commit 6dded72 predate the rebuilt
 scheduler, and the rows of commit 4b4283c predate the later changes to the
 read return, the power-state ownership and the address-map budgets. Minutes
 are the elapsed time of the synthesis steps, which depends on the load of
@@ -640,6 +641,7 @@ Within `lmc_top` of commit 18fd8cd the scheduler's worst endpoint has
 | `lmc_top` | 64+64 | e50ab2f | 1,130,685 | +484 | 0 | +484 | 95 | u_scheduler/sched_all_cmd[5]$_DFF_PN0_/QN -> u_cmd_queue/u_wr_entries/wr_pin_count[446]$_DFFE_PN0P_/D (reg2reg, 47 levels) |
 | `lmc_top` | 16+16 | 18fd8cd | 578,713 | +582 | 0 | +582 | 37 | u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN -> u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D (reg2reg, 46 levels) |
 | `lmc_top` | 64+64 | 18fd8cd | 1,212,598 | +484 | 0 | +484 | 88 | u_scheduler/sched_all_cmd[4]$_DFF_PN0_/QN -> u_cmd_queue/u_wr_entries/queue_sched_wr_due[19]$_DFF_PN0_/D (reg2reg, 47 levels) |
+| `lmc_top` | 16+16 | 103bdd3 | 576,527 | +457 | 0 | +457 | 20 | u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN -> u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D (reg2reg, 45 levels) |
 <!-- synth table end -->
 
 On commit 6dded72, before the rebuilt scheduler, `lmc_top` missed 3.0 ns at
@@ -881,8 +883,8 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
 
 - `lmc_top` meets 3.0 ns at full size on commit 18fd8cd (`make synth`,
   +484 ps, 1,212,598 cells), whose RTL differs from the present tree only in
-  the bank engine's timer zero flags, which were not synthesized at full
-  size. The bank policy of stage 1
+  the bank engine's timer zero flags. The present RTL was synthesized at
+  16+16 entries only (+457 ps). The bank policy of stage 1
   (`lmc_sched_policy`) now reads same-bank matrices that the queue keeps, in
   place of a bank decoder per entry and a compare of bank indices for every
   pair of entries. Alone at 64+64 entries it has 474,659 generic Yosys cells
