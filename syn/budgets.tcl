@@ -114,7 +114,7 @@ set interfaces {
     "Inside the bank engine, the closed flags of the layer engines meet only an AND
      across layers before the register of the closed flag for the quiesce handshake,
      so the layer engine gets the larger share."}
-  {{act_ok* pre_ok* rd_ok* wr_ok* refpb_ok* refab_ok* idle_next prea_next} 0.45
+  {{act_ok* pre_ok rd_ok* wr_ok* refpb_ok* refab_ok* idle_next prea_next} 0.45
     "The layer engine's readiness leaves the bank engine as bank_sched_*_ok without
      further logic, or through only an AND across layers, so it has the budget of
      bank_sched_*_ok."}
@@ -269,6 +269,85 @@ set interfaces {
   {{read_done read_pins_expect fwd_busy hold_busy} 0.85
     "Combinational outputs that only the bound checkers read, so nothing in the logic
      receives them and the driving side gets most of the period."}
+  {{cmd_s1 cmd_empty_s1 chan_ok_s1 chan_refab_ok pre_ok_s1 hit_any_s1 rd_stage_s1 wr_stage_s1
+    rd_class_s1 wr_class_s1 rd_odd_s1 wr_odd_s1 col_all_s1 col_group_s1 mode_write_s1
+    mode_write_s0 layer_active eight_layers in_order ref_join_s0} 0.1
+    "Inside the scheduler, the issue register, the stage-1 register, the registered
+     readiness copies and organization, the direction register of the mode unit and the
+     snapshot join flags, passed without logic or behind at most two gates."}
+  {{sched_cfg page_idle hit_limit all_bank ref_all_bank} 0.1
+    "Inside the scheduler, configuration fields passed to the submodules without logic."}
+  {{queue_sched_ent queue_sched_due bank_s0 rd_bank_s0 wr_bank_s0 qos_s0} 0.1
+    "Inside the scheduler, the queue view passed to the candidacy units, and its bank and
+     QoS fields passed on to the bank policy, without logic."}
+  {{serve_limit quiesce_s0 maint_pending_s0 entry_hold_s0} 0.15
+    "Inside the scheduler, the refresh time of the active timing set and the ORed
+     quiesce holds and maintenance commands, one or two gates after registers."}
+  {{read_type_s0 write_type_s0 rd_read_type_s0 wr_read_type_s0 wr_write_type_s0 dir_valid_s0
+    rd_dir_valid_s0 wr_dir_valid_s0 hit_s0 conflict_s0 rd_hit_s0 wr_hit_s0 rd_conflict_s0
+    wr_conflict_s0 odd_port_s0} 0.15
+    "Inside the scheduler, the candidacy units decode type, direction, row state and port
+     of each entry from the queue view in a few gates."}
+  {{ref_live_s0 idle_expired_s0} 0.15
+    "Inside the scheduler, the refresh requests of present layers, one gate after
+     ref_sched_req, and the expiry of the page timers, a compare of their registers."}
+  {{ref_rise_s0 fast_bank_s0 rd_head_s0 wr_head_s0} 0.2
+    "Inside the scheduler, the rise of a forced refresh two gates after ref_live_s0, the
+     bank of the fast-path read selected from the address-map register or the retry
+     register, and the in-order heads masked against the issue register."}
+  {{act_block_s0 pre_block_s0 rd_row_cand_s0 wr_row_cand_s0 rd_col_cand_s0 wr_col_cand_s0
+    ref_close_now_s0 ref_issued_s1} 0.25
+    "Inside the scheduler, the masks of stage 2 against the issue register (about ten
+     levels), the refresh close compared with its registered request, and the refresh
+     commands decoded from the issue register."}
+  {head_found_s0 0.35
+    "Inside the scheduler, the OR of the column candidates that the mask unit delivers at
+     25 %, read by the row unit for the in-order row command."}
+  {{fast_valid_s0 fast_block_s0} 0.4
+    "Inside the scheduler, the fast-path read checked against the registered open rows
+     over 128 banks, and its bank masked against the issue register in the mask unit."}
+  {{ref_queued_s0 ref_due_s0} 0.4
+    "Inside the scheduler, the candidacy units match each entry with the refresh target
+     of its layer and sum the queued and due requests per layer in about 15 levels. The
+     refresh unit builds its polite step and its serve and close decisions from the sums."}
+  {{urgent_s0 rd_urgent_s0 wr_urgent_s0} 0.45
+    "Inside the scheduler, the urgent flag of each entry, from its age cap or a forced
+     refresh of its bank. The mode unit registers it through its direction decision in
+     about 17 levels, and the bank policy ranks by it."}
+  {{rd_class_s0 wr_class_s0} 0.5
+    "Inside the scheduler, the priority class one gate after urgent_s0. The bank policy
+     compares the classes of same-bank peers in about 19 levels."}
+  {{ref_serve_s0 ref_close_next_s0 ref_block_s0} 0.55
+    "Inside the scheduler, the serve and close decisions of the refresh unit, built from
+     ref_due_s0 in about nine levels and looked up per entry and per bank by stage 1."}
+  {{head_row_ready_s0 head_odd_s0} 0.55
+    "Inside the scheduler, flags of the column grant of stage 2 for the in-order row
+     command. The row unit needs about 850 ps after them to its row commands."}
+  {{col_issue_s0 head_field_s0} 0.6
+    "Inside the scheduler, the valid of sched_queue_pick, which the mode unit counts and
+     behind which the row unit holds a channel refresh, and the registered fields selected
+     by the column grant."}
+  {col_ready_s0 0.6
+    "Inside the scheduler, bank readiness for the current direction (45 %) ANDed with
+     ref_close_next_s0 (55 %) in two gates. The candidacy units look it up per entry."}
+  {{forced_cmd_s0 polite_cmd_s0 forced_chan_s0 polite_chan_s0} 0.6
+    "Inside the scheduler, the refresh unit builds the next refresh step of every layer
+     from the masks of stage 2 (25 %) in about 750 ps. The row unit selects it by
+     priority for the row ports in about 700 ps."}
+  {{ref_blocked_s0 rd_blocked_s0 wr_blocked_s0} 0.7
+    "Inside the scheduler, the refresh block of each entry, looked up per bank from
+     ref_block_s0 in about seven levels. The mode unit drops blocked requests from its
+     direction decision and registers it in about 18 levels."}
+  {slot_ok_s0 0.8
+    "Inside the scheduler, slot readiness (75 %) selected by direction in one gate. The
+     candidacy units look it up per entry."}
+  {{col_none_s0 col_need_s0 col_cand_s0 row_need_s0 ref_joined_s0 rd_policy_s0 wr_policy_s0
+    hit_any_s0 row_issue_s0 col_rd_sel_s0 col_wr_sel_s0} 0.85
+    "Inside the scheduler, the candidacy units, the bank policy and the row unit deliver
+     the column and row candidates, the policy bits and the row commands late in the
+     cycle. Stage 1 and the issue register register them behind at most a few gates. The
+     mode unit counts col_none_s0, the OR of the column candidates, and clears its owed
+     flags with the column grant by queue, in a few levels."}
   {{rd_alloc rd_drop rd_free_index rd_fwd rd_link rd_picked rd_src_ready rd_tag rd_war
     war_dec_index war_dec_valid wr_addr wr_alloc wr_closed wr_filled wr_first_free_index
     wr_free_valid wr_full wr_issued wr_newest wr_picked wr_poison wr_strb wr_waw
@@ -330,6 +409,13 @@ set interfaces {
     "Inside the command queue, the forward unit searches the read entries over 64 entries
      and the entry arrays find their next free entry, so the driving side is deep, while
      the receiving side only registers the result or writes the data buffer."}
+}
+
+# Ports that a block receives from registers of its parent under the name of an
+# interface, timed as registers (10 %) in that block. The scheduler registers the bank
+# readiness before its refresh unit, which keeps the names of the bank engine's outputs.
+set registered_copies {
+  lmc_sched_refresh {bank_sched_pre_ok bank_sched_refpb_ok bank_sched_refab_ok}
 }
 
 # List the rules that a port name matches: clock, reset, or any number of pin and

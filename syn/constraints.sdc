@@ -4,7 +4,13 @@
 set core_period 3000
 set apb_period  5000
 
-create_clock -name clk -period $core_period [get_ports clk]
+# A block without a clock port (a combinational submodule) times its ports against
+# a virtual clock, so that its budgets constrain the paths from input to output
+if {[llength [get_ports -quiet clk]] > 0} {
+  create_clock -name clk -period $core_period [get_ports clk]
+} else {
+  create_clock -name clk -period $core_period
+}
 set apb_ports [get_ports -quiet apb_*]
 if {[llength [get_ports -quiet pclk]] > 0} {
   create_clock -name pclk -period $apb_period [get_ports pclk]
@@ -24,19 +30,21 @@ if {[info exists ::env(LMC_ROOT)]} {
 
 # Time ports against the clock at one register of the block, so that after clock tree
 # synthesis they see the same insertion delay at every corner as a neighbouring block would
+# (a block without registers times them against the ideal virtual clock)
 proc port_budget { clock period share inputs outputs } {
   global input_min hold_margin
   set reference [lindex [all_registers -clock $clock -clock_pins] 0]
+  set at {}
+  if {$reference != ""} {
+    set at [list -reference_pin $reference]
+  }
   if {[llength $inputs] > 0} {
-    set_input_delay -max [expr {$share * $period}] -clock $clock -reference_pin $reference \
-      $inputs
-    set_input_delay -min $input_min -clock $clock -reference_pin $reference $inputs
+    set_input_delay -max [expr {$share * $period}] -clock $clock {*}$at $inputs
+    set_input_delay -min $input_min -clock $clock {*}$at $inputs
   }
   if {[llength $outputs] > 0} {
-    set_output_delay -max [expr {(1.0 - $share) * $period}] -clock $clock \
-      -reference_pin $reference $outputs
-    set_output_delay -min [expr {-$hold_margin}] -clock $clock -reference_pin $reference \
-      $outputs
+    set_output_delay -max [expr {(1.0 - $share) * $period}] -clock $clock {*}$at $outputs
+    set_output_delay -min [expr {-$hold_margin}] -clock $clock {*}$at $outputs
   }
 }
 
@@ -75,6 +83,12 @@ foreach interface $interfaces {
   set ports [get_ports -quiet $patterns]
   port_budget clk $core_period $share [delete_from_list $ports $out_ports] \
     [delete_from_list $ports $in_ports]
+}
+
+# Registered copies that the block receives under an interface name
+if {[info exists ::env(DESIGN_NAME)] && [dict exists $registered_copies $::env(DESIGN_NAME)]} {
+  port_budget clk $core_period 0.1 \
+    [get_ports [dict get $registered_copies $::env(DESIGN_NAME)]] {}
 }
 
 # APB crossing. The request, the acknowledge and the resets reach the other clock

@@ -142,8 +142,11 @@ foreach corner $corners {
     set check [expr { $delay == "max" ? "setup" : "hold" }]
     set worst [find_rows -corner $corner -path_delay $delay -group_path_count 10 \
       -endpoint_path_count 1]
-    set internal [find_rows -corner $corner -path_delay $delay -group_path_count 10 \
-      -endpoint_path_count 1 -from $launch -to $capture]
+    set internal {}
+    if { [llength $launch] > 0 } {
+      set internal [find_rows -corner $corner -path_delay $delay -group_path_count 10 \
+        -endpoint_path_count 1 -from $launch -to $capture]
+    }
     set failing [find_rows -corner $corner -path_delay $delay -group_path_count 1000000 \
       -endpoint_path_count 1 -slack_max 0]
 
