@@ -457,7 +457,10 @@ and the two are asynchronous. Inputs are driven by a `BUFx2` and outputs load
 3.9 fF. Every input has a minimum delay of 20 ps, because a receiving block
 assumes that its inputs change no earlier than 20 ps after the clock edge.
 Every output has a hold margin of 20 ps, written as a minimum output delay of
--20 ps, so data at an output must hold for 20 ps after the edge.
+-20 ps, so data at an output must hold for 20 ps after the edge. A block
+without a clock port, such as the mask and row units of the scheduler, is
+timed against a virtual clock of the same period, so its budgets constrain
+its paths from input to output.
 
 The pins of `lmc_top` (the AXI channels, the APB slave, the PHY pins and
 `irq`) are given 40 % of their clock period outside the block, as input or
@@ -484,7 +487,7 @@ them.
 `python3 syn/check_ports.py` elaborates every block that `make synth` and
 `make pnr` build (module or build names select some of them), lists its ports
 and fails on a port that is not a clock, a reset or a pin of `lmc_top` and
-matches no row or more than one. It takes under a minute for all 27 blocks.
+matches no row or more than one. It takes under a minute for all 33 blocks.
 `syn/run` runs the check on the selected blocks before it starts and runs
 nothing if one fails, and the constraint file stops with an error on such a
 port when the flow loads it.
@@ -574,10 +577,29 @@ with an error when it finds no synchronizer flops on both sides.
 | `alloc_fwd`, `copy_start_index`, `copy_owner`, `portb_data_m1`, `portb_request` inside the command queue | 75 % | 25 % | The forward decision of a new read, the copy source, and the second data-buffer port |
 | `alloc_war_count`, `portb_grant`, `portb_read_valid`, `fill_done_bad`, `fwd_busy_next` inside the command queue | 80 % | 20 % | The hazard count of a new write, the grant of the second data-buffer port and the next busy flag of the forward unit |
 | `copy_source`, `fill_write_keep`, `fill_write_valid`, `fill_write_words`, `fwd_denied`, `merge_pending_next`, `poison_*`, `portb_line`, `portb_read_line`, `rd_free_valid_next`, `retire_*`, `unpin_*`, `fwd_retire_*`, `pin_dec_*`, `wr_free_valid_next` inside the command queue | 85 % | 15 % | The forward unit searches 64 read entries and the entry arrays find their next free entry, while the receiver only registers the result or writes the data buffer |
+| `cmd_s1`, `cmd_empty_s1`, `chan_ok_s1`, `chan_refab_ok`, `pre_ok_s1`, `hit_any_s1`, `rd_stage_s1`, `wr_stage_s1`, `rd_class_s1`, `wr_class_s1`, `rd_odd_s1`, `wr_odd_s1`, `col_all_s1`, `col_group_s1`, `mode_write_s1`, `mode_write_s0`, `layer_active`, `eight_layers`, `in_order`, `ref_join_s0`, `sched_cfg`, `page_idle`, `hit_limit`, `all_bank`, `ref_all_bank`, `queue_sched_ent`, `queue_sched_due`, `bank_s0`, `rd_bank_s0`, `wr_bank_s0`, `qos_s0` inside the scheduler | 10 % | 90 % | The issue register, the stage-1 register, the registered readiness copies and organization, the direction register of the mode unit, the snapshot join flags, configuration fields and the queue view, passed without logic or behind at most two gates |
+| `serve_limit`, `quiesce_s0`, `maint_pending_s0`, `entry_hold_s0`, `read_type_s0`, `write_type_s0`, `rd_read_type_s0`, `wr_read_type_s0`, `wr_write_type_s0`, `dir_valid_s0`, `rd_dir_valid_s0`, `wr_dir_valid_s0`, `hit_s0`, `conflict_s0`, `rd_hit_s0`, `wr_hit_s0`, `rd_conflict_s0`, `wr_conflict_s0`, `odd_port_s0`, `ref_live_s0`, `idle_expired_s0` inside the scheduler | 15 % | 85 % | The refresh time of the active set, the ORed holds and maintenance commands, the per-entry decode of the queue view, the refresh requests of present layers and the expiry of the page timers, a few gates after registers |
+| `ref_rise_s0`, `fast_bank_s0`, `rd_head_s0`, `wr_head_s0` inside the scheduler | 20 % | 80 % | The rise of a forced refresh, the bank of the fast-path read and the in-order heads masked against the issue register |
+| `act_block_s0`, `pre_block_s0`, `rd_row_cand_s0`, `wr_row_cand_s0`, `rd_col_cand_s0`, `wr_col_cand_s0`, `ref_close_now_s0`, `ref_issued_s1` inside the scheduler | 25 % | 75 % | The masks of stage 2 against the issue register (about ten levels), the refresh close compared with its registered request, and the refresh commands decoded from the issue register |
+| `head_found_s0` inside the scheduler | 35 % | 65 % | The OR of the column candidates, read by the row unit for the in-order row command |
+| `fast_valid_s0`, `fast_block_s0`, `ref_queued_s0`, `ref_due_s0` inside the scheduler | 40 % | 60 % | The fast-path read checked against the registered open rows and masked against the issue register, and the queued and due requests of the candidacy units summed per layer, from which the refresh unit decides |
+| `urgent_s0`, `rd_urgent_s0`, `wr_urgent_s0` inside the scheduler | 45 % | 55 % | The urgent flag of each entry, which the mode unit registers through its direction decision in about 17 levels |
+| `rd_class_s0`, `wr_class_s0` inside the scheduler | 50 % | 50 % | The priority class one gate after `urgent_s0`, compared among same-bank peers by the bank policy |
+| `ref_serve_s0`, `ref_close_next_s0`, `ref_block_s0`, `head_row_ready_s0`, `head_odd_s0` inside the scheduler | 55 % | 45 % | Serve and close decisions of the refresh unit, looked up per entry and per bank by stage 1, and flags of the column grant, after which the row unit needs about 850 ps |
+| `col_issue_s0`, `head_field_s0`, `col_ready_s0`, `forced_cmd_s0`, `polite_cmd_s0`, `forced_chan_s0`, `polite_chan_s0` inside the scheduler | 60 % | 40 % | The valid of `sched_queue_pick` and the fields of its grant, bank readiness ANDed with the refresh close, and the refresh steps, which the refresh unit builds from the masks in about 750 ps and the row unit selects in about 700 ps |
+| `ref_blocked_s0`, `rd_blocked_s0`, `wr_blocked_s0` inside the scheduler | 70 % | 30 % | The refresh block of each entry, looked up per bank, which the mode unit drops from its direction decision in about 18 levels |
+| `slot_ok_s0` inside the scheduler | 80 % | 20 % | `slot_sched_rd_ok` or `slot_sched_wr_ok` (75 %) selected by direction |
+| `col_none_s0`, `col_need_s0`, `col_cand_s0`, `row_need_s0`, `ref_joined_s0`, `rd_policy_s0`, `wr_policy_s0`, `hit_any_s0`, `row_issue_s0`, `col_rd_sel_s0`, `col_wr_sel_s0` inside the scheduler | 85 % | 15 % | Candidates, policy bits, row commands and column grants late in the cycle, which stage 1, the issue register and the mode unit register behind a few gates |
 | `rst_n`, `preset_n` of a unit | 10 % | 90 % | Driven by a reset synchronizer in `lmc_top`, so the layout checks recovery and removal |
 
 At `lmc_top` the reset ports are false paths, because they only clear the two
 reset synchronizers.
+
+The refresh unit of the scheduler receives the bank readiness from registers of
+the scheduler, under the names of the bank engine's outputs
+(`bank_sched_pre_ok`, `bank_sched_refpb_ok`, `bank_sched_refab_ok`). The budget
+table lists these ports as registered copies of that unit, and the constraint
+file times them at 10 % there instead of 45 %.
 
 ### Synthesis
 
@@ -703,7 +725,7 @@ the scheduler at reduced depth:
 | `lmc_axi_host` | `lmc_host_read_split`, `lmc_host_read_tags`, `lmc_host_read_data`, `lmc_host_write` |
 | `lmc_bank_timing` | `lmc_bank_layer` with the tCCD logic of layer 0 (eight instances in the unit) |
 | `lmc_slot_engine` | `lmc_slot_write`, `lmc_slot_read` |
-| `lmc_scheduler` | the whole unit at 16 read and 16 write entries |
+| `lmc_scheduler` | `lmc_sched_mode`, `lmc_sched_refresh`, `lmc_sched_mask`, `lmc_sched_rows`, `lmc_sched_page`, `lmc_sched_cand` of the write queue, `lmc_sched_policy`, at 16 read and 16 write entries |
 | `lmc_cmd_queue` | `lmc_queue_rd_entries`, `lmc_queue_wr_entries`, `lmc_queue_fill`, `lmc_queue_forward`, `lmc_queue_data_buffer` |
 
 The glue logic of a unit laid out as submodules (for example the channel
@@ -775,7 +797,7 @@ none of them a finished layout, all under the earlier budgets:
 | `lmc_host_read_data` | 12e8ba7 | detailed route, stopped | +376 ps | +497 ps | +51, +26 ps | Global route figures, the same as on the earlier commit. The worst path runs from `slot_all_cpl` to the output `data_tags_bypass_fire`. The first detailed-route pass of its 15,959 cells (8 macros) took 32 minutes and ended with 4,046 violations, a third of them end-of-line keep-out on M2, at a peak of 6.1 GB. The run was stopped unfinished halfway through the second pass (2,999 violations), with 6.8 GB of virtual memory against its limit of 7 GB |
 | `lmc_reconfig_seq` | 4b4283c | detailed route, stopped | +26.7 ps | +330 ps | +28.6, +19.6 ps | Global route figures. The first detailed-route pass ended with 3,341 violations at 6.2 GB, and the run was stopped 70 % into the first optimization pass (1,651 violations) after 2 h 13 min on a loaded machine. The later budget of 30 % for `seq_map_copy_req` asks 183 ps more of its copy-request path than this run had |
 | `lmc_addr_map` | 4b4283c | placement | -282 ps, 2,291 endpoints | | | With the default budget of 40 % on every input. Timed again with the present budgets (host accesses 10 %, scrub and copy requests 30 %, sparing-table read 10 % in and 80 % back), the same placement has +82 ps at WC. Not laid out since |
-| `lmc_slot_write`, `lmc_slot_read`, `lmc_host_write`, the queue submodules, `lmc_scheduler` at 16+16 | | not run | | | | |
+| `lmc_slot_write`, `lmc_slot_read`, `lmc_host_write`, the queue submodules, the scheduler submodules | | not run | | | | |
 
 The address-map budgets were set from that placement. The host-port
 accesses leave output registers of the host port, and the sparing-table
