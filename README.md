@@ -717,7 +717,7 @@ wherever it starts.
 
 `make pnr` lays out the units in the order below, smallest and most settled
 first. Units above about 50,000 cells are laid out as their submodules, and
-the scheduler at reduced depth:
+those of the scheduler at reduced depth:
 
 | Unit | Laid out as |
 |---|---|
