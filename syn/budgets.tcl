@@ -54,22 +54,23 @@ set interfaces {
     "The PHY interface passes the read lanes from its pins to the slot engine through
      one gate, so the driving side holds the pins' own 40 % and that gate. The slot
      engine decodes the lanes at its input and registers the decoded beats."}
-  {slot_host_early_cpl* 0.7
+  {slot_host_early_cpl* 0.8
     "The last beat of a burst is decoded at the PHY pins and assembled into the line
      that the host port loads into its R register in the same cycle, so the path is
-     timed whole at the top. The slot engine needs about 850 ps after the pins' 40 %,
-     and the host port gets the rest."}
+     timed whole at the top. The slot engine needs about 900 ps after the 45 % of
+     phy_slot_rd_beat, and the host port only selects the line and its response into
+     the R register."}
   {{slot_all_cpl* slot_scrub_addr*} 0.5
     "The completion is assembled from the decoded capture register of the slot engine
      and loaded into the R register, the queue and the scrubber. The host port needs
      about 1,050 ps from the tag to the head of its read tags, so the period is split
      evenly."}
-  {slot_host_early_next* 0.4
+  {slot_host_early_next* 0.55
     "The slot engine names the tag of the next cycle's early completion from its
-     calendar and read records. The read tags look it up over their 64 tags and
-     register the head and last-beat flags, with the promotion of this cycle's retire
-     behind the fire, so they get the larger share. The read data only registers the
-     valid."}
+     calendar and read records, about 1,150 ps after the configuration. The read tags
+     look it up over their 64 tags and register the head and last-beat flags, with the
+     promotion of this cycle's retire behind the fire, in about 500 ps. The read data
+     only registers the valid."}
   {tags_data_bypass_* 0.15
     "The bypass flags are registers in the read tags behind a two-way select by a
      register."}

@@ -513,9 +513,9 @@ with an error when it finds no synchronizer flops on both sides.
 | `bank_sched_*_ok` | 45 % | 55 % | Decoded combinationally in the bank engine from its timers, the timing set and the issue register, and registered per entry by stage 1 of the scheduler. The bank engine needs about 1,250 ps |
 | `slot_sched_rd_ok`, `slot_sched_wr_ok` | 75 % | 25 % | Decoded combinationally in the slot engine from the issue register and the timing set, through the slot arithmetic and the gap compares (about 50 logic levels). Stage 1 of the scheduler selects them by direction and registers them per entry (about 22 levels) |
 | `phy_slot_rd_beat` | 45 % | 55 % | Passed from the PHY pins through one gate in the PHY interface, and decoded and registered in the slot engine |
-| `slot_host_early_cpl` | 70 % | 30 % | The last beat of a burst, decoded at the PHY pins and assembled into the line that the host port loads into its R register in the same cycle. The slot engine needs about 850 ps after the 40 % of the pins |
+| `slot_host_early_cpl` | 80 % | 20 % | The last beat of a burst, decoded at the PHY pins and assembled into the line that the host port loads into its R register in the same cycle. The slot engine needs about 900 ps after the 45 % of `phy_slot_rd_beat`, and the host port only selects the line and its response into the R register |
 | `slot_all_cpl`, `slot_scrub_addr` | 50 % | 50 % | Assembled from the decoded capture register of the slot engine and loaded into the R register, the queue and the scrubber. The host port needs about 1,050 ps from the tag to the head of its read tags |
-| `slot_host_early_next*` | 40 % | 60 % | The tag of the next cycle's early completion, found in the calendar and read records of the slot engine. The read tags look it up over 64 tags and register the bypass flags |
+| `slot_host_early_next*` | 55 % | 45 % | The tag of the next cycle's early completion, found in the calendar and read records of the slot engine about 1,150 ps after the configuration. The read tags look it up over 64 tags and register the bypass flags in about 500 ps |
 | `slot_phy_frame_start` | 30 % | 70 % | Combinational from the active configuration in the cycle of a frame restart. The PHY interface passes it to `phy_frame_start` through one gate, and that pin keeps its 40 % |
 | `queue_slot_wline` | 85 % | 15 % | The write line of the issued entry, from the data buffer's read port and the queue's merge, registered by the slot engine |
 | `host_seq_idle`, `map_seq_idle`, `queue_seq_empty`, `scrub_seq_idle` | 10 % | 90 % | Safe-point flags, registered in their units |
