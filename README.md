@@ -643,26 +643,19 @@ Within `lmc_top` of commit 18fd8cd the scheduler's worst endpoint has
 <!-- synth table begin -->
 | Unit | Entries | Commit | Cells | Worst slack | Failing endpoints | Register to register | Minutes | Worst path |
 |---|---|---|---|---|---|---|---|---|
-| `lmc_refresh_power` |  | 6dded72 | 2,203 | +381 | 0 | +1,628 | 1 | init_all_done -> pwr_init_debt_clear (in2out, 5 levels) |
-| `lmc_phy_if` |  | 6dded72 | 2,070 | +109 | 0 | +2,562 | 1 | phy_rd_valid[0] -> phy_slot_rd_beat[146] (in2out, 1 levels) |
-| `lmc_apb_cdc` |  | 6dded72 | 346 | +1,655 | 0 | +2,760 | 0 | cdc_regs_req$_DFFE_PN0P_/QN -> cdc_regs_req (reg2out, 1 levels) |
-| `lmc_scrub` |  | 6dded72 | 3,430 | +177 | 0 | +2,197 | 0 | state_q[0]$_DFF_PN1_/QN -> scrub_seq_idle (reg2out, 1 levels) |
-| `lmc_regs` |  | 6dded72 | 16,349 | +107 | 0 | +1,991 | 2 | u_config.active_timing_sel_q$_DFFE_PN0P_/QN -> regs_all_cfg[682] (reg2out, 2 levels) |
-| `lmc_reconfig_seq` |  | 6dded72 | 17,220 | +140 | 0 | +2,403 | 1 | map_seq_copy_ready -> seq_map_spare_wr[45] (in2out, 10 levels) |
-| `lmc_addr_map` |  | 6dded72 | 40,292 | +129 | 0 | +1,235 | 8 | map_queue_valid$_DFF_PN0_/QN -> map_queue_valid (reg2out, 1 levels) |
-| `lmc_axi_host` |  | 6dded72 | 60,378 | -389 | 602 | +1,784 | 4 | u_read_split.burst_valid_q$_DFFE_PN0P_/QN -> host_seq_idle (reg2out, 11 levels) |
-| `lmc_bank_timing` |  | 6dded72 | 81,411 | +110 | 0 | +2,090 | 15 | cfg[682] -> bank_sched_refpb_ok[112] (in2out, 19 levels) |
-| `lmc_slot_engine` |  | 6dded72 | 150,129 | -158 | 46 | +1,690 | 19 | phy_slot_rd_beat[535] -> slot_host_early_cpl[526] (in2out, 20 levels) |
-| `lmc_cmd_queue` | 64+64 | 6dded72 | 193,794 | +69 | 0 | +1,163 | 68 | queue_regs_rd_count[3]$_DFF_PN0_/QN -> queue_sched_rd_count[3] (reg2out, 2 levels) |
-| `lmc_top` | 64+64 | 6dded72 | 807,147 | -1,605 | 2465 | -832 | 91 | phy_rate_ack -> u_scheduler/u_page/col_hold_s0[125]$_DFFE_PN0P_/D (in2reg, 73 levels) |
+| `lmc_refresh_power` |  | 8eb5e05 | 2,403 | +79 | 0 | +1,605 | 0 | pwr_regs_debt[20]$_DFFE_PN0P_/QN -> pwr_regs_debt[20] (reg2out, 2 levels) |
+| `lmc_phy_if` |  | 8eb5e05 | 2,001 | +37 | 0 | +2,311 | 0 | init_state_q[3]$_DFF_PN0_/QN -> init_regs_state[0] (reg2out, 4 levels) |
+| `lmc_apb_cdc` |  | 8eb5e05 | 346 | +155 | 0 | +2,760 | 0 | cdc_regs_req$_DFFE_PN0P_/QN -> cdc_regs_req (reg2out, 1 levels) |
+| `lmc_scrub` |  | 8eb5e05 | 3,430 | +102 | 0 | +2,197 | 0 | scrub_regs_err[40]$_DFFE_PN0P_/QN -> scrub_regs_err[40] (reg2out, 2 levels) |
+| `lmc_regs` |  | 8eb5e05 | 16,047 | +92 | 0 | +2,031 | 1 | u_config.config_regs_pending$_DFFE_PN0P_/QN -> regs_seq_commit[3] (reg2out, 3 levels) |
+| `lmc_reconfig_seq` |  | 8eb5e05 | 17,355 | +105 | 0 | +2,337 | 1 | seq_pwr_block$_DFFE_PN0P_/QN -> seq_sched_quiesce (reg2out, 2 levels) |
+| `lmc_addr_map` |  | 8eb5e05 | 41,386 | +98 | 0 | +1,233 | 3 | seq_map_spare_wr[40] -> u_spare_table.spare_entries[1209]$_DFFE_PN0P_/D (in2reg, 8 levels) |
+| `lmc_axi_host` |  | 45e2400 | 49,873 | +94 | 0 | +1,747 | 1 | axi_arvalid -> host_pwr_wake (in2out, 1 levels) |
+| `lmc_bank_timing` |  | 8eb5e05 | 79,812 | +87 | 0 | +2,089 | 4 | g_layer[2].u_layer.open_q[2]$_DFFE_PN0P_/QN -> bank_all_open[34] (reg2out, 3 levels) |
+| `lmc_slot_engine` |  | 45e2400 | 150,713 | +45 | 0 | +1,721 | 5 | queue_slot_wline[46] -> u_write.u_line_ram.g_tile[1].u_macro/wdata_in[1] (in2reg, 6 levels) |
 | `lmc_scheduler` | 64+64 | 4b4283c | 555,740 | -679 | 11 | +478 | 112 | cfg[682] -> sched_queue_pick[9] (in2out, 51 levels) |
-| `lmc_top` | 16+16 | 4b4283c | 589,948 | +200 | 0 | +200 | 86 | u_regs/u_config/active_timing_sel_q$_DFFE_PN0P_/QN -> u_axi_host/u_read_tags/head_q[45]$_DFFE_PN0P_/D (reg2reg, 62 levels) |
-| `lmc_top` | 16+16 | d029231 | 575,980 | +511 | 0 | +511 | 70 | u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN -> u_scheduler/u_mode.switch_count_q[0]$_DFFE_PN0P_/D (reg2reg, 45 levels) |
-| `lmc_top` | 64+64 | 5a8e5e9 | 1,124,193 | +209 | 0 | +209 | 147 | u_regs/u_config/active_timing_sel_q$_DFFE_PN0P_/QN -> u_cmd_queue/u_wr_entries/wr_pin_count[6]$_DFFE_PN0P_/D (reg2reg, 65 levels) |
-| `lmc_top` | 64+64 | d029231 | 1,220,361 | +469 | 0 | +469 | 168 | u_scheduler/sched_all_cmd[4]$_DFF_PN0_/QN -> u_cmd_queue/u_wr_entries/wr_pin_count[159]$_DFFE_PN0P_/D (reg2reg, 45 levels) |
-| `lmc_top` | 64+64 | e50ab2f | 1,130,685 | +484 | 0 | +484 | 95 | u_scheduler/sched_all_cmd[5]$_DFF_PN0_/QN -> u_cmd_queue/u_wr_entries/wr_pin_count[446]$_DFFE_PN0P_/D (reg2reg, 47 levels) |
-| `lmc_top` | 16+16 | 18fd8cd | 578,713 | +582 | 0 | +582 | 37 | u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN -> u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D (reg2reg, 46 levels) |
-| `lmc_top` | 64+64 | 18fd8cd | 1,212,598 | +484 | 0 | +484 | 88 | u_scheduler/sched_all_cmd[4]$_DFF_PN0_/QN -> u_cmd_queue/u_wr_entries/queue_sched_wr_due[19]$_DFF_PN0_/D (reg2reg, 47 levels) |
+| `lmc_cmd_queue` | 64+64 | 6dded72 | 193,794 | +69 | 0 | +1,163 | 68 | queue_regs_rd_count[3]$_DFF_PN0_/QN -> queue_sched_rd_count[3] (reg2out, 2 levels) |
+| `lmc_top` | 64+64 | 8eb5e05 | 1,219,049 | +345 | 0 | +345 | 62 | u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN -> u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D (reg2reg, 48 levels) |
 | `lmc_top` | 16+16 | 103bdd3 | 576,527 | +457 | 0 | +457 | 20 | u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN -> u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D (reg2reg, 45 levels) |
 <!-- synth table end -->
 
@@ -679,16 +672,16 @@ between units in the synthesis of `lmc_top` at full size (commit 18fd8cd).
 <!-- crossing table begin -->
 | Path | Slack | Levels | Startpoint | Endpoint |
 |---|---|---|---|---|
-| stage-2 issue to the queue | +484 | 47 | `u_scheduler/sched_all_cmd[4]$_DFF_PN0_/QN` | `u_cmd_queue/u_wr_entries/queue_sched_wr_due[19]$_DFF_PN0_/D` |
-| stage-2 issue to the bank engine | +1,432 | 26 | `u_scheduler/sched_all_cmd[62]$_DFF_PN0_/QN` | `u_bank_timing/bank_all_closed$_DFF_PN0_/D` |
-| stage-2 issue to the slot engine | +1,593 | 23 | `u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN` | `u_slot_engine/layer_last_q[70]$_DFF_PN0_/D` |
-| idle fast path | +1,626 | 32 | `u_addr_map/map_queue_req[644]$_DFFE_PP_/Q` | `u_scheduler/sched_all_cmd[69]$_DFF_PN0_/D` |
-| queue view to stage 1 | +1,008 | 43 | `u_cmd_queue/u_wr_entries/queue_sched_wr_ent[555]$_DFFE_PP_/Q` | `u_scheduler/u_mode/rd_owed_q[30]$_DFF_PN0_/D` |
-| bank readiness to the scheduler | +1,365 | 39 | `u_bank_timing/limits_q[307]$_DFF_PN0_/QN` | `u_scheduler/u_mode/switch_count_q[2]$_DFFE_PN0P_/D` |
-| PHY read pins to the R register | +784 | 22 | `phy_rd_data[44]` | `u_axi_host.u_read_data/axi_rresp[1]$_DFFE_PP_/D` |
-| PHY read pins to the read capture | +1,136 | 14 | `phy_rd_data[73]` | `u_slot_engine/u_read/capture_decoded_q[131]$_DFFE_PP_/D` |
-| read completion to the R register | +979 | 37 | `u_slot_engine/cycle_count_q[1]$_DFF_PN0_/QN` | `u_axi_host.u_read_tags/early_now[8]$_DFFE_PP_/D` |
-| read completion to the queue | +1,859 | 25 | `u_slot_engine/u_read/read_expect_beat[1]$_DFF_PN0_/QN` | `u_cmd_queue/queue_map_rd_ready$_DFF_PN0_/D` |
+| stage-2 issue to the queue | +482 | 48 | `u_scheduler/sched_all_cmd[4]$_DFF_PN0_/QN` | `u_cmd_queue/u_wr_entries/queue_sched_wr_due[19]$_DFF_PN0_/D` |
+| stage-2 issue to the bank engine | +1,573 | 25 | `u_scheduler/sched_all_cmd[69]$_DFF_PN0_/QN` | `u_bank_timing/bank_all_closed$_DFF_PN0_/D` |
+| stage-2 issue to the slot engine | +1,441 | 23 | `u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN` | `u_slot_engine/layer_last_q[70]$_DFF_PN0_/D` |
+| idle fast path | +1,542 | 31 | `u_addr_map/map_queue_req[644]$_DFFE_PP_/Q` | `u_scheduler/sched_all_cmd[69]$_DFF_PN0_/D` |
+| queue view to stage 1 | +1,010 | 43 | `u_cmd_queue/u_rd_entries/queue_sched_rd_ent[1990]$_DFFE_PP_/Q` | `u_scheduler/u_mode/rd_owed_q[30]$_DFF_PN0_/D` |
+| bank readiness to the scheduler | +1,353 | 36 | `u_bank_timing/limits_q[389]$_DFF_PN0_/QN` | `u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D` |
+| PHY read pins to the R register | +784 | 22 | `phy_rd_data[108]` | `u_axi_host.u_read_data/axi_rresp[1]$_DFFE_PP_/D` |
+| PHY read pins to the read capture | +1,147 | 14 | `phy_rd_data[73]` | `u_slot_engine/u_read/capture_decoded_q[131]$_DFFE_PP_/D` |
+| read completion to the R register | +815 | 43 | `u_slot_engine/cycle_count_q[1]$_DFF_PN0_/QN` | `u_axi_host.u_read_tags/early_now[8]$_DFFE_PP_/D` |
+| read completion to the queue | +1,854 | 25 | `u_slot_engine/u_read/read_expect[0]$_DFF_PN0_/QN` | `u_cmd_queue/queue_map_rd_ready$_DFF_PN0_/D` |
 <!-- crossing table end -->
 
 The second table gives the worst path that ends in each unit instance,
@@ -700,17 +693,17 @@ wherever it starts.
 | u_addr_map | +946 | 42 | `u_addr_map/copy_turn_q$_DFF_PN0_/QN` | `u_addr_map/map_queue_req[347]$_DFFE_PP_/D` |
 | u_apb_cdc | +2,661 | 6 | `u_regs/regs_cdc_error$_DFFE_PN0P_/QN` | `u_apb_cdc.apb_prdata[0]$_DFFE_PN0P_/D` |
 | u_apb_rst_sync | +4,871 | 1 | `u_apb_rst_sync.meta$_DFF_PN0_/QN` | `u_apb_rst_sync.q$_DFF_PN0_/D` |
-| u_axi_host | +708 | 49 | `u_regs/u_config/active_timing_sel_q$_DFFE_PN0P_/QN` | `u_axi_host.u_read_tags/early_now[8]$_DFFE_PP_/D` |
-| u_bank_timing | +1,358 | 25 | `u_regs/u_config/active_timing_sel_q$_DFFE_PN0P_/QN` | `u_bank_timing/bank_all_closed$_DFF_PN0_/D` |
-| u_cmd_queue | +484 | 47 | `u_scheduler/sched_all_cmd[4]$_DFF_PN0_/QN` | `u_cmd_queue/u_wr_entries/queue_sched_wr_due[19]$_DFF_PN0_/D` |
+| u_axi_host | +687 | 51 | `u_regs/u_config/active_timing_sel_q$_DFFE_PN0P_/QN` | `u_axi_host.u_read_tags/early_q[17]$_DFFE_PP_/D` |
+| u_bank_timing | +1,534 | 26 | `u_regs/u_config/regs_all_cfg[964]$_DFFE_PN0P_/QN` | `u_bank_timing/bank_all_closed$_DFF_PN0_/D` |
+| u_cmd_queue | +482 | 48 | `u_scheduler/sched_all_cmd[4]$_DFF_PN0_/QN` | `u_cmd_queue/u_wr_entries/queue_sched_wr_due[19]$_DFF_PN0_/D` |
 | u_core_rst_sync | +2,871 | 1 | `u_core_rst_sync.meta$_DFF_PN0_/QN` | `u_core_rst_sync.q$_DFF_PN0_/D` |
-| u_phy_if | +1,104 | 14 | `axi_arvalid` | `u_phy_if.init_sched_cmd[10]$_DFF_PN0_/D` |
-| u_reconfig_seq | +1,108 | 15 | `axi_arvalid` | `u_reconfig_seq/seq_sched_cmd[10]$_DFF_PN0_/D` |
+| u_phy_if | +1,035 | 15 | `axi_arvalid` | `u_phy_if.init_sched_cmd[10]$_DFF_PN0_/D` |
+| u_reconfig_seq | +1,090 | 15 | `axi_arvalid` | `u_reconfig_seq/seq_sched_cmd[10]$_DFF_PN0_/D` |
 | u_refresh_power | +910 | 23 | `axi_arvalid` | `u_refresh_power/pwr_sched_yield$_DFF_PN0_/D` |
 | u_regs | +1,851 | 20 | `u_regs/sel_q[6]$_DFFE_PN0P_/QN` | `u_regs/u_counters/err_count_q[144]$_DFFE_PN0P_/D` |
-| u_scheduler | +497 | 48 | `u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN` | `u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D` |
-| u_scrub | +1,859 | 24 | `u_slot_engine/u_read/read_expect_beat[1]$_DFF_PN0_/QN` | `u_scrub/block_q[2]$_DFFE_PN0P_/D` |
-| u_slot_engine | +1,121 | 37 | `u_regs/u_config/active_timing_sel_q$_DFFE_PN0P_/QN` | `u_slot_engine/u_read/slot_host_early_cpl[542]$_DFFE_PP_/D` |
+| u_scheduler | +345 | 48 | `u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN` | `u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D` |
+| u_scrub | +1,859 | 23 | `u_reconfig_seq/u_copy/out_write_q$_DFFE_PN0P_/QN` | `u_scrub/block_q[31]$_DFFE_PN0P_/D` |
+| u_slot_engine | +1,118 | 38 | `u_regs/u_config/active_timing_sel_q$_DFFE_PN0P_/QN` | `u_slot_engine/u_read/slot_host_early_cpl[544]$_DFFE_PP_/D` |
 <!-- top unit table end -->
 
 ### Layout
@@ -749,11 +742,14 @@ a one-hot grant with its fields selected by AND-OR) and the present budgets.
 | `lmc_refresh_power` |  | 05d547f | 2,752 | 312 | +59 | +198 | +13 | +17 | 0 | 0 | passed |
 | `lmc_phy_if` |  | c7f0c84 | 1,134 | 112 | +20 | +104 | +8 | +6 | 0 | 0 | passed |
 | `lmc_apb_cdc` |  | 05d547f | 532 | 69 | +129 | +223 | +20 | +17 | 0 | 0 | passed |
-| `lmc_scrub` |  | dff1a3d | 4,592 | 575 | +118 | +219 | +42 | +22 | 0 | 0 | passed |
+| `lmc_scrub` |  | 8eb5e05 | 4,603 | 574 | +100 | +210 | +37 | +19 | 0 | 0 | passed |
 | `lmc_regs` |  | 18fd8cd | 20,595 | 2,861 | +76 | +200 | +10 | +12 | 0 | 0 | passed |
+| `lmc_reconfig_seq` |  | 8eb5e05 | 18,159 | 2,262 | +54 | +184 | +33 | +23 | 0 | 0 | passed |
 | `lmc_host_read_split` |  | d71ac78 | 1,368 | 174 | +55 | +212 | +19 | +17 | 0 | 0 | passed |
 | `lmc_host_read_tags` |  | e50ab2f | 15,653 | 2,050 | +101 | +305 | +37 | +26 | 0 | 0 | passed |
 | `lmc_bank_layer` | HAS_CCD 1 | fe4d40a | 11,698 | 1,364 | +56 | +196 | +19 | +18 | 0 | 0 | passed |
+| `lmc_sched_mode` | RD_ENTRIES 16, WR_ENTRIES 16 | 85fde30 | 844 | 92 | +125 | +224 | +36 | +26 | 0 | 0 | passed |
+| `lmc_sched_refresh` |  | 85fde30 | 5,026 | 507 | +31 | +94 | +24 | +20 | 0 | 0 | passed |
 <!-- pnr table end -->
 
 `lmc_phy_if` places each feedthrough input pin beside the output that it
