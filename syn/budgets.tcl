@@ -292,18 +292,22 @@ set interfaces {
   {{ref_live_s0 idle_expired_s0} 0.15
     "Inside the scheduler, the refresh requests of present layers, one gate after
      ref_sched_req, and the expiry of the page timers, a compare of their registers."}
-  {{ref_rise_s0 fast_bank_s0 rd_head_s0 wr_head_s0} 0.2
-    "Inside the scheduler, the rise of a forced refresh two gates after ref_live_s0, the
-     bank of the fast-path read selected from the address-map register or the retry
-     register, and the in-order heads masked against the issue register."}
-  {{act_block_s0 pre_block_s0 rd_row_cand_s0 wr_row_cand_s0 rd_col_cand_s0 wr_col_cand_s0
-    ref_close_now_s0 ref_issued_s1} 0.25
-    "Inside the scheduler, the masks of stage 2 against the issue register (about ten
-     levels), the refresh close compared with its registered request, and the refresh
-     commands decoded from the issue register."}
+  {{ref_rise_s0 fast_bank_s0} 0.2
+    "Inside the scheduler, the rise of a forced refresh two gates after ref_live_s0, and
+     the bank of the fast-path read selected from the address-map register or the retry
+     register."}
+  {{rd_head_s0 wr_head_s0 ref_close_now_s0 ref_issued_s1} 0.25
+    "Inside the scheduler, the in-order heads masked against the issue register, the
+     refresh close compared with its registered request, and the refresh commands
+     decoded from the issue register."}
+  {{act_block_s0 pre_block_s0 rd_row_cand_s0 wr_row_cand_s0 rd_col_cand_s0 wr_col_cand_s0}
+    0.3
+    "Inside the scheduler, the masks of stage 2 against the issue register, about ten
+     levels in a unit whose die is sized by its ports, so the wires from the issue
+     register's pins take a share of their own."}
   {head_found_s0 0.35
     "Inside the scheduler, the OR of the column candidates that the mask unit delivers at
-     25 %, read by the row unit for the in-order row command."}
+     30 %, read by the row unit for the in-order row command."}
   {{fast_valid_s0 fast_block_s0} 0.4
     "Inside the scheduler, the fast-path read checked against the registered open rows
      over 128 banks, and its bank masked against the issue register in the mask unit."}
@@ -333,7 +337,7 @@ set interfaces {
      ref_close_next_s0 (55 %) in two gates. The candidacy units look it up per entry."}
   {{forced_cmd_s0 polite_cmd_s0 forced_chan_s0 polite_chan_s0} 0.6
     "Inside the scheduler, the refresh unit builds the next refresh step of every layer
-     from the masks of stage 2 (25 %) in about 750 ps. The row unit selects it by
+     from the masks of stage 2 (30 %) in about 750 ps. The row unit selects it by
      priority for the row ports in about 700 ps."}
   {{ref_blocked_s0 rd_blocked_s0 wr_blocked_s0} 0.7
     "Inside the scheduler, the refresh block of each entry, looked up per bank from

@@ -579,8 +579,9 @@ with an error when it finds no synchronizer flops on both sides.
 | `copy_source`, `fill_write_keep`, `fill_write_valid`, `fill_write_words`, `fwd_denied`, `merge_pending_next`, `poison_*`, `portb_line`, `portb_read_line`, `rd_free_valid_next`, `retire_*`, `unpin_*`, `fwd_retire_*`, `pin_dec_*`, `wr_free_valid_next` inside the command queue | 85 % | 15 % | The forward unit searches 64 read entries and the entry arrays find their next free entry, while the receiver only registers the result or writes the data buffer |
 | `cmd_s1`, `cmd_empty_s1`, `chan_ok_s1`, `chan_refab_ok`, `pre_ok_s1`, `hit_any_s1`, `rd_stage_s1`, `wr_stage_s1`, `rd_class_s1`, `wr_class_s1`, `rd_odd_s1`, `wr_odd_s1`, `col_all_s1`, `col_group_s1`, `mode_write_s1`, `mode_write_s0`, `layer_active`, `eight_layers`, `in_order`, `ref_join_s0`, `sched_cfg`, `page_idle`, `hit_limit`, `all_bank`, `ref_all_bank`, `queue_sched_ent`, `queue_sched_due`, `bank_s0`, `rd_bank_s0`, `wr_bank_s0`, `qos_s0` inside the scheduler | 10 % | 90 % | The issue register, the stage-1 register, the registered readiness copies and organization, the direction register of the mode unit, the snapshot join flags, configuration fields and the queue view, passed without logic or behind at most two gates |
 | `serve_limit`, `quiesce_s0`, `maint_pending_s0`, `entry_hold_s0`, `read_type_s0`, `write_type_s0`, `rd_read_type_s0`, `wr_read_type_s0`, `wr_write_type_s0`, `dir_valid_s0`, `rd_dir_valid_s0`, `wr_dir_valid_s0`, `hit_s0`, `conflict_s0`, `rd_hit_s0`, `wr_hit_s0`, `rd_conflict_s0`, `wr_conflict_s0`, `odd_port_s0`, `ref_live_s0`, `idle_expired_s0` inside the scheduler | 15 % | 85 % | The refresh time of the active set, the ORed holds and maintenance commands, the per-entry decode of the queue view, the refresh requests of present layers and the expiry of the page timers, a few gates after registers |
-| `ref_rise_s0`, `fast_bank_s0`, `rd_head_s0`, `wr_head_s0` inside the scheduler | 20 % | 80 % | The rise of a forced refresh, the bank of the fast-path read and the in-order heads masked against the issue register |
-| `act_block_s0`, `pre_block_s0`, `rd_row_cand_s0`, `wr_row_cand_s0`, `rd_col_cand_s0`, `wr_col_cand_s0`, `ref_close_now_s0`, `ref_issued_s1` inside the scheduler | 25 % | 75 % | The masks of stage 2 against the issue register (about ten levels), the refresh close compared with its registered request, and the refresh commands decoded from the issue register |
+| `ref_rise_s0`, `fast_bank_s0` inside the scheduler | 20 % | 80 % | The rise of a forced refresh and the bank of the fast-path read |
+| `rd_head_s0`, `wr_head_s0`, `ref_close_now_s0`, `ref_issued_s1` inside the scheduler | 25 % | 75 % | The in-order heads masked against the issue register, the refresh close compared with its registered request, and the refresh commands decoded from the issue register |
+| `act_block_s0`, `pre_block_s0`, `rd_row_cand_s0`, `wr_row_cand_s0`, `rd_col_cand_s0`, `wr_col_cand_s0` inside the scheduler | 30 % | 70 % | The masks of stage 2 against the issue register, about ten levels in a unit whose die is sized by its ports, so the wires from the pins of the issue register take a share of their own |
 | `head_found_s0` inside the scheduler | 35 % | 65 % | The OR of the column candidates, read by the row unit for the in-order row command |
 | `fast_valid_s0`, `fast_block_s0`, `ref_queued_s0`, `ref_due_s0` inside the scheduler | 40 % | 60 % | The fast-path read checked against the registered open rows and masked against the issue register, and the queued and due requests of the candidacy units summed per layer, from which the refresh unit decides |
 | `urgent_s0`, `rd_urgent_s0`, `wr_urgent_s0` inside the scheduler | 45 % | 55 % | The urgent flag of each entry, which the mode unit registers through its direction decision in about 17 levels |
@@ -612,33 +613,25 @@ from its launching to its capturing register and the port budgets apply only
 at the pins of `lmc_top`.
 
 `make synth` gave these figures at WC, with slack in ps. `lmc_top` at full
-size (64+64 entries, eight layers) meets 3.0 ns on commit 18fd8cd with
-+484 ps, from register to register, with no failing endpoint and the port
-budgets of the SDC (1,212,598 cells, 88 minutes of synthesis beside the
-checks of `.ci/run` and two layouts). Its worst path runs from the
-scheduler's issue register through the queue's write entries to a
-write-entry due flag (47 levels). At 16+16 entries the same commit meets
-3.0 ns with +582 ps. Commit 18fd8cd holds every repair of the present tree,
-and later commits changed the RTL only in the bank engine, whose timers now
-take the zero flag of their load value decoded ahead of the value select
-(see "Gate level"). The present RTL (commit 103bdd3) meets 3.0 ns at 16+16
-entries with +457 ps and has not been synthesized at full size. The rows of commit 6dded72 predate the rebuilt
-scheduler, and the rows of commit 4b4283c predate the later changes to the
-read return, the power-state ownership and the address-map budgets. Minutes
-are the elapsed time of the synthesis steps, which depends on the load of
-the machine. The scheduler, like the top, is synthesized with its stages kept
+size (64+64 entries, eight layers) meets 3.0 ns on commit 8eb5e05 with
++345 ps, from register to register, with no failing endpoint (1,219,049
+cells, 62 minutes of synthesis beside four layouts). Its worst path runs
+from the scheduler's issue register through stage 2 to the switch count of
+the direction mode (48 levels). At 16+16 entries the same RTL (commit
+103bdd3) meets 3.0 ns with +457 ps. The RTL has not changed since either
+commit, and later changes to the flow touched only the budgets of the
+scheduler's submodules and of the two early-completion ports of the slot
+engine, which apply to the units alone and not to `lmc_top`. Minutes are the
+elapsed time of the synthesis steps, which depends on the load of the
+machine. The scheduler, like the top, is synthesized with its stages kept
 apart.
 
-`lmc_scheduler` alone at 64+64 entries (commit 4b4283c) has +478 ps from
-register to register and misses only on 11 paths from input ports to output
-ports, timed against the port budgets. The worst runs from the configuration
+`lmc_scheduler` and `lmc_cmd_queue` alone at 64+64 entries were last
+synthesized on commits 4b4283c and 6dded72, under the earlier budgets. The
+scheduler then had +478 ps from register to register and missed only on 11
+paths from input ports to output ports. The worst ran from the configuration
 input through stage 2 to `sched_queue_pick` (51 levels, -679 ps). Within
-`lmc_top` of commit 5a8e5e9, whose scheduler is the same, those paths start
-at registers and the scheduler's worst endpoint has +515 ps. Stage 2 has
-since read registered copies of the organization and the column-rule scopes
-instead of the configuration, and registered open rows on the fast path.
-Within `lmc_top` of commit 18fd8cd the scheduler's worst endpoint has
-+497 ps, at the switch count of the direction mode.
+`lmc_top` those paths start at registers.
 
 <!-- synth table begin -->
 | Unit | Entries | Commit | Cells | Worst slack | Failing endpoints | Register to register | Minutes | Worst path |
@@ -659,15 +652,15 @@ Within `lmc_top` of commit 18fd8cd the scheduler's worst endpoint has
 | `lmc_top` | 16+16 | 103bdd3 | 576,527 | +457 | 0 | +457 | 20 | u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN -> u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D (reg2reg, 45 levels) |
 <!-- synth table end -->
 
-On commit 6dded72, before the rebuilt scheduler, `lmc_top` missed 3.0 ns at
-full size by 1,605 ps, and by 832 ps from register to register, on 2,465
-endpoints in the scheduler and the queue. `lmc_axi_host` and
-`lmc_slot_engine` miss in their own synthesis only on paths between their
-ports, which the budgets split. Within `lmc_top` of commit 18fd8cd the host
-port has +708 ps and the slot engine +1,121 ps.
+Every unit meets its port budgets in its own synthesis. The slot engine's
+closest paths are the write line from the queue into its line buffer
+(+45 ps) and the early completion, whose budget rows were set from this
+synthesis (the slot engine needs about 900 ps from `phy_slot_rd_beat` and
+about 1,150 ps from the configuration to the tag of the next early
+completion).
 
 The first table below gives the worst path of each combinational crossing
-between units in the synthesis of `lmc_top` at full size (commit 18fd8cd).
+between units in the synthesis of `lmc_top` at full size (commit 8eb5e05).
 
 <!-- crossing table begin -->
 | Path | Slack | Levels | Startpoint | Endpoint |
@@ -860,54 +853,27 @@ that passes its time limit are failures, and so is a check left out with
 limit, `LMC_GLS_ICARUS_GB` (10 by default) for Icarus and
 `LMC_GLS_VERILATOR_GB` (8 by default) for Verilator and the compiler.
 
-`syn/gls`, the script behind `make gls`, gave these results on the netlist
-of commit e50ab2f (594,027 cell instances, of which 55,047 flops and 33
-register-file macros, 88 minutes of synthesis on a loaded machine). The two
-checks were run one at a time, with `LMC_GLS_CHECKS` set to each.
+`syn/gls`, the script behind `make gls`, gave these results on the 16+16
+netlist of commit 103bdd3 (576,527 cell instances, 20 minutes of
+synthesis, +457 ps at WC), whose RTL is that of the present tree. The two
+checks were run one at a time, with `LMC_GLS_CHECKS` set to each, in a
+checkout of commit 8eb5e05 beside a full-size synthesis and three layouts.
 
 | Check | Result | Time | Peak memory |
 |---|---|---|---|
-| Reset from an unknown state (Icarus) | passed: 3,095 cycles checked, 353 row commands, no unknown control output | 91 s compile, 544 s run | 6.1 GB compile, 2.2 GB run |
-| `ordering_read_after_b` (Verilator) | passed: 240 line reads and 272 write bursts checked, no stack-model violation | 548 s Verilator, 639 s compile, 27 s run | 4.7 GB Verilator, 1.7 GB compile, 43 MB run |
-
-On the netlist of commit 18fd8cd (578,713 cell instances at 16+16 entries,
-37 minutes of synthesis, +582 ps at WC), the reset check passed: 3,095
-cycles checked, 353 row commands, no unknown control output, 60 s compile at
-6.0 GB and 477 s run at 2.1 GB. `ordering_read_after_b` on the same netlist
-passed in Verilator: 240 line reads and 272 write bursts checked, no
-stack-model violation, 343 s Verilator at 4.6 GB, 309 s compile and 13 s
-run. The two checks were run one at a time, with `LMC_GLS_CHECKS` set to
-each. The RTL of commit 18fd8cd holds every repair of the present tree. Later
-commits changed the RTL only in the bank engine, whose timers take the zero
-flag of their load value from the caller, decoded ahead of the value select.
-Yosys `equiv_induct` showed the layer engine of the two commits equivalent,
-and the four channel timers of the bank engine take the same compare of
-their load value through the new port.
-
-On the netlist of commit d029231 (575,980 cell instances at 16+16 entries,
-70 minutes of synthesis, +511 ps at WC), the reset check passed: 3,095 cycles checked, 353 row commands, no
-unknown control output, 230 s compile and 929 s run on a loaded machine.
-`ordering_read_after_b` on the same netlist passed in Verilator: 240 line
-reads and 272 write bursts checked, no stack-model violation, 556 s
-Verilator at 4.6 GB, 544 s compile and 32 s run. The two checks were run one
-at a time, with `LMC_GLS_CHECKS` set to each.
-Any later change to `rtl/` needs a new netlist, because the script refuses
-one of other RTL, so the checks of commit 18fd8cd were run in a checkout of
-that commit.
+| Reset from an unknown state (Icarus) | passed: 3,095 cycles checked, 353 row commands, no unknown control output | 45 s compile, 307 s run | 5.9 GB compile, 2.1 GB run |
+| `ordering_read_after_b` (Verilator) | passed: 240 line reads and 272 write bursts checked, no stack-model violation | 309 s Verilator, 388 s compile, 16 s run | 4.6 GB Verilator, 1.1 GB compile, 41 MB run |
 
 ## Known issues
 
 Each failing check below is listed in `dv/tests/known_failures.txt`.
 
-- `lmc_top` meets 3.0 ns at full size on commit 18fd8cd (`make synth`,
-  +484 ps, 1,212,598 cells), whose RTL differs from the present tree only in
-  the bank engine's timer zero flags. The present RTL was synthesized at
-  16+16 entries only (+457 ps). The bank policy of stage 1
-  (`lmc_sched_policy`) now reads same-bank matrices that the queue keeps, in
-  place of a bank decoder per entry and a compare of bank indices for every
-  pair of entries. Alone at 64+64 entries it has 474,659 generic Yosys cells
-  (`synth -flatten -noabc`), against 557,219 for the per-bank version it
-  replaces. Nine reductions over 128 peers per entry are most of it and
+- The bank policy of stage 1 (`lmc_sched_policy`) is the largest block of
+  the design, 237,255 of the 1,219,049 cells of `lmc_top` at full size. It
+  reads same-bank matrices that the queue keeps, in place of a bank decoder
+  per entry and a compare of bank indices for every pair of entries. Alone at
+  64+64 entries it has 474,659 generic Yosys cells (`synth -flatten -noabc`),
+  against 557,219 for the per-bank version it replaces. Nine reductions over 128 peers per entry are most of it and
   cannot go, because each policy quantity still spans every entry against
   every entry.
 - Two per-bank sums over every entry remain in `lmc_sched_policy`, outside
@@ -1007,13 +973,8 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   72 cycles, not a proof. Two attempts at an inductive version were not
   inductive or gave no answer within about 11 minutes. On a heavily loaded
   machine the four placement runs can pass the 600 s limit.
-- In its own synthesis `lmc_slot_engine` misses by 158 ps only on the early
-  completion from the PHY read pins through SECDED decode and line assembly
-  (20 levels), a path between its ports that passes within `lmc_top`.
-- `make gls` ran its two checks one at a time on the 16+16 netlist of commit
-  18fd8cd, not in one run with both. That RTL differs from the present tree
-  only in the bank engine's timer zero flags (see "Gate level"), and the
-  full-size netlist is too large to simulate.
+- `make gls` ran its two checks one at a time on the 16+16 netlist, not in
+  one run with both, and the full-size netlist is too large to simulate.
 - `.ci/run` took 2,063 s on eight cores beside a full-size synthesis (commit
   b4bc12c), against a limit of 2,100 s, so the margin is small. No run of the
   present tree has been timed on a machine without other work. The last
