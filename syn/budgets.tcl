@@ -89,11 +89,15 @@ set interfaces {
      of the allocated tag."}
   {{host_map_rd* host_map_wr*} 0.1
     "The read and write accesses leave the host port from its output registers."}
-  {{scrub_map_req* seq_map_copy_req*} 0.3
-    "The scrubber and the copy engine build their request from registers through a
-     select whose control fans out to the 512-bit data field, which takes about 900 ps
-     with its buffer tree. The address map needs about 2,000 ps for the map, the
-     sparing compare and its output register."}
+  {scrub_map_req* 0.3
+    "The scrubber builds its request from registers through a select whose control
+     fans out to the 512-bit data field, which takes about 900 ps with its buffer tree.
+     The address map needs about 2,000 ps for the map, the sparing compare and its
+     output register."}
+  {seq_map_copy_req* 0.25
+    "The copy engine builds its request from registers through a select of its read
+     and write halves, about 500 ps after layout. The address map needs about 2,150 ps
+     for the map, the sparing compare, the request select and its output register."}
   {regs_map_spare_raddr* 0.1
     "The index of a sparing-table read is a register in the register block."}
   {map_regs_spare_rdata* 0.8
@@ -187,14 +191,15 @@ set interfaces {
   {map_host_wr_ready 0.55
     "The write grant of the same select. The write path of the host port takes it into
      its accept registers."}
-  {map_seq_copy_ready 0.6
-    "The copy grant of the same select. The copy engine decides its next request and
-     its sparing-table write from it."}
+  {map_seq_copy_ready 0.5
+    "The copy grant of the same select, about 1,000 ps after the copy request. The copy
+     engine decides its next request and its sparing-table write from it."}
   {map_scrub_ready 0.8
     "The scrub grant of the same select. The scrubber only loads its next state."}
-  {seq_map_spare_wr 0.85
+  {seq_map_spare_wr 0.8
     "The copy engine builds the sparing-table write from map_seq_copy_ready in about 12
-     levels, and the address map writes it into the table."}
+     levels (about 600 ps), and the address map decodes the entry and writes it into
+     the table (about 600 ps)."}
   {seq_regs_commit_apply 0.65
     "The apply step of the sequencer is decoded from its state and the safe-point flags.
      The register block loads the active configuration with it."}
