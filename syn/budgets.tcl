@@ -294,9 +294,13 @@ set interfaces {
     wr_conflict_s0 odd_port_s0} 0.15
     "Inside the scheduler, the candidacy units decode type, direction, row state and port
      of each entry from the queue view in a few gates."}
-  {{ref_live_s0 idle_expired_s0} 0.15
+  {ref_live_s0 0.15
     "Inside the scheduler, the refresh requests of present layers, one gate after
-     ref_sched_req, and the expiry of the page timers, a compare of their registers."}
+     ref_sched_req."}
+  {idle_expired_s0 0.3
+    "Inside the scheduler, the expiry of the page timers, a compare of their registers
+     gated by the idle-close time, which fans out to every bank across a die sized by
+     its ports. The row unit only ANDs it into its idle close."}
   {{ref_rise_s0 fast_bank_s0} 0.2
     "Inside the scheduler, the rise of a forced refresh two gates after ref_live_s0, and
      the bank of the fast-path read selected from the address-map register or the retry

@@ -578,10 +578,11 @@ with an error when it finds no synchronizer flops on both sides.
 | `alloc_war_count`, `portb_grant`, `portb_read_valid`, `fill_done_bad`, `fwd_busy_next` inside the command queue | 80 % | 20 % | The hazard count of a new write, the grant of the second data-buffer port and the next busy flag of the forward unit |
 | `copy_source`, `fill_write_keep`, `fill_write_valid`, `fill_write_words`, `fwd_denied`, `merge_pending_next`, `poison_*`, `portb_line`, `portb_read_line`, `rd_free_valid_next`, `retire_*`, `unpin_*`, `fwd_retire_*`, `pin_dec_*`, `wr_free_valid_next` inside the command queue | 85 % | 15 % | The forward unit searches 64 read entries and the entry arrays find their next free entry, while the receiver only registers the result or writes the data buffer |
 | `cmd_s1`, `cmd_empty_s1`, `chan_ok_s1`, `chan_refab_ok`, `pre_ok_s1`, `hit_any_s1`, `rd_stage_s1`, `wr_stage_s1`, `rd_class_s1`, `wr_class_s1`, `rd_odd_s1`, `wr_odd_s1`, `col_all_s1`, `col_group_s1`, `mode_write_s1`, `mode_write_s0`, `layer_active`, `eight_layers`, `in_order`, `ref_join_s0`, `sched_cfg`, `page_idle`, `hit_limit`, `all_bank`, `ref_all_bank`, `queue_sched_ent`, `queue_sched_due`, `bank_s0`, `rd_bank_s0`, `wr_bank_s0`, `qos_s0` inside the scheduler | 10 % | 90 % | The issue register, the stage-1 register, the registered readiness copies and organization, the direction register of the mode unit, the snapshot join flags, configuration fields and the queue view, passed without logic or behind at most two gates |
-| `serve_limit`, `quiesce_s0`, `maint_pending_s0`, `entry_hold_s0`, `read_type_s0`, `write_type_s0`, `rd_read_type_s0`, `wr_read_type_s0`, `wr_write_type_s0`, `dir_valid_s0`, `rd_dir_valid_s0`, `wr_dir_valid_s0`, `hit_s0`, `conflict_s0`, `rd_hit_s0`, `wr_hit_s0`, `rd_conflict_s0`, `wr_conflict_s0`, `odd_port_s0`, `ref_live_s0`, `idle_expired_s0` inside the scheduler | 15 % | 85 % | The refresh time of the active set, the ORed holds and maintenance commands, the per-entry decode of the queue view, the refresh requests of present layers and the expiry of the page timers, a few gates after registers |
+| `serve_limit`, `quiesce_s0`, `maint_pending_s0`, `entry_hold_s0`, `read_type_s0`, `write_type_s0`, `rd_read_type_s0`, `wr_read_type_s0`, `wr_write_type_s0`, `dir_valid_s0`, `rd_dir_valid_s0`, `wr_dir_valid_s0`, `hit_s0`, `conflict_s0`, `rd_hit_s0`, `wr_hit_s0`, `rd_conflict_s0`, `wr_conflict_s0`, `odd_port_s0`, `ref_live_s0` inside the scheduler | 15 % | 85 % | The refresh time of the active set, the ORed holds and maintenance commands, the per-entry decode of the queue view and the refresh requests of present layers, a few gates after registers |
 | `ref_rise_s0`, `fast_bank_s0` inside the scheduler | 20 % | 80 % | The rise of a forced refresh and the bank of the fast-path read |
 | `rd_head_s0`, `wr_head_s0`, `ref_close_now_s0`, `ref_issued_s1` inside the scheduler | 25 % | 75 % | The in-order heads masked against the issue register, the refresh close compared with its registered request, and the refresh commands decoded from the issue register |
 | `act_block_s0`, `pre_block_s0`, `rd_row_cand_s0`, `wr_row_cand_s0`, `rd_col_cand_s0`, `wr_col_cand_s0` inside the scheduler | 30 % | 70 % | The masks of stage 2 against the issue register, about ten levels in a unit whose die is sized by its ports, so the wires from the pins of the issue register take a share of their own |
+| `idle_expired_s0` inside the scheduler | 30 % | 70 % | The expiry of the page timers, gated by the idle-close time and fanned out to every bank across a die sized by its ports. The row unit only ANDs it into its idle close |
 | `head_found_s0` inside the scheduler | 35 % | 65 % | The OR of the column candidates, read by the row unit for the in-order row command |
 | `fast_valid_s0`, `fast_block_s0`, `ref_queued_s0`, `ref_due_s0` inside the scheduler | 40 % | 60 % | The fast-path read checked against the registered open rows and masked against the issue register, and the queued and due requests of the candidacy units summed per layer, from which the refresh unit decides |
 | `urgent_s0`, `rd_urgent_s0`, `wr_urgent_s0` inside the scheduler | 45 % | 55 % | The urgent flag of each entry, which the mode unit registers through its direction decision in about 17 levels |
