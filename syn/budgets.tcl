@@ -179,11 +179,12 @@ set interfaces {
     "The open rows of the layer engines are registers, selected per bank in the bank
      engine. The queue, the scheduler and the slot engine compare them with the rows of
      their requests."}
-  {{slot_sched_rd_ok slot_sched_wr_ok} 0.75
+  {{slot_sched_rd_ok slot_sched_wr_ok} 0.6
     "The slot engine decodes them combinationally from its issue register and the active
-     timing set, through the slot arithmetic and the gap compares, in about 50 logic
-     levels. Stage 1 of the scheduler selects them by direction and registers them per
-     entry in about 22 levels."}
+     timing set, through the slot arithmetic and the gap compares, in about 25 logic
+     levels (about 1,500 ps). Stage 1 of the scheduler selects them by direction, ANDs
+     them into the column candidates and registers them per entry, which takes about
+     400 ps in the candidacy units behind a port-sized die."}
   {map_host_rd_ready 0.5
     "The read grant of the address map's request select, decoded from the queue's ready
      and the competing requests. The read splitter takes it into its accept and burst
@@ -352,9 +353,9 @@ set interfaces {
     "Inside the scheduler, the refresh block of each entry, looked up per bank from
      ref_block_s0 in about seven levels. The mode unit drops blocked requests from its
      direction decision and registers it in about 18 levels."}
-  {slot_ok_s0 0.8
-    "Inside the scheduler, slot readiness (75 %) selected by direction in one gate. The
-     candidacy units look it up per entry."}
+  {slot_ok_s0 0.65
+    "Inside the scheduler, slot readiness (60 %) selected by direction in one gate. The
+     candidacy units look it up per entry and deliver the column candidates at 85 %."}
   {{col_none_s0 col_need_s0 col_cand_s0 row_need_s0 ref_joined_s0 rd_policy_s0 wr_policy_s0
     hit_any_s0 row_issue_s0 col_rd_sel_s0 col_wr_sel_s0} 0.85
     "Inside the scheduler, the candidacy units, the bank policy and the row unit deliver

@@ -511,7 +511,7 @@ with an error when it finds no synchronizer flops on both sides.
 | `queue_map_rd_ready`, `queue_map_wr_ready`, `queue_sched_*` (entry view, counts, free, older, due) | 10 % | 90 % | Registers in the queue (per-direction ready and every field of the queue view) |
 | `sched_queue_wr_closed` | 10 % | 90 % | Register in the scheduler |
 | `bank_sched_*_ok` | 45 % | 55 % | Decoded combinationally in the bank engine from its timers, the timing set and the issue register, and registered per entry by stage 1 of the scheduler. The bank engine needs about 1,250 ps |
-| `slot_sched_rd_ok`, `slot_sched_wr_ok` | 75 % | 25 % | Decoded combinationally in the slot engine from the issue register and the timing set, through the slot arithmetic and the gap compares (about 50 logic levels). Stage 1 of the scheduler selects them by direction and registers them per entry (about 22 levels) |
+| `slot_sched_rd_ok`, `slot_sched_wr_ok` | 60 % | 40 % | Decoded combinationally in the slot engine from the issue register and the timing set, through the slot arithmetic and the gap compares (about 25 logic levels, 1,500 ps). Stage 1 of the scheduler selects them by direction, ANDs them into the column candidates and registers them per entry |
 | `phy_slot_rd_beat` | 45 % | 55 % | Passed from the PHY pins through one gate in the PHY interface, and decoded and registered in the slot engine |
 | `slot_host_early_cpl` | 80 % | 20 % | The last beat of a burst, decoded at the PHY pins and assembled into the line that the host port loads into its R register in the same cycle. The slot engine needs about 900 ps after the 45 % of `phy_slot_rd_beat`, and the host port only selects the line and its response into the R register |
 | `slot_all_cpl`, `slot_scrub_addr` | 50 % | 50 % | Assembled from the decoded capture register of the slot engine and loaded into the R register, the queue and the scrubber. The host port needs about 1,050 ps from the tag to the head of its read tags |
@@ -590,7 +590,7 @@ with an error when it finds no synchronizer flops on both sides.
 | `ref_serve_s0`, `ref_close_next_s0`, `ref_block_s0`, `head_row_ready_s0`, `head_odd_s0` inside the scheduler | 55 % | 45 % | Serve and close decisions of the refresh unit, looked up per entry and per bank by stage 1, and flags of the column grant, after which the row unit needs about 850 ps |
 | `col_issue_s0`, `head_field_s0`, `col_ready_s0`, `forced_cmd_s0`, `polite_cmd_s0`, `forced_chan_s0`, `polite_chan_s0` inside the scheduler | 60 % | 40 % | The valid of `sched_queue_pick` and the fields of its grant, bank readiness ANDed with the refresh close, and the refresh steps, which the refresh unit builds from the masks in about 750 ps and the row unit selects in about 700 ps |
 | `ref_blocked_s0`, `rd_blocked_s0`, `wr_blocked_s0` inside the scheduler | 70 % | 30 % | The refresh block of each entry, looked up per bank, which the mode unit drops from its direction decision in about 18 levels |
-| `slot_ok_s0` inside the scheduler | 80 % | 20 % | `slot_sched_rd_ok` or `slot_sched_wr_ok` (75 %) selected by direction |
+| `slot_ok_s0` inside the scheduler | 65 % | 35 % | `slot_sched_rd_ok` or `slot_sched_wr_ok` (60 %) selected by direction, and ANDed into the column candidates in about 400 ps |
 | `col_none_s0`, `col_need_s0`, `col_cand_s0`, `row_need_s0`, `ref_joined_s0`, `rd_policy_s0`, `wr_policy_s0`, `hit_any_s0`, `row_issue_s0`, `col_rd_sel_s0`, `col_wr_sel_s0` inside the scheduler | 85 % | 15 % | Candidates, policy bits, row commands and column grants late in the cycle, which stage 1, the issue register and the mode unit register behind a few gates |
 | `rst_n`, `preset_n` of a unit | 10 % | 90 % | Driven by a reset synchronizer in `lmc_top`, so the layout checks recovery and removal |
 
