@@ -169,12 +169,15 @@ set interfaces {
     "The commands of the register block are registers."}
   {{bank_all_closed bank_all_open host_pwr_idle host_queue_fwd_ready init_all_done
     init_host_open init_seq_training map_pwr_idle map_seq_copy_restart map_seq_restart_col
-    pwr_sched_yield queue_all_fwd queue_host_wr_ack queue_sched_rd_same queue_sched_rw_same
+    pwr_sched_yield queue_host_wr_ack queue_sched_rd_same queue_sched_rw_same
     queue_sched_wr_same queue_slot_rtag queue_slot_rtag_valid sched_pwr_idle scrub_map_valid
     seq_host_hold seq_init_switch seq_map_copy_valid seq_map_copy_window seq_pwr_block
     slot_phy_wr_beat} 0.1
     "Registers in the driving unit, some behind at most two gates (the open flags of the
      layer engines ORed in the bank engine, the forward ready of the read data)."}
+  {queue_all_fwd 0.15
+    "The forward ready of each read entry, decoded from the fill registers of the forward
+     unit in a few gates, and registered by the read data."}
   {bank_all_open_row 0.15
     "The open rows of the layer engines are registers, selected per bank in the bank
      engine. The queue, the scheduler and the slot engine compare them with the rows of
@@ -237,9 +240,12 @@ set interfaces {
      submodules without logic."}
   {accept_enable 0.15
     "Inside the host port, init_host_open and seq_host_hold meet in one gate."}
-  {{data_tags_complete data_tags_complete_resp data_tags_complete_tag split_burst_valid} 0.1
-    "Inside the host port, registers of the read data and the read splitter, some behind
-     one gate."}
+  {split_burst_valid 0.1
+    "Inside the host port, a register of the read splitter."}
+  {{data_tags_complete data_tags_complete_resp data_tags_complete_tag} 0.3
+    "Inside the host port, the completions of the read data, decoded from its capture
+     registers in about 14 levels. The read tags only write them into the done and
+     response flags of the tag."}
   {data_tags_select_enable 0.35
     "Inside the host port, the read data decodes the enable of the next pick from its
      capture registers in a few gates."}
@@ -271,8 +277,11 @@ set interfaces {
     "Inside the slot engine, the read side compares its record count in a few levels,
      and the glue ANDs it into slot_sched_rd_ok."}
   {{read_expect read_expect_beat read_expect_layer write_beat_index write_beat_layer
-    enq_write_m1 fill_write_m1 rd_free_valid wr_pin_count wr_war_count} 0.1
+    rd_free_valid wr_pin_count wr_war_count} 0.1
     "Registers that only the bound checkers read."}
+  {{enq_write_m1 fill_write_m1} 0.2
+    "Registers of the data buffer that only the bound checkers read, behind the fan-out of
+     the 512-bit write port."}
   {{read_done read_pins_expect fwd_busy hold_busy} 0.85
     "Combinational outputs that only the bound checkers read, so nothing in the logic
      receives them and the driving side gets most of the period."}
@@ -284,17 +293,23 @@ set interfaces {
      snapshot join flags, passed without logic or behind at most two gates."}
   {{sched_cfg page_idle hit_limit all_bank ref_all_bank} 0.1
     "Inside the scheduler, configuration fields passed to the submodules without logic."}
-  {{queue_sched_ent queue_sched_due bank_s0 rd_bank_s0 wr_bank_s0 qos_s0} 0.1
-    "Inside the scheduler, the queue view passed to the candidacy units, and its bank and
-     QoS fields passed on to the bank policy, without logic."}
+  {{queue_sched_ent queue_sched_due qos_s0} 0.1
+    "Inside the scheduler, the queue view passed to the candidacy units, and its QoS field
+     passed on to the bank policy, without logic."}
+  {{bank_s0 rd_bank_s0 wr_bank_s0} 0.15
+    "Inside the scheduler, the bank field of the queue view, passed on to the bank policy
+     without logic but with a fan-out to every same-bank compare."}
   {{serve_limit quiesce_s0 maint_pending_s0 entry_hold_s0} 0.15
     "Inside the scheduler, the refresh time of the active timing set and the ORed
      quiesce holds and maintenance commands, one or two gates after registers."}
-  {{read_type_s0 write_type_s0 rd_read_type_s0 wr_read_type_s0 wr_write_type_s0 dir_valid_s0
-    rd_dir_valid_s0 wr_dir_valid_s0 hit_s0 conflict_s0 rd_hit_s0 wr_hit_s0 rd_conflict_s0
-    wr_conflict_s0 odd_port_s0} 0.15
-    "Inside the scheduler, the candidacy units decode type, direction, row state and port
-     of each entry from the queue view in a few gates."}
+  {{read_type_s0 write_type_s0 rd_read_type_s0 wr_read_type_s0 wr_write_type_s0 hit_s0
+    conflict_s0 rd_hit_s0 wr_hit_s0 rd_conflict_s0 wr_conflict_s0} 0.15
+    "Inside the scheduler, the candidacy units decode type and row state of each entry
+     from the queue view in a few gates."}
+  {{dir_valid_s0 rd_dir_valid_s0 wr_dir_valid_s0 odd_port_s0} 0.2
+    "Inside the scheduler, the candidacy units decode the direction of each entry against
+     the mode register and its port from the queue view in about eight levels. The bank
+     policy needs about 900 ps after them."}
   {ref_live_s0 0.15
     "Inside the scheduler, the refresh requests of present layers, one gate after
      ref_sched_req."}
@@ -414,7 +429,10 @@ set interfaces {
   {{alloc_fwd copy_start_index copy_owner portb_data_m1 portb_request} 0.75
     "Inside the command queue, the forward decision of a new read, the copy source, and
      the second port of the data buffer."}
-  {{alloc_war_count portb_grant portb_read_valid fill_done_bad fwd_busy_next} 0.8
+  {portb_grant 0.6
+    "Inside the command queue, the grant of the second data-buffer port, about 1,000 ps
+     into the cycle. The forward unit needs about 600 ps after it."}
+  {{alloc_war_count portb_read_valid fill_done_bad fwd_busy_next} 0.8
     "Inside the command queue, the hazard count of a new write, the grant of the second
      data-buffer port and the next busy flag of the forward unit."}
   {{copy_source fill_write_keep fill_write_valid fill_write_words fwd_denied

@@ -530,7 +530,8 @@ with an error when it finds no synchronizer flops on both sides.
 | `regs_init_start`, `regs_map_spare_wr`, `regs_seq_commit`, `regs_seq_spare_start` | 10 % | 90 % | Commands of the register block, which are registers |
 | `seq_regs_commit_apply`, `seq_regs_busy` | 65 %, 35 % | 35 %, 65 % | The apply step, decoded from the state of the sequencer and the safe-point flags, loads the active configuration. The busy flag is decoded from the state register and read into the status word |
 | `pwr_regs_state` | 40 % | 60 % | Encoded from the power-state flags in one gate and decoded into the status word |
-| `bank_all_closed`, `bank_all_open`, `host_pwr_idle`, `host_queue_fwd_ready`, `init_all_done`, `init_host_open`, `init_seq_training`, `map_pwr_idle`, `map_seq_copy_restart`, `map_seq_restart_col`, `pwr_sched_yield`, `queue_all_fwd`, `queue_host_wr_ack`, `queue_sched_rd_same`, `queue_sched_rw_same`, `queue_sched_wr_same`, `queue_slot_rtag`, `queue_slot_rtag_valid`, `sched_pwr_idle`, `scrub_map_valid`, `seq_host_hold`, `seq_init_switch`, `seq_map_copy_valid`, `seq_map_copy_window`, `seq_pwr_block`, `slot_phy_wr_beat` | 10 % | 90 % | Registers in the driving unit, some behind at most two gates (the open flags of the layer engines ORed in the bank engine, the forward ready of the read data) |
+| `bank_all_closed`, `bank_all_open`, `host_pwr_idle`, `host_queue_fwd_ready`, `init_all_done`, `init_host_open`, `init_seq_training`, `map_pwr_idle`, `map_seq_copy_restart`, `map_seq_restart_col`, `pwr_sched_yield`, `queue_host_wr_ack`, `queue_sched_rd_same`, `queue_sched_rw_same`, `queue_sched_wr_same`, `queue_slot_rtag`, `queue_slot_rtag_valid`, `sched_pwr_idle`, `scrub_map_valid`, `seq_host_hold`, `seq_init_switch`, `seq_map_copy_valid`, `seq_map_copy_window`, `seq_pwr_block`, `slot_phy_wr_beat` | 10 % | 90 % | Registers in the driving unit, some behind at most two gates (the open flags of the layer engines ORed in the bank engine, the forward ready of the read data) |
+| `queue_all_fwd` | 15 % | 85 % | The forward ready of each read entry, decoded from the fill registers of the forward unit in a few gates |
 | `bank_all_open_row` | 15 % | 85 % | Open rows of the layer engines, selected per bank in the bank engine and compared with request rows in the queue, the scheduler and the slot engine |
 | `bank_pwr_powerdown`, `bank_pwr_selfrefresh` | 10 % | 90 % | The power-down and self-refresh flops of the bank engine, the only copy of the power state, read by the refresh and power unit, the sequencer and the PHY interface |
 | `init_sched_cmd*`, `pwr_sched_cmd*`, `seq_sched_cmd*`, their quiesce holds, `bank_sched_powerdown`, `ref_sched_req*` | 10 % | 90 % | Maintenance commands, holds and refresh requests, read by stage 2 and the issue enable with no logic in front, so they are registers in their units |
@@ -545,7 +546,8 @@ with an error when it finds no synchronizer flops on both sides.
 | `split_tags_alloc` inside the host port | 70 % | 30 % | A few gates after `tags_split_available` in the read splitter, and the write enable of the allocated tag in the read tags |
 | `tags_data_bypass_*`, `data_tags_bypass_fire` inside the host port | 15 %, 70 % | 85 %, 30 % | The bypass flags are registers in the read tags. The read data ANDs them with its own registered flags, the R channel's ready and the valid of `slot_all_cpl`, and the read tags retire and promote behind the fire |
 | `capacity_log2`, `qos_threshold`, `data_enable`, `accept_enable` inside the host port | 10 %, 10 %, 10 %, 15 % | 90 %, 90 %, 90 %, 85 % | Configuration fields and `init_host_open` passed without logic, and `accept_enable` after one gate with `seq_host_hold` |
-| `data_tags_complete*`, `split_burst_valid` inside the host port | 10 % | 90 % | Registers of the read data and the read splitter, some behind one gate |
+| `split_burst_valid` inside the host port | 10 % | 90 % | A register of the read splitter |
+| `data_tags_complete*` inside the host port | 30 % | 70 % | Completions decoded from the capture registers of the read data in about 14 levels, which the read tags only write into the flags of the tag |
 | `data_tags_select_enable` inside the host port | 35 % | 65 % | Decoded from the capture registers of the read data in a few gates |
 | `tags_split_available`, `tags_data_pick_valid` inside the host port | 60 % | 40 % | The read tags find a free tag and pick the next tag to return over their 64 tags. The read splitter ANDs the free flag into its accept, and the read data ANDs the pick into the bypass fire |
 | `tags_data_pick_burst_end`, `tags_data_pick_id`, `tags_data_pick_last_beat`, `tags_data_pick_resp`, `tags_data_pick_tag`, `tags_split_tag` inside the host port | 85 % | 15 % | Fields of the picked and the free tag, selected after the picks over 64 tags and only registered by the receiver |
@@ -559,7 +561,8 @@ with an error when it finds no synchronizer flops on both sides.
 | `capture_beats`, `capture_owner`, `cycle_count`, `slot_base`, `merged` inside the slot engine | 10 % | 90 % | Registers and a boot field passed to the write and read sides without logic |
 | `beats_log2`, `layer_mask`, `read_latency`, `step_log2`, `write_latency` inside the slot engine | 15 % | 85 % | Slot geometry and latencies, decoded from the timing set and the boot configuration in a few gates |
 | `read_room` inside the slot engine | 35 % | 65 % | A compare of the read records in a few levels, ANDed into `slot_sched_rd_ok` |
-| `read_expect*`, `write_beat_index`, `write_beat_layer`, `enq_write_m1`, `fill_write_m1`, `rd_free_valid`, `wr_pin_count`, `wr_war_count` | 10 % | 90 % | Registers that only the bound checkers read |
+| `read_expect*`, `write_beat_index`, `write_beat_layer`, `rd_free_valid`, `wr_pin_count`, `wr_war_count` | 10 % | 90 % | Registers that only the bound checkers read |
+| `enq_write_m1`, `fill_write_m1` | 20 % | 80 % | Registers of the data buffer that only the bound checkers read, behind the fan-out of the 512-bit write port |
 | `read_done`, `read_pins_expect`, `fwd_busy`, `hold_busy` | 85 % | 15 % | Combinational outputs that only the bound checkers read |
 | `rd_alloc`, `rd_drop`, `rd_free_index`, `rd_fwd`, `rd_link`, `rd_picked`, `rd_src_ready`, `rd_tag`, `rd_war`, `war_dec_*`, `wr_addr`, `wr_alloc`, `wr_closed`, `wr_filled`, `wr_first_free_index`, `wr_free_valid`, `wr_full`, `wr_issued`, `wr_newest`, `wr_picked`, `wr_poison`, `wr_strb`, `wr_waw`, `wr_waw_index`, `wr_waw_ready`, `wr_written`, `issue_index`, `issue_read_line`, `sched_closed`, `war_link` inside the command queue | 10 % | 90 % | Registers of the entry arrays and the glue, and fields of the issue register and the closed set passed without logic |
 | `alloc_poison`, `alloc_qos_high`, `alloc_strb`, `alloc_tag`, `enq_addr`, `enq_write_data`, `enq_write_strb`, `issue_read_valid`, `issue_valid`, `merge_poison`, `merge_qos_high`, `merge_strb` inside the command queue | 15 % | 85 % | Fields of the address-map request or the issue register behind one or two gates |
@@ -575,10 +578,12 @@ with an error when it finds no synchronizer flops on both sides.
 | `alloc_due`, `pick_fill_valid`, `pick_valid`, `hold_busy_next` inside the command queue | 65 % | 35 % | The pick decoded by direction, the due flag of a new request and the next busy flag of the fill unit |
 | `alloc_src_ready`, `alloc_waw_ready`, `fill_write_line` inside the command queue | 70 % | 30 % | Readiness of the hazard source of a new request and the line that the fill unit writes |
 | `alloc_fwd`, `copy_start_index`, `copy_owner`, `portb_data_m1`, `portb_request` inside the command queue | 75 % | 25 % | The forward decision of a new read, the copy source, and the second data-buffer port |
-| `alloc_war_count`, `portb_grant`, `portb_read_valid`, `fill_done_bad`, `fwd_busy_next` inside the command queue | 80 % | 20 % | The hazard count of a new write, the grant of the second data-buffer port and the next busy flag of the forward unit |
+| `portb_grant` inside the command queue | 60 % | 40 % | The grant of the second data-buffer port, about 1,000 ps into the cycle, after which the forward unit needs about 600 ps |
+| `alloc_war_count`, `portb_read_valid`, `fill_done_bad`, `fwd_busy_next` inside the command queue | 80 % | 20 % | The hazard count of a new write, the grant of the second data-buffer port and the next busy flag of the forward unit |
 | `copy_source`, `fill_write_keep`, `fill_write_valid`, `fill_write_words`, `fwd_denied`, `merge_pending_next`, `poison_*`, `portb_line`, `portb_read_line`, `rd_free_valid_next`, `retire_*`, `unpin_*`, `fwd_retire_*`, `pin_dec_*`, `wr_free_valid_next` inside the command queue | 85 % | 15 % | The forward unit searches 64 read entries and the entry arrays find their next free entry, while the receiver only registers the result or writes the data buffer |
-| `cmd_s1`, `cmd_empty_s1`, `chan_ok_s1`, `chan_refab_ok`, `pre_ok_s1`, `hit_any_s1`, `rd_stage_s1`, `wr_stage_s1`, `rd_class_s1`, `wr_class_s1`, `rd_odd_s1`, `wr_odd_s1`, `col_all_s1`, `col_group_s1`, `mode_write_s1`, `mode_write_s0`, `layer_active`, `eight_layers`, `in_order`, `ref_join_s0`, `sched_cfg`, `page_idle`, `hit_limit`, `all_bank`, `ref_all_bank`, `queue_sched_ent`, `queue_sched_due`, `bank_s0`, `rd_bank_s0`, `wr_bank_s0`, `qos_s0` inside the scheduler | 10 % | 90 % | The issue register, the stage-1 register, the registered readiness copies and organization, the direction register of the mode unit, the snapshot join flags, configuration fields and the queue view, passed without logic or behind at most two gates |
-| `serve_limit`, `quiesce_s0`, `maint_pending_s0`, `entry_hold_s0`, `read_type_s0`, `write_type_s0`, `rd_read_type_s0`, `wr_read_type_s0`, `wr_write_type_s0`, `dir_valid_s0`, `rd_dir_valid_s0`, `wr_dir_valid_s0`, `hit_s0`, `conflict_s0`, `rd_hit_s0`, `wr_hit_s0`, `rd_conflict_s0`, `wr_conflict_s0`, `odd_port_s0`, `ref_live_s0` inside the scheduler | 15 % | 85 % | The refresh time of the active set, the ORed holds and maintenance commands, the per-entry decode of the queue view and the refresh requests of present layers, a few gates after registers |
+| `cmd_s1`, `cmd_empty_s1`, `chan_ok_s1`, `chan_refab_ok`, `pre_ok_s1`, `hit_any_s1`, `rd_stage_s1`, `wr_stage_s1`, `rd_class_s1`, `wr_class_s1`, `rd_odd_s1`, `wr_odd_s1`, `col_all_s1`, `col_group_s1`, `mode_write_s1`, `mode_write_s0`, `layer_active`, `eight_layers`, `in_order`, `ref_join_s0`, `sched_cfg`, `page_idle`, `hit_limit`, `all_bank`, `ref_all_bank`, `queue_sched_ent`, `queue_sched_due`, `qos_s0` inside the scheduler | 10 % | 90 % | The issue register, the stage-1 register, the registered readiness copies and organization, the direction register of the mode unit, the snapshot join flags, configuration fields and the queue view, passed without logic or behind at most two gates |
+| `serve_limit`, `quiesce_s0`, `maint_pending_s0`, `entry_hold_s0`, `read_type_s0`, `write_type_s0`, `rd_read_type_s0`, `wr_read_type_s0`, `wr_write_type_s0`, `hit_s0`, `conflict_s0`, `rd_hit_s0`, `wr_hit_s0`, `rd_conflict_s0`, `wr_conflict_s0`, `ref_live_s0`, `bank_s0`, `rd_bank_s0`, `wr_bank_s0` inside the scheduler | 15 % | 85 % | The refresh time of the active set, the ORed holds and maintenance commands, the per-entry decode of the queue view, the refresh requests of present layers, and the bank field with its fan-out to every same-bank compare, a few gates after registers |
+| `dir_valid_s0`, `rd_dir_valid_s0`, `wr_dir_valid_s0`, `odd_port_s0` inside the scheduler | 20 % | 80 % | The direction of each entry decoded against the mode register and its port from the queue view in about eight levels. The bank policy needs about 900 ps after them |
 | `ref_rise_s0`, `fast_bank_s0` inside the scheduler | 20 % | 80 % | The rise of a forced refresh and the bank of the fast-path read |
 | `rd_head_s0`, `wr_head_s0`, `ref_close_now_s0`, `ref_issued_s1` inside the scheduler | 25 % | 75 % | The in-order heads masked against the issue register, the refresh close compared with its registered request, and the refresh commands decoded from the issue register |
 | `act_block_s0`, `pre_block_s0`, `rd_row_cand_s0`, `wr_row_cand_s0`, `rd_col_cand_s0`, `wr_col_cand_s0` inside the scheduler | 30 % | 70 % | The masks of stage 2 against the issue register, about ten levels in a unit whose die is sized by its ports, so the wires from the pins of the issue register take a share of their own |
