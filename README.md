@@ -746,9 +746,11 @@ a one-hot grant with its fields selected by AND-OR) and the present budgets.
 | `lmc_reconfig_seq` |  | 8eb5e05 | 18,159 | 2,262 | +54 | +184 | +33 | +23 | 0 | 0 | passed |
 | `lmc_host_read_split` |  | d71ac78 | 1,368 | 174 | +55 | +212 | +19 | +17 | 0 | 0 | passed |
 | `lmc_host_read_tags` |  | e50ab2f | 15,653 | 2,050 | +101 | +305 | +37 | +26 | 0 | 0 | passed |
+| `lmc_host_write` |  | 45e2400 | 22,175 | 3,297 | +109 | +213 | +44 | +28 | 0 | 0 | passed |
 | `lmc_bank_layer` | HAS_CCD 1 | fe4d40a | 11,698 | 1,364 | +56 | +196 | +19 | +18 | 0 | 0 | passed |
 | `lmc_sched_mode` | RD_ENTRIES 16, WR_ENTRIES 16 | 85fde30 | 844 | 92 | +125 | +224 | +36 | +26 | 0 | 0 | passed |
-| `lmc_sched_refresh` |  | 85fde30 | 5,026 | 507 | +31 | +94 | +24 | +20 | 0 | 0 | passed |
+| `lmc_sched_refresh` |  | a6e027c | 5,025 | 506 | +28 | +93 | +21 | +20 | 0 | 0 | passed |
+| `lmc_sched_mask` | RD_ENTRIES 16, WR_ENTRIES 16 | a6e027c | 3,360 | 355 | +20 | +268 | +85 | +39 | 0 | 0 | passed |
 <!-- pnr table end -->
 
 `lmc_phy_if` places each feedthrough input pin beside the output that it
