@@ -89,11 +89,11 @@ set interfaces {
      of the allocated tag."}
   {{host_map_rd* host_map_wr*} 0.1
     "The read and write accesses leave the host port from its output registers."}
-  {scrub_map_req* 0.3
+  {scrub_map_req* 0.25
     "The scrubber builds its request from registers through a select whose control
-     fans out to the 512-bit data field, which takes about 900 ps with its buffer tree.
-     The address map needs about 2,000 ps for the map, the sparing compare and its
-     output register."}
+     fans out to the 512-bit data field, which takes about 600 ps with its buffer tree
+     after layout. The address map needs about 2,150 ps for the map, the sparing
+     compare, the request select and its output register."}
   {seq_map_copy_req* 0.25
     "The copy engine builds its request from registers through a select of its read
      and write halves, about 500 ps after layout. The address map needs about 2,150 ps

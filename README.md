@@ -522,7 +522,7 @@ with an error when it finds no synchronizer flops on both sides.
 | `host_map_rd*`, `host_map_wr*` | 10 % | 90 % | Output registers of the host port, read by the address map's request select |
 | `map_host_rd_ready`, `map_host_wr_ready` | 50 %, 55 % | 50 %, 45 % | Read and write grants of the address map's request select, decoded from the queue's ready and the competing requests, and taken into the accept registers of the host port |
 | `map_seq_copy_ready`, `map_scrub_ready` | 50 %, 80 % | 50 %, 20 % | Copy and scrub grants of the same select. The copy engine decides its next request and its sparing-table write from its grant, and the scrubber only loads its next state |
-| `scrub_map_req*`, `seq_map_copy_req*` | 30 %, 25 % | 70 %, 75 % | About six levels of logic after a register in the scrubber and the copy engine. The address map needs about 2,000 ps after the scrub request, and about 2,150 ps after the copy request, which also reaches the copy grant |
+| `scrub_map_req*`, `seq_map_copy_req*` | 25 % | 75 % | About six levels of logic after a register in the scrubber and the copy engine, about 600 ps after layout. The address map needs about 2,150 ps after them for the map, the sparing compare, the request select and its output register, and the copy request also reaches the copy grant |
 | `seq_map_spare_wr` | 80 % | 20 % | Built in the copy engine from `map_seq_copy_ready` in about 12 levels (about 600 ps), and decoded and written into the sparing table of the address map (about 600 ps) |
 | `regs_map_spare_raddr*`, `map_regs_spare_rdata*` | 10 %, 80 % | 90 %, 20 % | The index leaves a register of the register block, the address map reads its 32-entry sparing table, and the entry goes straight into a register of the register block |
 | `cdc_regs_*`, `regs_cdc_*` | 10 % | 90 % | Registers on both sides of the APB crossing, which also has its maximum delay of one `clk` period |
