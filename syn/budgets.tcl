@@ -395,16 +395,16 @@ set interfaces {
   {{merge_grant wr_needs_fill wr_pinned} 0.25
     "Inside the command queue, the merge grant decoded from the request, and the fill and
      pin flags decoded from entry registers."}
-  {{enq_write_valid rd_first_free wr_complete wr_first_free wr_line_eq} 0.3
+  {{enq_write_valid rd_first_free wr_complete wr_first_free} 0.3
     "Inside the command queue, the line compares of the entry arrays against the request
      and the first free entries. The write enable of the data buffer follows the
      merge grant."}
   {{alloc_past_cap entry_line} 0.35
     "Inside the command queue, the age compare of a new request and the line of the
      entry that the fill unit serves."}
-  {{pin_claim rd_line_eq} 0.4
-    "Inside the command queue, the read line compare and the pin claim built from the
-     write line compare."}
+  {{pin_claim rd_line_eq wr_line_eq} 0.4
+    "Inside the command queue, the read and write line compares against the request, and
+     the pin claim built from the write line compare."}
   {{alloc_drop alloc_link alloc_waw_index merge_index src_done_index fill_data_m1
     fill_done_index} 0.45
     "Inside the command queue, the hazard links chosen from the line compares, and the
@@ -429,6 +429,10 @@ set interfaces {
   {{alloc_fwd copy_start_index copy_owner portb_data_m1 portb_request} 0.75
     "Inside the command queue, the forward decision of a new read, the copy source, and
      the second port of the data buffer."}
+  {{fwd_retire_index fwd_retire_valid pin_dec_index pin_dec_valid} 0.6
+    "Inside the command queue, the retire and unpin steps of the forward unit selected in
+     the glue, about 1,150 ps into the cycle. The entry arrays decode them into their
+     entry registers in about 500 ps."}
   {portb_grant 0.6
     "Inside the command queue, the grant of the second data-buffer port, about 1,000 ps
      into the cycle. The forward unit needs about 600 ps after it."}
@@ -437,8 +441,7 @@ set interfaces {
      data-buffer port and the next busy flag of the forward unit."}
   {{copy_source fill_write_keep fill_write_valid fill_write_words fwd_denied
     merge_pending_next poison_line poison_valid poison_words portb_line rd_free_valid_next
-    retire_index retire_valid unpin_index unpin_valid wr_free_valid_next fwd_retire_index
-    fwd_retire_valid pin_dec_index pin_dec_valid portb_read_line} 0.85
+    retire_index retire_valid unpin_index unpin_valid wr_free_valid_next portb_read_line} 0.85
     "Inside the command queue, the forward unit searches the read entries over 64 entries
      and the entry arrays find their next free entry, so the driving side is deep, while
      the receiving side only registers the result or writes the data buffer."}

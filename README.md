@@ -568,9 +568,9 @@ with an error when it finds no synchronizer flops on both sides.
 | `alloc_poison`, `alloc_qos_high`, `alloc_strb`, `alloc_tag`, `enq_addr`, `enq_write_data`, `enq_write_strb`, `issue_read_valid`, `issue_valid`, `merge_poison`, `merge_qos_high`, `merge_strb` inside the command queue | 15 % | 85 % | Fields of the address-map request or the issue register behind one or two gates |
 | `enq_write_words`, `merge_request` inside the command queue | 20 % | 80 % | The word mask of an enqueued write and the merge request of the fill unit, a few gates after registers |
 | `merge_grant`, `wr_needs_fill`, `wr_pinned` inside the command queue | 25 % | 75 % | The merge grant decoded from the request, and fill and pin flags decoded from entry registers |
-| `enq_write_valid`, `rd_first_free`, `wr_complete`, `wr_first_free`, `wr_line_eq` inside the command queue | 30 % | 70 % | Line compares against the request, the first free entries, and the data-buffer write enable behind the merge grant |
+| `enq_write_valid`, `rd_first_free`, `wr_complete`, `wr_first_free` inside the command queue | 30 % | 70 % | The first free entries, and the data-buffer write enable behind the merge grant |
 | `alloc_past_cap`, `entry_line` inside the command queue | 35 % | 65 % | The age compare of a new request and the line that the fill unit serves |
-| `pin_claim`, `rd_line_eq` inside the command queue | 40 % | 60 % | The read line compare, and the pin claim built from the write line compare |
+| `pin_claim`, `rd_line_eq`, `wr_line_eq` inside the command queue | 40 % | 60 % | The read and write line compares against the request, and the pin claim built from the write line compare |
 | `alloc_drop`, `alloc_link`, `alloc_waw_index`, `merge_index`, `src_done_index`, `fill_data_m1`, `fill_done_index` inside the command queue | 45 % | 55 % | Hazard links chosen from the line compares, and the fill completion and its data |
 | `alloc_row_state`, `alloc_supersede`, `alloc_valid`, `enq_write_line`, `merge_valid`, `war_set` inside the command queue | 50 % | 50 % | Allocation and merge decisions for a new request, from the line compares, the free entries and `bank_all_open_row` |
 | `alloc_age`, `alloc_war_any`, `alloc_waw`, `enq_write_rmw`, `copy_request`, `entry_hold`, `issue_data_m1` inside the command queue | 55 % | 45 % | Age and hazard fields of a new entry, the copy request and hold of the fill unit, and the data-buffer read of the issued entry |
@@ -578,9 +578,10 @@ with an error when it finds no synchronizer flops on both sides.
 | `alloc_due`, `pick_fill_valid`, `pick_valid`, `hold_busy_next` inside the command queue | 65 % | 35 % | The pick decoded by direction, the due flag of a new request and the next busy flag of the fill unit |
 | `alloc_src_ready`, `alloc_waw_ready`, `fill_write_line` inside the command queue | 70 % | 30 % | Readiness of the hazard source of a new request and the line that the fill unit writes |
 | `alloc_fwd`, `copy_start_index`, `copy_owner`, `portb_data_m1`, `portb_request` inside the command queue | 75 % | 25 % | The forward decision of a new read, the copy source, and the second data-buffer port |
+| `fwd_retire_*`, `pin_dec_*` inside the command queue | 60 % | 40 % | Retire and unpin steps of the forward unit selected in the glue, about 1,150 ps into the cycle, which the entry arrays decode into their entry registers in about 500 ps |
 | `portb_grant` inside the command queue | 60 % | 40 % | The grant of the second data-buffer port, about 1,000 ps into the cycle, after which the forward unit needs about 600 ps |
 | `alloc_war_count`, `portb_read_valid`, `fill_done_bad`, `fwd_busy_next` inside the command queue | 80 % | 20 % | The hazard count of a new write, the grant of the second data-buffer port and the next busy flag of the forward unit |
-| `copy_source`, `fill_write_keep`, `fill_write_valid`, `fill_write_words`, `fwd_denied`, `merge_pending_next`, `poison_*`, `portb_line`, `portb_read_line`, `rd_free_valid_next`, `retire_*`, `unpin_*`, `fwd_retire_*`, `pin_dec_*`, `wr_free_valid_next` inside the command queue | 85 % | 15 % | The forward unit searches 64 read entries and the entry arrays find their next free entry, while the receiver only registers the result or writes the data buffer |
+| `copy_source`, `fill_write_keep`, `fill_write_valid`, `fill_write_words`, `fwd_denied`, `merge_pending_next`, `poison_*`, `portb_line`, `portb_read_line`, `rd_free_valid_next`, `retire_*`, `unpin_*`, `wr_free_valid_next` inside the command queue | 85 % | 15 % | The forward unit searches 64 read entries and the entry arrays find their next free entry, while the receiver only registers the result or writes the data buffer |
 | `cmd_s1`, `cmd_empty_s1`, `chan_ok_s1`, `chan_refab_ok`, `pre_ok_s1`, `hit_any_s1`, `rd_stage_s1`, `wr_stage_s1`, `rd_class_s1`, `wr_class_s1`, `rd_odd_s1`, `wr_odd_s1`, `col_all_s1`, `col_group_s1`, `mode_write_s1`, `mode_write_s0`, `layer_active`, `eight_layers`, `in_order`, `ref_join_s0`, `sched_cfg`, `page_idle`, `hit_limit`, `all_bank`, `ref_all_bank`, `queue_sched_ent`, `queue_sched_due`, `qos_s0` inside the scheduler | 10 % | 90 % | The issue register, the stage-1 register, the registered readiness copies and organization, the direction register of the mode unit, the snapshot join flags, configuration fields and the queue view, passed without logic or behind at most two gates |
 | `serve_limit`, `quiesce_s0`, `maint_pending_s0`, `entry_hold_s0`, `read_type_s0`, `write_type_s0`, `rd_read_type_s0`, `wr_read_type_s0`, `wr_write_type_s0`, `hit_s0`, `conflict_s0`, `rd_hit_s0`, `wr_hit_s0`, `rd_conflict_s0`, `wr_conflict_s0`, `ref_live_s0`, `bank_s0`, `rd_bank_s0`, `wr_bank_s0` inside the scheduler | 15 % | 85 % | The refresh time of the active set, the ORed holds and maintenance commands, the per-entry decode of the queue view, the refresh requests of present layers, and the bank field with its fan-out to every same-bank compare, a few gates after registers |
 | `dir_valid_s0`, `rd_dir_valid_s0`, `wr_dir_valid_s0`, `odd_port_s0` inside the scheduler | 20 % | 80 % | The direction of each entry decoded against the mode register and its port from the queue view in about eight levels. The bank policy needs about 900 ps after them |
