@@ -293,12 +293,12 @@ set interfaces {
      snapshot join flags, passed without logic or behind at most two gates."}
   {{sched_cfg page_idle hit_limit all_bank ref_all_bank} 0.1
     "Inside the scheduler, configuration fields passed to the submodules without logic."}
-  {{queue_sched_ent queue_sched_due qos_s0} 0.1
-    "Inside the scheduler, the queue view passed to the candidacy units, and its QoS field
-     passed on to the bank policy, without logic."}
-  {{bank_s0 rd_bank_s0 wr_bank_s0} 0.15
-    "Inside the scheduler, the bank field of the queue view, passed on to the bank policy
-     without logic but with a fan-out to every same-bank compare."}
+  {{queue_sched_ent queue_sched_due} 0.1
+    "Inside the scheduler, the queue view passed to the candidacy units without logic."}
+  {{bank_s0 rd_bank_s0 wr_bank_s0 qos_s0} 0.15
+    "Inside the scheduler, the bank and QoS fields of the queue view, passed through the
+     candidacy units to the bank policy without logic, but through the buffers of a wire
+     across the unit and a fan-out to every same-bank compare."}
   {{serve_limit quiesce_s0 maint_pending_s0 entry_hold_s0} 0.15
     "Inside the scheduler, the refresh time of the active timing set and the ORed
      quiesce holds and maintenance commands, one or two gates after registers."}
@@ -364,10 +364,10 @@ set interfaces {
     "Inside the scheduler, the refresh unit builds the next refresh step of every layer
      from the masks of stage 2 (30 %) in about 750 ps. The row unit selects it by
      priority for the row ports in about 700 ps."}
-  {{ref_blocked_s0 rd_blocked_s0 wr_blocked_s0} 0.7
+  {{ref_blocked_s0 rd_blocked_s0 wr_blocked_s0} 0.75
     "Inside the scheduler, the refresh block of each entry, looked up per bank from
-     ref_block_s0 in about seven levels. The mode unit drops blocked requests from its
-     direction decision and registers it in about 18 levels."}
+     ref_block_s0 in about eleven levels. The mode unit drops blocked requests from its
+     direction decision and registers it in about 500 ps."}
   {slot_ok_s0 0.65
     "Inside the scheduler, slot readiness (60 %) selected by direction in one gate. The
      candidacy units look it up per entry and deliver the column candidates at 85 %."}

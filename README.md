@@ -582,8 +582,8 @@ with an error when it finds no synchronizer flops on both sides.
 | `portb_grant` inside the command queue | 60 % | 40 % | The grant of the second data-buffer port, about 1,000 ps into the cycle, after which the forward unit needs about 600 ps |
 | `alloc_war_count`, `portb_read_valid`, `fill_done_bad`, `fwd_busy_next` inside the command queue | 80 % | 20 % | The hazard count of a new write, the grant of the second data-buffer port and the next busy flag of the forward unit |
 | `copy_source`, `fill_write_keep`, `fill_write_valid`, `fill_write_words`, `fwd_denied`, `merge_pending_next`, `poison_*`, `portb_line`, `portb_read_line`, `rd_free_valid_next`, `retire_*`, `unpin_*`, `wr_free_valid_next` inside the command queue | 85 % | 15 % | The forward unit searches 64 read entries and the entry arrays find their next free entry, while the receiver only registers the result or writes the data buffer |
-| `cmd_s1`, `cmd_empty_s1`, `chan_ok_s1`, `chan_refab_ok`, `pre_ok_s1`, `hit_any_s1`, `rd_stage_s1`, `wr_stage_s1`, `rd_class_s1`, `wr_class_s1`, `rd_odd_s1`, `wr_odd_s1`, `col_all_s1`, `col_group_s1`, `mode_write_s1`, `mode_write_s0`, `layer_active`, `eight_layers`, `in_order`, `ref_join_s0`, `sched_cfg`, `page_idle`, `hit_limit`, `all_bank`, `ref_all_bank`, `queue_sched_ent`, `queue_sched_due`, `qos_s0` inside the scheduler | 10 % | 90 % | The issue register, the stage-1 register, the registered readiness copies and organization, the direction register of the mode unit, the snapshot join flags, configuration fields and the queue view, passed without logic or behind at most two gates |
-| `serve_limit`, `quiesce_s0`, `maint_pending_s0`, `entry_hold_s0`, `read_type_s0`, `write_type_s0`, `rd_read_type_s0`, `wr_read_type_s0`, `wr_write_type_s0`, `hit_s0`, `conflict_s0`, `rd_hit_s0`, `wr_hit_s0`, `rd_conflict_s0`, `wr_conflict_s0`, `ref_live_s0`, `bank_s0`, `rd_bank_s0`, `wr_bank_s0` inside the scheduler | 15 % | 85 % | The refresh time of the active set, the ORed holds and maintenance commands, the per-entry decode of the queue view, the refresh requests of present layers, and the bank field with its fan-out to every same-bank compare, a few gates after registers |
+| `cmd_s1`, `cmd_empty_s1`, `chan_ok_s1`, `chan_refab_ok`, `pre_ok_s1`, `hit_any_s1`, `rd_stage_s1`, `wr_stage_s1`, `rd_class_s1`, `wr_class_s1`, `rd_odd_s1`, `wr_odd_s1`, `col_all_s1`, `col_group_s1`, `mode_write_s1`, `mode_write_s0`, `layer_active`, `eight_layers`, `in_order`, `ref_join_s0`, `sched_cfg`, `page_idle`, `hit_limit`, `all_bank`, `ref_all_bank`, `queue_sched_ent`, `queue_sched_due` inside the scheduler | 10 % | 90 % | The issue register, the stage-1 register, the registered readiness copies and organization, the direction register of the mode unit, the snapshot join flags, configuration fields and the queue view, passed without logic or behind at most two gates |
+| `serve_limit`, `quiesce_s0`, `maint_pending_s0`, `entry_hold_s0`, `read_type_s0`, `write_type_s0`, `rd_read_type_s0`, `wr_read_type_s0`, `wr_write_type_s0`, `hit_s0`, `conflict_s0`, `rd_hit_s0`, `wr_hit_s0`, `rd_conflict_s0`, `wr_conflict_s0`, `ref_live_s0`, `bank_s0`, `rd_bank_s0`, `wr_bank_s0`, `qos_s0` inside the scheduler | 15 % | 85 % | The refresh time of the active set, the ORed holds and maintenance commands, the per-entry decode of the queue view, the refresh requests of present layers, and the bank and QoS fields passed across the candidacy units with their fan-out to every same-bank compare, a few gates after registers |
 | `dir_valid_s0`, `rd_dir_valid_s0`, `wr_dir_valid_s0`, `odd_port_s0` inside the scheduler | 20 % | 80 % | The direction of each entry decoded against the mode register and its port from the queue view in about eight levels. The bank policy needs about 900 ps after them |
 | `ref_rise_s0`, `fast_bank_s0` inside the scheduler | 20 % | 80 % | The rise of a forced refresh and the bank of the fast-path read |
 | `rd_head_s0`, `wr_head_s0`, `ref_close_now_s0`, `ref_issued_s1` inside the scheduler | 25 % | 75 % | The in-order heads masked against the issue register, the refresh close compared with its registered request, and the refresh commands decoded from the issue register |
@@ -595,7 +595,7 @@ with an error when it finds no synchronizer flops on both sides.
 | `rd_class_s0`, `wr_class_s0` inside the scheduler | 50 % | 50 % | The priority class one gate after `urgent_s0`, compared among same-bank peers by the bank policy |
 | `ref_serve_s0`, `ref_close_next_s0`, `ref_block_s0`, `head_row_ready_s0`, `head_odd_s0` inside the scheduler | 55 % | 45 % | Serve and close decisions of the refresh unit, looked up per entry and per bank by stage 1, and flags of the column grant, after which the row unit needs about 850 ps |
 | `col_issue_s0`, `head_field_s0`, `col_ready_s0`, `forced_cmd_s0`, `polite_cmd_s0`, `forced_chan_s0`, `polite_chan_s0` inside the scheduler | 60 % | 40 % | The valid of `sched_queue_pick` and the fields of its grant, bank readiness ANDed with the refresh close, and the refresh steps, which the refresh unit builds from the masks in about 750 ps and the row unit selects in about 700 ps |
-| `ref_blocked_s0`, `rd_blocked_s0`, `wr_blocked_s0` inside the scheduler | 70 % | 30 % | The refresh block of each entry, looked up per bank, which the mode unit drops from its direction decision in about 18 levels |
+| `ref_blocked_s0`, `rd_blocked_s0`, `wr_blocked_s0` inside the scheduler | 75 % | 25 % | The refresh block of each entry, looked up per bank in about eleven levels, which the mode unit drops from its direction decision in about 500 ps |
 | `slot_ok_s0` inside the scheduler | 65 % | 35 % | `slot_sched_rd_ok` or `slot_sched_wr_ok` (60 %) selected by direction, and ANDed into the column candidates in about 400 ps |
 | `col_none_s0`, `col_need_s0`, `col_cand_s0`, `row_need_s0`, `ref_joined_s0`, `rd_policy_s0`, `wr_policy_s0`, `hit_any_s0`, `row_issue_s0`, `col_rd_sel_s0`, `col_wr_sel_s0` inside the scheduler | 85 % | 15 % | Candidates, policy bits, row commands and column grants late in the cycle, which stage 1, the issue register and the mode unit register behind a few gates |
 | `rst_n`, `preset_n` of a unit | 10 % | 90 % | Driven by a reset synchronizer in `lmc_top`, so the layout checks recovery and removal |
