@@ -752,6 +752,7 @@ a one-hot grant with its fields selected by AND-OR) and the present budgets.
 | `lmc_sched_mode` | RD_ENTRIES 16, WR_ENTRIES 16 | 85fde30 | 844 | 92 | +125 | +224 | +36 | +26 | 0 | 0 | passed |
 | `lmc_sched_refresh` |  | a6e027c | 5,025 | 506 | +28 | +93 | +21 | +20 | 0 | 0 | passed |
 | `lmc_sched_mask` | RD_ENTRIES 16, WR_ENTRIES 16 | a6e027c | 3,360 | 355 | +20 | +268 | +85 | +39 | 0 | 0 | passed |
+| `lmc_sched_rows` | RD_ENTRIES 16, WR_ENTRIES 16 | 4ed2f37 | 8,123 | 788 | +49 | +436 | +96 | +46 | 0 | 0 | passed |
 <!-- pnr table end -->
 
 `lmc_phy_if` places each feedthrough input pin beside the output that it
