@@ -727,14 +727,11 @@ timers of the bank engine) is covered only by the synthesis of the unit and of
 utilization, or larger where the ports need more edge than that gives (about
 0.1 um per port bit).
 
-`make pnr` gives these figures, with slack in ps. The rows of
-`lmc_refresh_power`, `lmc_phy_if`, `lmc_apb_cdc`, `lmc_regs`,
-`lmc_host_read_split` and `lmc_bank_layer` match the RTL and the port budgets
-of the present tree. The row of `lmc_scrub` matches its RTL but was laid out
-under the earlier budgets, with the default 40 % on the ports that had no row
-and a hold credit of 20 ps at the outputs instead of a margin. The row of
-`lmc_host_read_tags` predates both its present RTL (the return tag picked as
-a one-hot grant with its fields selected by AND-OR) and the present budgets.
+`make pnr` gives these figures, with slack in ps. Each row names the commit
+that its layout ran on. The RTL has not changed since commit fe4d40a, and for
+every row the budget of each port of the unit and the rest of the constraint
+file are the same on that commit as on the present tree, which was checked
+port by port against `syn/budgets.tcl`.
 
 <!-- pnr table begin -->
 | Unit | Parameters | Commit | Cells | Cell area (um^2) | Setup WC | Setup BC | Hold WC | Hold BC | Unrouted nets | DRC | Check |
@@ -742,17 +739,19 @@ a one-hot grant with its fields selected by AND-OR) and the present budgets.
 | `lmc_refresh_power` |  | 05d547f | 2,752 | 312 | +59 | +198 | +13 | +17 | 0 | 0 | passed |
 | `lmc_phy_if` |  | c7f0c84 | 1,134 | 112 | +20 | +104 | +8 | +6 | 0 | 0 | passed |
 | `lmc_apb_cdc` |  | 05d547f | 532 | 69 | +129 | +223 | +20 | +17 | 0 | 0 | passed |
-| `lmc_scrub` |  | 8eb5e05 | 4,603 | 574 | +100 | +210 | +37 | +19 | 0 | 0 | passed |
+| `lmc_scrub` |  | ac8727d | 4,598 | 575 | +103 | +213 | +48 | +27 | 0 | 0 | passed |
 | `lmc_regs` |  | 18fd8cd | 20,595 | 2,861 | +76 | +200 | +10 | +12 | 0 | 0 | passed |
 | `lmc_reconfig_seq` |  | 8eb5e05 | 18,159 | 2,262 | +54 | +184 | +33 | +23 | 0 | 0 | passed |
 | `lmc_host_read_split` |  | d71ac78 | 1,368 | 174 | +55 | +212 | +19 | +17 | 0 | 0 | passed |
 | `lmc_host_read_tags` |  | e50ab2f | 15,653 | 2,050 | +101 | +305 | +37 | +26 | 0 | 0 | passed |
 | `lmc_host_write` |  | 45e2400 | 22,175 | 3,297 | +109 | +213 | +44 | +28 | 0 | 0 | passed |
 | `lmc_bank_layer` | HAS_CCD 1 | fe4d40a | 11,698 | 1,364 | +56 | +196 | +19 | +18 | 0 | 0 | passed |
-| `lmc_sched_mode` | RD_ENTRIES 16, WR_ENTRIES 16 | 85fde30 | 844 | 92 | +125 | +224 | +36 | +26 | 0 | 0 | passed |
+| `lmc_sched_mode` | RD_ENTRIES 16, WR_ENTRIES 16 | 90ca44e | 844 | 92 | +114 | +224 | +24 | +21 | 0 | 0 | passed |
 | `lmc_sched_refresh` |  | a6e027c | 5,025 | 506 | +28 | +93 | +21 | +20 | 0 | 0 | passed |
 | `lmc_sched_mask` | RD_ENTRIES 16, WR_ENTRIES 16 | a6e027c | 3,360 | 355 | +20 | +268 | +85 | +39 | 0 | 0 | passed |
 | `lmc_sched_rows` | RD_ENTRIES 16, WR_ENTRIES 16 | 4ed2f37 | 8,123 | 788 | +49 | +436 | +96 | +46 | 0 | 0 | passed |
+| `lmc_sched_page` |  | 4ed2f37 | 8,712 | 1,103 | +102 | +353 | +19 | +16 | 0 | 0 | passed |
+| `lmc_queue_forward` |  | 98a86fc | 10,424 | 1,269 | +182 | +329 | +46 | +33 | 0 | 0 | passed |
 <!-- pnr table end -->
 
 `lmc_phy_if` places each feedthrough input pin beside the output that it
@@ -765,27 +764,14 @@ alone (about 6 ps), and a repair margin made the resizer stop at its buffer
 limit after 470 buffers. The sign-off check is unchanged.
 
 `lmc_bank_layer` decodes the zero flag of each timer load value from the
-timing limits ahead of the value select. With the flag decoded after the
-select, the paths from `row_cmd` to `refab_ok`, `idle_next` and `prea_next`
-had -0.0 ps at global route, and with it ahead +26 ps at global route and
-+56 ps after detailed route. Yosys `equiv_induct` showed the two versions of
-the unit equivalent (4,028 equivalence points).
+timing limits ahead of the value select, so that the readiness outputs leave
+the layer engine within their share.
 
-`lmc_host_read_split` first missed by 294 ps on `tags_split_available` to
-`split_tags_alloc`, a path through the splitter that the budget table had
-given 70 % on the way in and 65 % on the way out. The read tags now deliver
-the free flag and the pick valid at 60 %, as in their earlier layout, and the
-allocation has a row of its own at 70 %.
-
-Detailed route of `lmc_host_read_tags` took 76 minutes with two threads on a
-loaded machine and peaked at 5.4 GB. Its first pass left 4,207 violations,
-about half of them end-of-line keep-out on M2, and the seventh pass none.
-
-`lmc_scrub` was laid out with its request into the address map at the budget
-of 30 %, and its worst path is the safe-point flag `scrub_seq_idle`. The
-whole run took 2 h 27 min with three threads on a loaded machine, of which
-detailed route took 67 minutes and peaked at 4.9 GB. Its first pass left 869
-violations and the sixth none.
+Detailed route is the longest step of every layout. It peaked at 14.4 GB for
+`lmc_addr_map` (41,386 cells), at 7.1 GB for `lmc_regs` and at 5 to 6 GB for
+the units of about 15,000 to 20,000 cells, with two to four threads. The
+first pass leaves several thousand violations, most of them end-of-line
+keep-out on M2, and later passes clear them.
 
 Every other layout unit has not been run to the end on the present design,
 and none of them under the present budgets. These runs gave partial results,
