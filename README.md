@@ -741,7 +741,7 @@ port by port against `syn/budgets.tcl`.
 | `lmc_apb_cdc` |  | 05d547f | 532 | 69 | +129 | +223 | +20 | +17 | 0 | 0 | passed |
 | `lmc_scrub` |  | ac8727d | 4,598 | 575 | +103 | +213 | +48 | +27 | 0 | 0 | passed |
 | `lmc_regs` |  | 18fd8cd | 20,595 | 2,861 | +76 | +200 | +10 | +12 | 0 | 0 | passed |
-| `lmc_reconfig_seq` |  | 8eb5e05 | 18,159 | 2,262 | +54 | +184 | +33 | +23 | 0 | 0 | passed |
+| `lmc_reconfig_seq` |  | 98a86fc | 18,176 | 2,264 | +61 | +189 | +35 | +25 | 0 | 0 | passed |
 | `lmc_host_read_split` |  | d71ac78 | 1,368 | 174 | +55 | +212 | +19 | +17 | 0 | 0 | passed |
 | `lmc_host_read_tags` |  | e50ab2f | 15,653 | 2,050 | +101 | +305 | +37 | +26 | 0 | 0 | passed |
 | `lmc_host_write` |  | 45e2400 | 22,175 | 3,297 | +109 | +213 | +44 | +28 | 0 | 0 | passed |
