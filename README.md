@@ -724,7 +724,8 @@ those of the scheduler at reduced depth:
 The glue logic of a unit laid out as submodules (for example the channel
 timers of the bank engine) is covered only by the synthesis of the unit and of
 `lmc_top`. The die of each layout is sized from its cell area at 40 %
-utilization, or larger where the ports need more edge than that gives (about
+utilization (30 % for `lmc_sched_policy`, whose global route overflowed at
+40 %), or larger where the ports need more edge than that gives (about
 0.1 um per port bit).
 
 `make pnr` gives these figures, with slack in ps. Each row names the commit
