@@ -752,6 +752,7 @@ port by port against `syn/budgets.tcl`.
 | `lmc_sched_mask` | RD_ENTRIES 16, WR_ENTRIES 16 | a6e027c | 3,360 | 355 | +20 | +268 | +85 | +39 | 0 | 0 | passed |
 | `lmc_sched_rows` | RD_ENTRIES 16, WR_ENTRIES 16 | 4ed2f37 | 8,123 | 788 | +49 | +436 | +96 | +46 | 0 | 0 | passed |
 | `lmc_sched_page` |  | 4ed2f37 | 8,712 | 1,103 | +102 | +353 | +19 | +16 | 0 | 0 | passed |
+| `lmc_sched_cand` | ENTRIES 16, WRITE_QUEUE 1 | 90ca44e | 11,042 | 1,046 | +1 | +82 | +37 | +18 | 0 | 0 | passed |
 | `lmc_queue_forward` |  | 98a86fc | 10,424 | 1,269 | +182 | +329 | +46 | +33 | 0 | 0 | passed |
 <!-- pnr table end -->
 
