@@ -775,24 +775,26 @@ the units of about 15,000 to 20,000 cells, with two to four threads. The
 first pass leaves several thousand violations, most of them end-of-line
 keep-out on M2, and later passes clear them.
 
-Every other layout unit has not been run to the end on the present design,
-and none of them under the present budgets. These runs gave partial results,
-none of them a finished layout, all under the earlier budgets:
+These layout units have not been laid out. Their cell counts are those of
+the full-size synthesis of `lmc_top`:
 
-| Unit | Commit | Stage reached | Setup WC | Setup BC | Hold WC, BC | Note |
-|---|---|---|---|---|---|---|
-| `lmc_host_read_data` | 12e8ba7 | detailed route, stopped | +376 ps | +497 ps | +51, +26 ps | Global route figures, the same as on the earlier commit. The worst path runs from `slot_all_cpl` to the output `data_tags_bypass_fire`. The first detailed-route pass of its 15,959 cells (8 macros) took 32 minutes and ended with 4,046 violations, a third of them end-of-line keep-out on M2, at a peak of 6.1 GB. The run was stopped unfinished halfway through the second pass (2,999 violations), with 6.8 GB of virtual memory against its limit of 7 GB |
-| `lmc_reconfig_seq` | 4b4283c | detailed route, stopped | +26.7 ps | +330 ps | +28.6, +19.6 ps | Global route figures. The first detailed-route pass ended with 3,341 violations at 6.2 GB, and the run was stopped 70 % into the first optimization pass (1,651 violations) after 2 h 13 min on a loaded machine. The later budget of 30 % for `seq_map_copy_req` asks 183 ps more of its copy-request path than this run had |
-| `lmc_addr_map` | 4b4283c | placement | -282 ps, 2,291 endpoints | | | With the default budget of 40 % on every input. Timed again with the present budgets (host accesses 10 %, scrub and copy requests 30 %, sparing-table read 10 % in and 80 % back), the same placement has +82 ps at WC. Not laid out since |
-| `lmc_slot_write`, `lmc_slot_read`, `lmc_host_write`, the queue submodules, the scheduler submodules | | not run | | | | |
+| Unit | Cells | Reason |
+|---|---|---|
+| `lmc_slot_write` | 68,653 | Detailed route of `lmc_addr_map` (41,386 cells) peaked at 14.4 GB, so a unit of this size would need more memory than the 24 GB of the build machine |
+| `lmc_slot_read` | 73,900 | Same, with its eight SECDED decoders |
+| `lmc_queue_rd_entries` | 51,824 | Same, with its age matrix and row tracking |
+| `lmc_queue_wr_entries` | 87,864 | Same, with its age matrix and row tracking |
+| `lmc_queue_fill` | 28,478 | Not run for lack of machine time |
 
-The address-map budgets were set from that placement. The host-port
-accesses leave output registers of the host port, and the sparing-table
-index leaves a register of the register block, whose table entry goes
-straight into a register there. The scrub and copy requests pass about six
-levels of logic in their units before the address map, which needs about
-2,000 ps after them. If `lmc_reconfig_seq` cannot meet its 30 %, its copy
-request and the scrub's write-back request need output registers.
+Their budget rows were compared with the arrival times at their ports in the
+synthesis of `lmc_top`, at 16+16 entries for the scheduler and host units and
+at full size for the queue and slot units. Rows that the driving side could
+not meet before layout were moved to the measured delay. In that comparison
+the tag of the next early completion (`slot_host_early_next_tag`) arrives at
+1,868 ps at full size against its 55 %, because there the configuration
+reaches the slot engine through the timing-set select of the register block
+rather than at its 10 %. In the synthesis of `lmc_slot_engine` alone the port
+meets its share.
 
 ### Gate level
 
@@ -979,10 +981,11 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   mutant row (M47) sets the length, because its test passes late in the test
   stage. On a machine with fewer cores the run takes longer in proportion to
   its CPU work (see "Continuous integration").
-- Layout (see "Layout"): the address map, the scheduler at 16+16, the read
-  tags and data, the write path, the slot engine halves, the queue
-  submodules and the sequencer have not been laid out under the present RTL
-  and port budgets, and the scrubber's layout predates the present budgets.
+- Layout (see "Layout"): the slot engine halves, the queue's entry arrays
+  and its fill unit have not been laid out, so their port budgets are checked
+  only against the synthesis of `lmc_top`, before layout. The glue of the
+  units laid out as submodules (stage 2 of the scheduler among them) is timed
+  only in synthesis.
 - In `sched_hit_conflict_classes` the merged-rank cases run with tWR and
   tWTR_L raised to 40 cycles, because the boot of the merged rank keeps the
   timing set 0 that the independent cases of a capped request beside an
