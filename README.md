@@ -785,6 +785,7 @@ the full-size synthesis of `lmc_top`:
 | `lmc_queue_rd_entries` | 51,824 | Same, with its age matrix and row tracking |
 | `lmc_queue_wr_entries` | 87,864 | Same, with its age matrix and row tracking |
 | `lmc_queue_fill` | 28,478 | Not run for lack of machine time |
+| `lmc_sched_policy` at 16+16 | 45,502 | Laid out to global route only (commit dad5229, 30 % utilization): setup +166 ps at WC and +639 ps at BC, hold +46 ps and +24 ps. Detailed route, at about the memory of `lmc_addr_map`, was not run for lack of machine time |
 
 Their budget rows were compared with the arrival times at their ports in the
 synthesis of `lmc_top`, at 16+16 entries for the scheduler and host units and
