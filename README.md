@@ -747,6 +747,7 @@ port by port against `syn/budgets.tcl`.
 | `lmc_host_read_tags` |  | 98a86fc | 14,809 | 2,021 | +70 | +300 | +25 | +18 | 0 | 0 | passed |
 | `lmc_host_write` |  | 45e2400 | 22,175 | 3,297 | +109 | +213 | +44 | +28 | 0 | 0 | passed |
 | `lmc_bank_layer` | HAS_CCD 1 | fe4d40a | 11,698 | 1,364 | +56 | +196 | +19 | +18 | 0 | 0 | passed |
+| `lmc_addr_map` |  | ac8727d | 46,056 | 5,486 | -42 | +177 | +14 | +15 | 0 | 0 | failed: setup at WC |
 | `lmc_sched_mode` | RD_ENTRIES 16, WR_ENTRIES 16 | 90ca44e | 844 | 92 | +114 | +224 | +24 | +21 | 0 | 0 | passed |
 | `lmc_sched_refresh` |  | a6e027c | 5,025 | 506 | +28 | +93 | +21 | +20 | 0 | 0 | passed |
 | `lmc_sched_mask` | RD_ENTRIES 16, WR_ENTRIES 16 | a6e027c | 3,360 | 355 | +20 | +268 | +85 | +39 | 0 | 0 | passed |
@@ -774,6 +775,16 @@ Detailed route is the longest step of every layout. It peaked at 14.4 GB for
 the units of about 15,000 to 20,000 cells, with two to four threads. The
 first pass leaves several thousand violations, most of them end-of-line
 keep-out on M2, and later passes clear them.
+
+`lmc_addr_map` misses setup at WC by 42 ps on 185 endpoints, all of them
+paths from the copy request `seq_map_copy_req` (25 %) through the map, the
+sparing compare and the request select into the output register
+`map_queue_req` (34 levels). Setup at BC, hold at both corners and routing
+pass. Under the earlier split (copy request 30 %, sparing-table write 85 %,
+copy grant 60 %) it missed by 43 ps on the same paths and on the table write.
+With the copy request leaving the sequencer 150 ps earlier, the worst of
+these paths had -31 ps after placement, +1 ps after global route and -42 ps
+after detailed route. The sequencer meets its side of the split with +61 ps.
 
 These layout units have not been laid out. Their cell counts are those of
 the full-size synthesis of `lmc_top`:
@@ -982,8 +993,15 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   mutant row (M47) sets the length, because its test passes late in the test
   stage. On a machine with fewer cores the run takes longer in proportion to
   its CPU work (see "Continuous integration").
+- `lmc_addr_map` misses setup at WC after detailed route by 42 ps
+  (`make pnr`, commit ac8727d), on the paths from the copy request into the
+  output register of the address map, in two layouts with the copy request
+  at 30 % and at 25 % of the period. An output register on the copy request
+  in the sequencer, or a pipeline stage in the address map's request select,
+  would remove the path; neither is in the design.
 - Layout (see "Layout"): the slot engine halves, the queue's entry arrays
-  and its fill unit have not been laid out, so their port budgets are checked
+  and its fill unit have not been laid out, and the bank policy only to
+  global route, so their port budgets are checked
   only against the synthesis of `lmc_top`, before layout. The glue of the
   units laid out as submodules (stage 2 of the scheduler among them) is timed
   only in synthesis.
