@@ -729,10 +729,12 @@ utilization (30 % for `lmc_sched_policy`, whose global route overflowed at
 0.1 um per port bit).
 
 `make pnr` gives these figures, with slack in ps. Each row names the commit
-that its layout ran on. The RTL has not changed since commit fe4d40a, and for
-every row the budget of each port of the unit and the rest of the constraint
-file are the same on that commit as on the present tree, which was checked
-port by port against `syn/budgets.tcl`.
+that its layout ran on. The RTL has not changed since commit fe4d40a. For
+every row, the share of each port of the unit in `syn/budgets.tcl` is the same
+on that commit as on the present tree (compared port by port), and later
+changes to the constraint file and the flow apply only to blocks without a
+clock, to the refresh unit's registered copies and to the utilization of the
+bank policy.
 
 <!-- pnr table begin -->
 | Unit | Parameters | Commit | Cells | Cell area (um^2) | Setup WC | Setup BC | Hold WC | Hold BC | Unrouted nets | DRC | Check |
