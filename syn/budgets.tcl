@@ -420,9 +420,9 @@ set interfaces {
     fill_done_valid} 0.6
     "Inside the command queue, sched_queue_pick (60 %) passed to the entry arrays without
      logic, and the copy grant and fill completion after a few gates."}
-  {{alloc_due pick_fill_valid pick_valid hold_busy_next} 0.65
-    "Inside the command queue, the pick decoded by direction, the due flag of a new
-     request and the next busy flag of the fill unit."}
+  {{alloc_due pick_fill_valid pick_valid} 0.65
+    "Inside the command queue, the pick decoded by direction and the due flag of a new
+     request."}
   {{alloc_src_ready alloc_waw_ready fill_write_line} 0.7
     "Inside the command queue, readiness of the hazard source of a new request and the
      line that the fill unit writes."}
@@ -440,7 +440,7 @@ set interfaces {
     "Inside the command queue, the hazard count of a new write, the grant of the second
      data-buffer port and the next busy flag of the forward unit."}
   {{copy_source fill_write_keep fill_write_valid fill_write_words fwd_denied
-    merge_pending_next poison_line poison_valid poison_words portb_line rd_free_valid_next
+    merge_pending_next hold_busy_next poison_line poison_valid poison_words portb_line rd_free_valid_next
     retire_index retire_valid unpin_index unpin_valid wr_free_valid_next portb_read_line} 0.85
     "Inside the command queue, the forward unit searches the read entries over 64 entries
      and the entry arrays find their next free entry, so the driving side is deep, while

@@ -575,13 +575,13 @@ with an error when it finds no synchronizer flops on both sides.
 | `alloc_row_state`, `alloc_supersede`, `alloc_valid`, `enq_write_line`, `merge_valid`, `war_set` inside the command queue | 50 % | 50 % | Allocation and merge decisions for a new request, from the line compares, the free entries and `bank_all_open_row` |
 | `alloc_age`, `alloc_war_any`, `alloc_waw`, `enq_write_rmw`, `copy_request`, `entry_hold`, `issue_data_m1` inside the command queue | 55 % | 45 % | Age and hazard fields of a new entry, the copy request and hold of the fill unit, and the data-buffer read of the issued entry |
 | `copy_grant`, `copy_start_valid`, `pick_fast`, `pick_index`, `src_done_valid`, `entry_fill_ready`, `fill_done_valid` inside the command queue | 60 % | 40 % | `sched_queue_pick` passed to the entry arrays without logic, and the copy grant and fill completion after a few gates |
-| `alloc_due`, `pick_fill_valid`, `pick_valid`, `hold_busy_next` inside the command queue | 65 % | 35 % | The pick decoded by direction, the due flag of a new request and the next busy flag of the fill unit |
+| `alloc_due`, `pick_fill_valid`, `pick_valid` inside the command queue | 65 % | 35 % | The pick decoded by direction and the due flag of a new request |
 | `alloc_src_ready`, `alloc_waw_ready`, `fill_write_line` inside the command queue | 70 % | 30 % | Readiness of the hazard source of a new request and the line that the fill unit writes |
 | `alloc_fwd`, `copy_start_index`, `copy_owner`, `portb_data_m1`, `portb_request` inside the command queue | 75 % | 25 % | The forward decision of a new read, the copy source, and the second data-buffer port |
 | `fwd_retire_*`, `pin_dec_*` inside the command queue | 60 % | 40 % | Retire and unpin steps of the forward unit selected in the glue, about 1,150 ps into the cycle, which the entry arrays decode into their entry registers in about 500 ps |
 | `portb_grant` inside the command queue | 60 % | 40 % | The grant of the second data-buffer port, about 1,000 ps into the cycle, after which the forward unit needs about 600 ps |
 | `alloc_war_count`, `portb_read_valid`, `fill_done_bad`, `fwd_busy_next` inside the command queue | 80 % | 20 % | The hazard count of a new write, the grant of the second data-buffer port and the next busy flag of the forward unit |
-| `copy_source`, `fill_write_keep`, `fill_write_valid`, `fill_write_words`, `fwd_denied`, `merge_pending_next`, `poison_*`, `portb_line`, `portb_read_line`, `rd_free_valid_next`, `retire_*`, `unpin_*`, `wr_free_valid_next` inside the command queue | 85 % | 15 % | The forward unit searches 64 read entries and the entry arrays find their next free entry, while the receiver only registers the result or writes the data buffer |
+| `copy_source`, `fill_write_keep`, `fill_write_valid`, `fill_write_words`, `fwd_denied`, `merge_pending_next`, `hold_busy_next`, `poison_*`, `portb_line`, `portb_read_line`, `rd_free_valid_next`, `retire_*`, `unpin_*`, `wr_free_valid_next` inside the command queue | 85 % | 15 % | The forward unit searches 64 read entries and the entry arrays find their next free entry, while the receiver only registers the result or writes the data buffer |
 | `cmd_s1`, `cmd_empty_s1`, `chan_ok_s1`, `chan_refab_ok`, `pre_ok_s1`, `hit_any_s1`, `rd_stage_s1`, `wr_stage_s1`, `rd_class_s1`, `wr_class_s1`, `rd_odd_s1`, `wr_odd_s1`, `col_all_s1`, `col_group_s1`, `mode_write_s1`, `mode_write_s0`, `layer_active`, `eight_layers`, `in_order`, `ref_join_s0`, `sched_cfg`, `page_idle`, `hit_limit`, `all_bank`, `ref_all_bank`, `queue_sched_ent`, `queue_sched_due` inside the scheduler | 10 % | 90 % | The issue register, the stage-1 register, the registered readiness copies and organization, the direction register of the mode unit, the snapshot join flags, configuration fields and the queue view, passed without logic or behind at most two gates |
 | `serve_limit`, `quiesce_s0`, `maint_pending_s0`, `entry_hold_s0`, `read_type_s0`, `write_type_s0`, `rd_read_type_s0`, `wr_read_type_s0`, `wr_write_type_s0`, `hit_s0`, `conflict_s0`, `rd_hit_s0`, `wr_hit_s0`, `rd_conflict_s0`, `wr_conflict_s0`, `ref_live_s0`, `bank_s0`, `rd_bank_s0`, `wr_bank_s0`, `qos_s0` inside the scheduler | 15 % | 85 % | The refresh time of the active set, the ORed holds and maintenance commands, the per-entry decode of the queue view, the refresh requests of present layers, and the bank and QoS fields passed across the candidacy units with their fan-out to every same-bank compare, a few gates after registers |
 | `dir_valid_s0`, `rd_dir_valid_s0`, `wr_dir_valid_s0`, `odd_port_s0` inside the scheduler | 20 % | 80 % | The direction of each entry decoded against the mode register and its port from the queue view in about eight levels. The bank policy needs about 900 ps after them |
@@ -747,6 +747,7 @@ bank policy.
 | `lmc_reconfig_seq` |  | 98a86fc | 18,176 | 2,264 | +61 | +189 | +35 | +25 | 0 | 0 | passed |
 | `lmc_host_read_split` |  | d71ac78 | 1,368 | 174 | +55 | +212 | +19 | +17 | 0 | 0 | passed |
 | `lmc_host_read_tags` |  | 98a86fc | 14,809 | 2,021 | +70 | +300 | +25 | +18 | 0 | 0 | passed |
+| `lmc_host_read_data` |  | 90ca44e | 15,988 | 2,241 | +97 | +200 | +48 | +8 | 0 | 0 | passed |
 | `lmc_host_write` |  | 45e2400 | 22,175 | 3,297 | +109 | +213 | +44 | +28 | 0 | 0 | passed |
 | `lmc_bank_layer` | HAS_CCD 1 | fe4d40a | 11,698 | 1,364 | +56 | +196 | +19 | +18 | 0 | 0 | passed |
 | `lmc_addr_map` |  | ac8727d | 46,056 | 5,486 | -42 | +177 | +14 | +15 | 0 | 0 | failed: setup at WC |
