@@ -643,16 +643,16 @@ input through stage 2 to `sched_queue_pick` (51 levels, -679 ps). Within
 <!-- synth table begin -->
 | Unit | Entries | Commit | Cells | Worst slack | Failing endpoints | Register to register | Minutes | Worst path |
 |---|---|---|---|---|---|---|---|---|
-| `lmc_refresh_power` |  | 8eb5e05 | 2,403 | +79 | 0 | +1,605 | 0 | pwr_regs_debt[20]$_DFFE_PN0P_/QN -> pwr_regs_debt[20] (reg2out, 2 levels) |
-| `lmc_phy_if` |  | 8eb5e05 | 2,001 | +37 | 0 | +2,311 | 0 | init_state_q[3]$_DFF_PN0_/QN -> init_regs_state[0] (reg2out, 4 levels) |
-| `lmc_apb_cdc` |  | 8eb5e05 | 346 | +155 | 0 | +2,760 | 0 | cdc_regs_req$_DFFE_PN0P_/QN -> cdc_regs_req (reg2out, 1 levels) |
-| `lmc_scrub` |  | 8eb5e05 | 3,430 | +102 | 0 | +2,197 | 0 | scrub_regs_err[40]$_DFFE_PN0P_/QN -> scrub_regs_err[40] (reg2out, 2 levels) |
-| `lmc_regs` |  | 8eb5e05 | 16,047 | +92 | 0 | +2,031 | 1 | u_config.config_regs_pending$_DFFE_PN0P_/QN -> regs_seq_commit[3] (reg2out, 3 levels) |
-| `lmc_reconfig_seq` |  | 8eb5e05 | 17,355 | +105 | 0 | +2,337 | 1 | seq_pwr_block$_DFFE_PN0P_/QN -> seq_sched_quiesce (reg2out, 2 levels) |
-| `lmc_addr_map` |  | 8eb5e05 | 41,386 | +98 | 0 | +1,233 | 3 | seq_map_spare_wr[40] -> u_spare_table.spare_entries[1209]$_DFFE_PN0P_/D (in2reg, 8 levels) |
-| `lmc_axi_host` |  | 45e2400 | 49,873 | +94 | 0 | +1,747 | 1 | axi_arvalid -> host_pwr_wake (in2out, 1 levels) |
-| `lmc_bank_timing` |  | 8eb5e05 | 79,812 | +87 | 0 | +2,089 | 4 | g_layer[2].u_layer.open_q[2]$_DFFE_PN0P_/QN -> bank_all_open[34] (reg2out, 3 levels) |
-| `lmc_slot_engine` |  | 45e2400 | 150,713 | +45 | 0 | +1,721 | 5 | queue_slot_wline[46] -> u_write.u_line_ram.g_tile[1].u_macro/wdata_in[1] (in2reg, 6 levels) |
+| `lmc_refresh_power` |  | a334881 | 2,403 | +79 | 0 | +1,605 | 0 | pwr_regs_debt[20]$_DFFE_PN0P_/QN -> pwr_regs_debt[20] (reg2out, 2 levels) |
+| `lmc_phy_if` |  | a334881 | 2,001 | +37 | 0 | +2,311 | 0 | init_state_q[3]$_DFF_PN0_/QN -> init_regs_state[0] (reg2out, 4 levels) |
+| `lmc_apb_cdc` |  | a334881 | 346 | +155 | 0 | +2,760 | 0 | cdc_regs_req$_DFFE_PN0P_/QN -> cdc_regs_req (reg2out, 1 levels) |
+| `lmc_scrub` |  | a334881 | 3,430 | +102 | 0 | +2,197 | 0 | scrub_regs_err[40]$_DFFE_PN0P_/QN -> scrub_regs_err[40] (reg2out, 2 levels) |
+| `lmc_regs` |  | a334881 | 16,047 | +92 | 0 | +2,031 | 1 | u_config.config_regs_pending$_DFFE_PN0P_/QN -> regs_seq_commit[3] (reg2out, 3 levels) |
+| `lmc_reconfig_seq` |  | a334881 | 17,355 | +105 | 0 | +2,337 | 1 | seq_pwr_block$_DFFE_PN0P_/QN -> seq_sched_quiesce (reg2out, 2 levels) |
+| `lmc_addr_map` |  | a334881 | 41,386 | +142 | 0 | +1,233 | 5 | map_queue_valid$_DFF_PN0_/QN -> map_queue_valid (reg2out, 1 levels) |
+| `lmc_axi_host` |  | a334881 | 49,873 | +94 | 0 | +1,747 | 2 | axi_arvalid -> host_pwr_wake (in2out, 1 levels) |
+| `lmc_bank_timing` |  | a334881 | 79,812 | +87 | 0 | +2,089 | 5 | g_layer[2].u_layer.open_q[2]$_DFFE_PN0P_/QN -> bank_all_open[34] (reg2out, 3 levels) |
+| `lmc_slot_engine` |  | a334881 | 150,713 | +45 | 0 | +1,721 | 6 | queue_slot_wline[46] -> u_write.u_line_ram.g_tile[1].u_macro/wdata_in[1] (in2reg, 6 levels) |
 | `lmc_scheduler` | 64+64 | 4b4283c | 555,740 | -679 | 11 | +478 | 112 | cfg[682] -> sched_queue_pick[9] (in2out, 51 levels) |
 | `lmc_cmd_queue` | 64+64 | 6dded72 | 193,794 | +69 | 0 | +1,163 | 68 | queue_regs_rd_count[3]$_DFF_PN0_/QN -> queue_sched_rd_count[3] (reg2out, 2 levels) |
 | `lmc_top` | 64+64 | 8eb5e05 | 1,219,049 | +345 | 0 | +345 | 62 | u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN -> u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D (reg2reg, 48 levels) |
