@@ -659,7 +659,8 @@ input through stage 2 to `sched_queue_pick` (51 levels, -679 ps). Within
 | `lmc_top` | 16+16 | 103bdd3 | 576,527 | +457 | 0 | +457 | 20 | u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN -> u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D (reg2reg, 45 levels) |
 <!-- synth table end -->
 
-Every unit meets its port budgets in its own synthesis. The slot engine's
+The ten units synthesized on commit a334881 meet their port budgets in
+their own synthesis. The slot engine's
 closest paths are the write line from the queue into its line buffer
 (+45 ps) and the early completion, whose budget rows were set from this
 synthesis (the slot engine needs about 900 ps from `phy_slot_rd_beat` and
