@@ -130,31 +130,32 @@ ROWS="M47"`), and `python3 dv/mutants/draw.py --repoint` moves rows whose
 line has moved after an RTL change. Both are described in
 [doc/coverage.rst](doc/coverage.rst).
 
-The last `.ci/run`, on a clean clone of commit b4bc12c with an empty `HOME`,
-took 2,063 s (34 minutes) for its checks and ended with 297 passed and 0
-failed. A full-size synthesis ran beside it on the same machine for the whole
-run, and a layout and a gate-level check for its first 25 minutes. The
-mutants end last, because each row waits for its own test, and the rows of
-the top-level tests start only once the top-level testbench is built and
+The continuous-integration run of commit 8eb5e05, whose RTL and tests are
+those of the present tree, passed in 1,795 s. The last `.ci/run` on this
+machine, on a clean clone of commit a334881 with an empty `HOME`, took
+3,188 s for its checks and ended with 297 passed and 0 failed. Two to three
+layouts and a synthesis ran beside it for the whole run, with about 16
+threads busy on the 8 cores, so its times are longer than on an idle machine.
+The mutants end last, because each row waits for its own test, and the rows
+of the top-level tests start only once the top-level testbench is built and
 their test has passed. The compiler cache of the test builds served 92 % of
 the compiles of the mutant copies.
 
-| Stage (commit b4bc12c) | Jobs on 8 cores | Start | Time |
+| Stage (commit a334881, loaded machine) | Jobs on 8 cores | Start | Time |
 |---|---|---|---|
-| lint | 1 | +0 s | 357 s |
-| elab | 1 | +0 s | 140 s |
-| test | 7 | +0 s | 907 s |
-| coverage | 1 | +907 s | 4 s |
-| formal | 2 | +426 s | 257 s |
-| mutants | 8 | +0 s | 2,063 s |
+| lint | 1 | +0 s | 414 s |
+| elab | 1 | +0 s | 171 s |
+| test | 7 | +0 s | 1,378 s |
+| coverage | 1 | +1,378 s | 5 s |
+| formal | 2 | +502 s | 319 s |
+| mutants | 8 | +0 s | 3,188 s |
 
-The top-level testbench was built at +415 s, the reduced testbench at
-+747 s and the two-instance testbench at +888 s. The scheduler unit test
-runs its phases in four processes side by side (`dv/unit/run_parts.sh`,
-with the count in `dv/unit/scheduler/parts`) and merges their coverage, and
-took 342 s with its build. Its mutant rows run it the same way. The last
-row to end was M47, whose test `train_pd_long_txp_indep` passes late in the
-test stage and whose copy then compiled with one job, 825 s in all.
+The scheduler unit test runs its phases in four processes side by side
+(`dv/unit/run_parts.sh`, with the count in `dv/unit/scheduler/parts`) and
+merges their coverage, and took 394 s with its build in the run above. Its
+mutant rows run it the same way. The last row to end was M47, whose test
+`train_pd_long_txp_indep` passes late in the test stage and whose copy then
+compiles with one job.
 Measured on a loaded machine
 with the flags of the test build, the top-level testbench takes 2,260 s of CPU
 to compile with the coverage counters, and the Verilator front end of a mutant
@@ -291,7 +292,7 @@ from the copy.
 
 ## Coverage and mutants
 
-`make coverage` measured, in the `.ci/run` on commit b4bc12c, 99.3 % of
+`make coverage` measured, in the `.ci/run` on commit a334881, 99.3 % of
 the design's lines (of 4,014) and 98.4 % of its branches (of 10,579) over the
 unit tests and the top-level suite, against a target of 90 % for each.
 Checkers and cover modules are excluded, each with its reason in
@@ -326,7 +327,7 @@ urgent bit is clear take the urgent candidates). M22's line reads the bank
 engine's self-refresh flag since the sequencer lost its own copy, and the
 row applies the same operator to the new operand.
 
-The last `.ci/run` (commit b4bc12c) ran all 46 rows, each against the one
+The last `.ci/run` (commit a334881) ran all 46 rows, each against the one
 test it names, and printed this count:
 
 | Result | Rows | Count |
@@ -992,12 +993,12 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   machine the four placement runs can pass the 600 s limit.
 - `make gls` ran its two checks one at a time on the 16+16 netlist, not in
   one run with both, and the full-size netlist is too large to simulate.
-- `.ci/run` took 2,063 s on eight cores beside a full-size synthesis (commit
-  b4bc12c), against a limit of 2,100 s, so the margin is small. No run of the
-  present tree has been timed on a machine without other work. The last
-  mutant row (M47) sets the length, because its test passes late in the test
-  stage. On a machine with fewer cores the run takes longer in proportion to
-  its CPU work (see "Continuous integration").
+- `.ci/run` of commit 8eb5e05, whose RTL and tests are those of the present
+  tree, took 1,795 s in continuous integration, against a limit of 2,100 s,
+  so the margin is small. The last mutant row (M47) sets the length, because
+  its test passes late in the test stage. On a machine with fewer cores the
+  run takes longer in proportion to its CPU work (see "Continuous
+  integration").
 - `lmc_addr_map` misses setup at WC after detailed route by 42 ps
   (`make pnr`, commit ac8727d), on the paths from the copy request into the
   output register of the address map, in two layouts with the copy request
