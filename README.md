@@ -776,9 +776,10 @@ limit after 470 buffers. The sign-off check is unchanged.
 timing limits ahead of the value select, so that the readiness outputs leave
 the layer engine within their share.
 
-Detailed route is the longest step of every layout. It peaked at 14.4 GB for
-`lmc_addr_map` (41,386 cells), at 7.1 GB for `lmc_regs` and at 5 to 6 GB for
-the units of about 15,000 to 20,000 cells, with two to four threads. The
+Detailed route is the longest step of every layout. It peaked at 15.3 GB for
+`lmc_addr_map` (46,056 cells after layout), at 7.1 GB for `lmc_regs` and at 5
+to 6 GB for the units of about 15,000 to 20,000 cells, with two to four
+threads. The
 first pass leaves several thousand violations, most of them end-of-line
 keep-out on M2, and later passes clear them.
 
@@ -797,10 +798,10 @@ the full-size synthesis of `lmc_top`:
 
 | Unit | Cells | Reason |
 |---|---|---|
-| `lmc_slot_write` | 68,653 | Detailed route of `lmc_addr_map` (41,386 cells) peaked at 14.4 GB, so a unit of this size would need more memory than the 24 GB of the build machine |
-| `lmc_slot_read` | 73,900 | Same, with its eight SECDED decoders |
-| `lmc_queue_rd_entries` | 51,824 | Same, with its age matrix and row tracking |
-| `lmc_queue_wr_entries` | 87,864 | Same, with its age matrix and row tracking |
+| `lmc_slot_write` | 68,653 | Scaled by cell count from `lmc_addr_map`, its detailed route would need about 23 GB, nearly all of the 24 GB of the build machine |
+| `lmc_slot_read` | 73,900 | Same, with its eight SECDED decoders (about 25 GB) |
+| `lmc_queue_rd_entries` | 51,824 | Not run for lack of machine time. With its age matrix and row tracking, its detailed route would need about 17 GB |
+| `lmc_queue_wr_entries` | 87,864 | Same as the slot units, with its age matrix and row tracking (about 29 GB) |
 | `lmc_queue_fill` | 28,478 | Not run for lack of machine time |
 | `lmc_sched_policy` at 16+16 | 45,502 | Laid out to global route only (commit dad5229, 30 % utilization): setup +166 ps at WC and +639 ps at BC, hold +46 ps and +24 ps. Detailed route, at about the memory of `lmc_addr_map`, was not run for lack of machine time |
 
