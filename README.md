@@ -1006,9 +1006,9 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   at 30 % and at 25 % of the period. An output register on the copy request
   in the sequencer, or a pipeline stage in the address map's request select,
   would remove the path; neither is in the design.
-- Layout (see "Layout"): the slot engine halves, the queue's entry arrays
-  and its fill unit have not been laid out, and the bank policy only to
-  global route, so their port budgets are checked
+- Layout (see "Layout"): the slot engine halves and the queue's entry
+  arrays have not been laid out, and the queue's fill unit and the bank
+  policy only to global route, so their port budgets are checked
   only against the synthesis of `lmc_top`, before layout. The glue of the
   units laid out as submodules (stage 2 of the scheduler among them) is timed
   only in synthesis.
