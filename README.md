@@ -1008,8 +1008,9 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   would remove the path; neither is in the design.
 - Layout (see "Layout"): the slot engine halves and the queue's entry
   arrays have not been laid out, and the queue's fill unit and the bank
-  policy only to global route, so their port budgets are checked
-  only against the synthesis of `lmc_top`, before layout. The glue of the
+  policy only to global route. The port budgets of the first four are
+  checked only against the synthesis of `lmc_top`, and those of the other
+  two up to global route. The glue of the
   units laid out as submodules (stage 2 of the scheduler among them) is timed
   only in synthesis.
 - In `sched_hit_conflict_classes` the merged-rank cases run with tWR and
