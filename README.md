@@ -803,7 +803,7 @@ the full-size synthesis of `lmc_top`:
 | `lmc_queue_rd_entries` | 51,824 | Not run for lack of machine time. With its age matrix and row tracking, its detailed route would need about 17 GB |
 | `lmc_queue_wr_entries` | 87,864 | Same as the slot units, with its age matrix and row tracking (about 29 GB) |
 | `lmc_queue_fill` | 28,478 | Laid out to global route only (commit ff03175, 7 % utilization for its 7,644 port bits, 35,762 cells): setup +8 ps at WC and +294 ps at BC, hold +88 ps and +41 ps. Detailed route was not run for lack of machine time |
-| `lmc_sched_policy` at 16+16 | 45,502 | Laid out to global route only (commit dad5229, 30 % utilization): setup +166 ps at WC and +639 ps at BC, hold +46 ps and +24 ps. Detailed route, at about the memory of `lmc_addr_map`, was not run for lack of machine time |
+| `lmc_sched_policy` at 16+16 | 45,502 | Laid out to global route only (commit dad5229, 30 % utilization): setup +166 ps at WC and +639 ps at BC, hold +46 ps and +24 ps. Its detailed route with six threads left 86,916 violations after the first pass, reached 18.7 GB in the second and was stopped unfinished for lack of machine time |
 
 Their budget rows were compared with the arrival times at their ports in the
 synthesis of `lmc_top`, at 16+16 entries for the scheduler and host units and
