@@ -440,8 +440,9 @@ set interfaces {
     "Inside the command queue, the hazard count of a new write, the grant of the second
      data-buffer port and the next busy flag of the forward unit."}
   {{copy_source fill_write_keep fill_write_valid fill_write_words fwd_denied
-    merge_pending_next hold_busy_next poison_line poison_valid poison_words portb_line rd_free_valid_next
-    retire_index retire_valid unpin_index unpin_valid wr_free_valid_next portb_read_line} 0.85
+    merge_pending_next hold_busy_next poison_line poison_valid poison_words portb_line
+    rd_free_valid_next retire_index retire_valid unpin_index unpin_valid wr_free_valid_next
+    portb_read_line} 0.85
     "Inside the command queue, the forward unit searches the read entries over 64 entries
      and the entry arrays find their next free entry, so the driving side is deep, while
      the receiving side only registers the result or writes the data buffer."}

@@ -779,9 +779,8 @@ the layer engine within their share.
 Detailed route is the longest step of every layout. It peaked at 15.3 GB for
 `lmc_addr_map` (46,056 cells after layout), at 7.1 GB for `lmc_regs` and at 5
 to 6 GB for the units of about 15,000 to 20,000 cells, with two to four
-threads. The
-first pass leaves several thousand violations, most of them end-of-line
-keep-out on M2, and later passes clear them.
+threads. The first pass leaves several thousand violations, most of them
+end-of-line keep-out on M2, and later passes clear them.
 
 `lmc_addr_map` misses setup at WC by 42 ps on 185 endpoints, all of them
 paths from the copy request `seq_map_copy_req` (25 %) through the map, the
@@ -793,7 +792,7 @@ With the copy request leaving the sequencer 150 ps earlier, the worst of
 these paths had -31 ps after placement, +1 ps after global route and -42 ps
 after detailed route. The sequencer meets its side of the split with +61 ps.
 
-These layout units have not been laid out. Their cell counts are those of
+These layout units have no finished layout. Their cell counts are those of
 the full-size synthesis of `lmc_top`:
 
 | Unit | Cells | Reason |
@@ -1005,7 +1004,7 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   output register of the address map, in two layouts with the copy request
   at 30 % and at 25 % of the period. An output register on the copy request
   in the sequencer, or a pipeline stage in the address map's request select,
-  would remove the path; neither is in the design.
+  would remove the path. Neither is in the design.
 - Layout (see "Layout"): the slot engine halves and the queue's entry
   arrays have not been laid out, and the queue's fill unit and the bank
   policy only to global route. The port budgets of the first four are
