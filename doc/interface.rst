@@ -1973,12 +1973,66 @@ every cycle. A host request whose age on entry is already at or above
 Default age cap and hit limit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The reset values of ``AGE_CAP`` and ``HIT_LIMIT`` are derived from the queue
-depth and the set 0 defaults so that no request waits longer than
-``AGE_CAP`` + 64 cycles under random traffic that does not keep both queues
-full, in every organization. With four independent layers the test
-``wait_bound_random_indep4_balanced`` (half reads and half writes, at most 64
-of each open) stays within it.
+The reset values of ``AGE_CAP`` and ``HIT_LIMIT`` are derived below from the
+queue depth and the set 0 defaults, so that no request waits longer than
+``AGE_CAP`` + 64 cycles (392) while the requests ahead of it are those that
+the wait budget counts. Random traffic does not always keep to that count.
+Of the random traffic in the table below, only two kinds stayed within the
+bound, both with four independent layers: writes alone, and the balanced mix
+that left both queues well below full. Random traffic that keeps the write
+queue full can exceed the bound in every merged organization measured, and
+mixed traffic with four independent layers exceeds it with about 53 reads and
+55 writes queued on average.
+
+In the table every access is one full 64-byte line to a uniformly random
+line, 20 % of the requests are at high QoS, every register is at its reset
+value, every valid and ready is high, and each run lasts 30,000 cycles. The
+mean occupancies are ``RD_OCC_SUM`` and ``WR_OCC_SUM`` over ``CYCLES``. Only
+the balanced traffic is a test of ``make test``
+(``wait_bound_random_indep4_balanced``). The other rows were measured with
+the same testbench and traffic generator at the top-level ports, over the
+seeds given.
+
+.. list-table:: Worst wait under random traffic at the reset values, in cycles
+   :header-rows: 1
+   :widths: 36 16 18 30
+
+   * - Traffic
+     - Organization
+     - Mean reads and writes queued
+     - Worst wait
+   * - Writes alone, a new write in every cycle in which fewer than 64
+       writes await their B
+     - 2 or 4 merged
+     - 0 and 63.1
+     - 369 to 427, above 392 on 5 of 12 seeds
+   * - Same
+     - 8 merged
+     - 0 and 63.1
+     - 363 to 448, above 392 on 5 of 12 seeds
+   * - Same
+     - 4 independent
+     - 0 and 61.5
+     - 293 to 347 over 12 seeds
+   * - Mixed, a direction drawn with equal chance in every cycle and a line
+       sent in it while fewer than 64 of that direction are open
+     - 4 merged
+     - 60.4 and 63.5
+     - 581 to 714, above 392 on every one of 12 seeds
+   * - Same
+     - 4 independent
+     - 52.5 and 55.0
+     - 430 to 498, above 392 on every one of 12 seeds
+   * - Balanced, a direction drawn with equal chance and held until a line
+       of it is sent, so half reads and half writes with at most 64 of each
+       open
+     - 4 independent
+     - 38.3 to 39.2 and 30.8 to 31.4
+     - 355 to 367 over 10 seeds
+   * - Same
+     - 4 merged
+     - 60.4 and 54 to 56
+     - 567 to 614 over 6 seeds
 
 The age cap alone cannot give that bound. Requests that miss in one bank while
 another request streams hits to its open row are all held until they pass the
@@ -2088,9 +2142,11 @@ and a read after a write (WL + D + tWTR_L).
 One reset value serves all four organizations, so ``AGE_CAP`` resets to the
 largest of the smallest age caps (328) and ``HIT_LIMIT`` to the smallest hit
 limit (2). For one organization you can raise ``HIT_LIMIT`` and lower
-``AGE_CAP`` to the values in its column and keep the bound. The wait after the
-cap stays within 64 cycles in every organization while only one direction has
-requests past the cap.
+``AGE_CAP`` to the values in its column and keep the budget. The wait after
+the cap stays within 64 cycles in every organization while a request is the
+only one of its bank past the cap. Requests of one bank that are past the cap
+together are served one row cycle for each row among them, and the budget
+has no term for that.
 
 The budget has no term for requests of both directions past the cap at once.
 That happens when one bank takes more requests than it can serve, for example
@@ -2103,15 +2159,21 @@ puts more requests past the cap. The reset values are therefore not derived
 for that case, and the row-sparing test (see `Performance targets`_) measures
 it.
 
-Requests of both directions also stay past the cap when random traffic keeps
-both queues full. A request can then have 127 requests ahead of it, the 63
-older entries of its own queue and the 64 of the other, and the reset values
-miss the bound. With four merged layers the test ``sparing_random_merged4``
-measures a wait of 585 cycles against 392 under uniformly random traffic with
-64 requests open and the write queue full while a row is copied live. With
-four independent layers and 64 reads and 64 writes open the test
-``wait_bound_random_indep4`` measures 459 to 487 cycles, most of it behind a
-forced refresh whose serve window ended first (see `Refresh`_).
+Random traffic that keeps the write queue full also exceeds the budget. A
+request can then have up to 127 requests ahead of it, the 63 older entries of
+its own queue and the 64 of the other, and with writes alone a write waits
+for the older misses to its own bank at one row cycle each rather than at the
+channel's service rate. In the merged runs of writes alone that missed the
+bound, the bank of the worst write took 14 to 18 activates during its wait,
+one every 22 to 28 cycles, each for a single write. With four merged layers
+the test ``sparing_random_merged4`` measures a wait of 585 cycles under
+uniformly random traffic with 64 requests open and the write queue full
+while a row is copied live. With four independent layers and 64 reads and 64
+writes open the test ``wait_bound_random_indep4`` measures 459 to 487 cycles,
+most of it behind a forced refresh whose serve window ended first (see
+`Refresh`_). In the mixed traffic of the table, 11 of the 12 worst waits
+with four independent layers had a forced refresh of the request's bank
+inside the wait.
 
 Capacity of one bank for one row
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

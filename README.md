@@ -915,8 +915,9 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   values: `wait_bound_random_indep4` measures 459 to 487 cycles over its four
   listed seeds, and with 1 % of the traffic on a row copied live
   `wait_bound_copy_indep4` measures 490 to 656 cycles. With half reads and
-  half writes the bound holds without a copy (355 and 357 cycles) and is
-  missed on three of four seeds with the copy (up to 493 cycles). In nearly
+  half writes (`wait_bound_random_indep4_balanced`) the bound holds without a
+  copy (355 and 357 cycles) and is missed on three of four seeds with the
+  copy (up to 493 cycles). In nearly
   every worst case a forced refresh of the request's bank falls inside its
   wait. The serve window of a forced refresh counts tRFCpb from the forcing
   whatever the scheduler issues, and neither the direction rules nor the
@@ -928,6 +929,16 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   without a copy in `sparing_random_indep4` (worst 380 instead of 436 on six
   seeds) but raised `sparing_live` from 484 to 602 cycles and made
   `refresh_all_bank_mode` miss with merged writes (414 and 396 against 392).
+- Random traffic outside `make test`, measured with the same testbench at
+  the reset values, also misses the bound (the specification's table in
+  "Default age cap and hit limit" gives the traffic). Writes alone, with a
+  new write whenever fewer than 64 await their B, waited up to 427 cycles
+  with two or four merged layers and 448 with eight merged layers, above 392
+  on 5 of 12 seeds each, and up to 347 with four independent layers. Reads
+  and writes drawn with equal chance in every cycle, each sent while fewer
+  than 64 of its direction are open, waited 581 to 714 cycles with four
+  merged layers and 430 to 498 with four independent layers, above the
+  bound on every one of 12 seeds. These runs are not in `dv/tests/list.txt`.
 - With writes held behind the full write queue the bound is missed in
   `reduced_sched_held_write_wait` on four of ten seeds in the 16+16 build at
   the reset marks (reads of 398 to 412 cycles), and in the full-size
