@@ -1976,22 +1976,24 @@ Default age cap and hit limit
 The reset values of ``AGE_CAP`` and ``HIT_LIMIT`` are derived below from the
 queue depth and the set 0 defaults, so that no request waits longer than
 ``AGE_CAP`` + 64 cycles (392) while the requests ahead of it are those that
-the wait budget counts. Random traffic does not always keep to that count.
-Of the random traffic in the table below, only two kinds stayed within the
-bound, both with four independent layers: writes alone, and the balanced mix
-that left both queues well below full. Random traffic that keeps the write
-queue full can exceed the bound in every merged organization measured, and
-mixed traffic with four independent layers exceeds it with about 53 reads and
-55 writes queued on average.
+the wait budget counts and its bank keeps up with the requests sent to it.
+Under random traffic the bound holds only in two cases of the table below,
+both with four independent layers: writes alone, and the balanced mix, which
+leaves both queues well below full. With merged layers no random traffic of
+the table keeps the bound. With four independent layers the mixed traffic of
+the table misses it on every seed, with about 53 reads and 55 writes queued
+on average, and so does ``wait_bound_random_indep4`` with 64 reads and 64
+writes open.
 
 In the table every access is one full 64-byte line to a uniformly random
 line, 20 % of the requests are at high QoS, every register is at its reset
 value, every valid and ready is high, and each run lasts 30,000 cycles. The
 mean occupancies are ``RD_OCC_SUM`` and ``WR_OCC_SUM`` over ``CYCLES``. Only
 the balanced traffic is a test of ``make test``
-(``wait_bound_random_indep4_balanced``). The other rows were measured with
-the same testbench and traffic generator at the top-level ports, over the
-seeds given.
+(``wait_bound_random_indep4_balanced``). The other rows come from traffic
+loops outside the testbench's test list, run on the same testbench (its
+boot, scoreboard, stack model and wait watch) at the top-level ports, with 12
+seeds for each organization.
 
 .. list-table:: Worst wait under random traffic at the reset values, in cycles
    :header-rows: 1
@@ -2003,7 +2005,11 @@ seeds given.
      - Worst wait
    * - Writes alone, a new write in every cycle in which fewer than 64
        writes await their B
-     - 2 or 4 merged
+     - 2 merged
+     - 0 and 63.1
+     - 369 to 427, above 392 on 5 of 12 seeds
+   * - Same
+     - 4 merged
      - 0 and 63.1
      - 369 to 427, above 392 on 5 of 12 seeds
    * - Same
@@ -2031,8 +2037,8 @@ seeds given.
      - 355 to 367 over 10 seeds
    * - Same
      - 4 merged
-     - 60.4 and 54 to 56
-     - 567 to 614 over 6 seeds
+     - 60.4 to 60.5 and 53.9 to 56.0
+     - 567 to 614, above 392 on every one of 6 seeds
 
 The age cap alone cannot give that bound. Requests that miss in one bank while
 another request streams hits to its open row are all held until they pass the
@@ -2044,8 +2050,9 @@ number of column commands to one bank that fit in one tRC, so the hits let
 through cost a waiting miss no more than one more row cycle. From the limit to
 the bank's next ACT, QoS does not rank its requests, so that ACT goes to the
 oldest waiting request and not back to a younger high-QoS hit. With the limit
-in place, a request is served within the time the requests ahead of it take at
-the channel's service rate, and ``AGE_CAP`` is set so that this time is at
+in place, and while its bank keeps up with the requests sent to it, a request
+is served within the time the requests ahead of it take at the channel's
+service rate, and ``AGE_CAP`` is set so that this time is at
 most ``AGE_CAP`` + 64.
 
 The service rate under random traffic is one access per cycle in the
@@ -2139,7 +2146,7 @@ and a read after a write (WL + D + tWTR_L).
      - 42
      - 43
 
-One reset value serves all four organizations, so ``AGE_CAP`` resets to the
+One reset value serves the four organizations of the table, so ``AGE_CAP`` resets to the
 largest of the smallest age caps (328) and ``HIT_LIMIT`` to the smallest hit
 limit (2). For one organization you can raise ``HIT_LIMIT`` and lower
 ``AGE_CAP`` to the values in its column and keep the budget. The wait after
@@ -2159,21 +2166,20 @@ puts more requests past the cap. The reset values are therefore not derived
 for that case, and the row-sparing test (see `Performance targets`_) measures
 it.
 
-Random traffic that keeps the write queue full also exceeds the budget. A
-request can then have up to 127 requests ahead of it, the 63 older entries of
+With merged layers, random traffic that keeps the write queue full exceeds
+the budget. A request can then have up to 127 requests ahead of it, the 63 older entries of
 its own queue and the 64 of the other, and with writes alone a write waits
 for the older misses to its own bank at one row cycle each rather than at the
 channel's service rate. In the merged runs of writes alone that missed the
-bound, the bank of the worst write took 14 to 18 activates during its wait,
+bound, the bank of the worst write takes 14 to 18 activates during its wait,
 one every 22 to 28 cycles, each for a single write. With four merged layers
 the test ``sparing_random_merged4`` measures a wait of 585 cycles under
-uniformly random traffic with 64 requests open and the write queue full
-while a row is copied live. With four independent layers and 64 reads and 64
+uniformly random traffic with 64 requests open, ``WR_HIGH_MARK`` 64 and
+``WR_LOW_MARK`` 32, and the write queue full while a row is copied live. With four independent layers and 64 reads and 64
 writes open the test ``wait_bound_random_indep4`` measures 459 to 487 cycles,
 most of it behind a forced refresh whose serve window ended first (see
-`Refresh`_). In the mixed traffic of the table, 11 of the 12 worst waits
-with four independent layers had a forced refresh of the request's bank
-inside the wait.
+`Refresh`_). In the mixed traffic of the table with four independent layers,
+11 of the 12 worst waits include a forced refresh of the request's bank.
 
 Capacity of one bank for one row
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2247,7 +2253,10 @@ and 64 writes are left out.
 Above the DRAM's share the bank falls behind whatever the scheduler does, so
 no request bound can be kept there. Below it, the wait bound must hold at the
 organization's ``AGE_CAP`` and ``HIT_LIMIT`` from the wait budget. With the
-reset values it can be missed between the design's share and the DRAM's.
+reset values it can be missed between the design's share and the DRAM's. It
+is also missed below the design's share, with no row taking more than its
+share of random traffic, where that traffic keeps the write queue full (see
+`Default age cap and hit limit`_).
 
 Timing sets and mode-register tables
 ------------------------------------

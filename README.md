@@ -217,8 +217,8 @@ Figures come from `make test`, printed by the top-level tests named below as
 | Timing-set switch to set 1 at full rate with longer core timings, and back | `switch_same_rate` | 137 and 89 cycles | at most 300, met |
 | Timing-set switches committed with refresh owed, quarter refresh interval | `switch_refresh_owed` | 162 to 174 cycles, highest debt 8 | at most 300 and a debt of at most 8, met |
 | Same with the write queue above `WR_HIGH_MARK` at each commit | `switch_refresh_owed_drain` | 151 to 170 cycles, highest debt 8 | at most 300 and a debt of at most 8, met |
-| Row sparing: longest wait of any request while a row is copied live under uniform random traffic over the capacity, 64 open, 1 % of requests on the row under copy, write queue full during the copy, reset values, four independent and four merged layers | `sparing_random_indep4`, `sparing_random_merged4` | 370 and 585 cycles, no stale read | `AGE_CAP` + 64 = 392, missed with merged layers |
-| Longest wait while a row is copied live with 10 % of requests on it (a hot row), write queue full during the copy, reset values | `sparing_live` | 425 cycles | 392, missed |
+| Row sparing: longest wait of any request while a row is copied live under uniform random traffic over the capacity, 64 open, 1 % of requests on the row under copy, write queue full during the copy, `WR_HIGH_MARK` 64 and `WR_LOW_MARK` 32, other registers at reset values, four independent and four merged layers | `sparing_random_indep4`, `sparing_random_merged4` | 370 and 585 cycles, no stale read | `AGE_CAP` + 64 = 392, missed with merged layers |
+| Longest wait while a row is copied live with 10 % of requests on it (a hot row), write queue full during the copy, `WR_HIGH_MARK` 64 and `WR_LOW_MARK` 32, other registers at reset values | `sparing_live` | 425 cycles | 392, missed |
 | Same at the organization's `AGE_CAP` and `HIT_LIMIT`, four independent and four merged layers | `sparing_live_org_indep4`, `sparing_live_org_merged4` | 443 and 562 cycles | 257 and 391, missed |
 | Worst wait under uniformly random full lines with 64 reads and 64 writes open, 20 % high QoS, four independent layers, reset values, 30,000 cycles, four seeds | `wait_bound_random_indep4` | 459 to 487 cycles | 392, missed |
 | Same with half reads and half writes, at most 64 of each open, two seeds | `wait_bound_random_indep4_balanced` | 355 and 357 cycles | 392, met |
@@ -389,8 +389,9 @@ free for at most three cycles in a row. The bound of four cycles is those
 three cycles plus the stage-1 register. Quiesce, maintenance commands,
 polite refresh, `SCHED.IN_ORDER`, the hit limit and the request classes are
 free. A request of the other direction waits for the direction switch, and a
-candidate may still lose the pick to an older one. Both are bounded by the
-age cap and measured by the wait-bound tests, not by this proof.
+candidate may still lose the pick to an older one. Both are limited by the
+age cap, which does not give the wait bound under every traffic (see Known
+issues), and are measured by the wait-bound tests, not by this proof.
 
 The queue proof needs invariants beside the conservation properties, because
 induction may start from any state in which the assertions hold. They are
@@ -929,16 +930,13 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   without a copy in `sparing_random_indep4` (worst 380 instead of 436 on six
   seeds) but raised `sparing_live` from 484 to 602 cycles and made
   `refresh_all_bank_mode` miss with merged writes (414 and 396 against 392).
-- Random traffic outside `make test`, measured with the same testbench at
-  the reset values, also misses the bound (the specification's table in
-  "Default age cap and hit limit" gives the traffic). Writes alone, with a
-  new write whenever fewer than 64 await their B, waited up to 427 cycles
-  with two or four merged layers and 448 with eight merged layers, above 392
-  on 5 of 12 seeds each, and up to 347 with four independent layers. Reads
-  and writes drawn with equal chance in every cycle, each sent while fewer
-  than 64 of its direction are open, waited 581 to 714 cycles with four
-  merged layers and 430 to 498 with four independent layers, above the
-  bound on every one of 12 seeds. These runs are not in `dv/tests/list.txt`.
+- Random traffic outside `make test` also misses the bound at the reset
+  values: with merged layers in every kind of random traffic measured, and
+  with four independent layers when reads and writes are drawn with equal
+  chance in every cycle. The table in the specification's section "Default
+  age cap and hit limit" gives the traffic and the worst waits. These
+  traffic loops are not part of the testbench, and the runs are not in
+  `dv/tests/list.txt`.
 - With writes held behind the full write queue the bound is missed in
   `reduced_sched_held_write_wait` on four of ten seeds in the 16+16 build at
   the reset marks (reads of 398 to 412 cycles), and in the full-size
