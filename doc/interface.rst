@@ -1992,8 +1992,8 @@ mean occupancies are ``RD_OCC_SUM`` and ``WR_OCC_SUM`` over ``CYCLES``. Only
 the balanced traffic is a test of ``make test``
 (``wait_bound_random_indep4_balanced``). The other rows come from traffic
 loops outside the testbench's test list, run on the same testbench (its
-boot, scoreboard, stack model and wait watch) at the top-level ports, with 12
-seeds for each organization.
+boot, scoreboard, stack model and wait watch) at the top-level ports, over
+the number of seeds that each row gives.
 
 .. list-table:: Worst wait under random traffic at the reset values, in cycles
    :header-rows: 1
