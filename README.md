@@ -713,7 +713,7 @@ wherever it starts.
 
 `make pnr` lays out the units in the order below, smallest and most settled
 first. Units above about 50,000 cells are laid out as their submodules, and
-those of the scheduler at reduced depth:
+those of the scheduler and the queue's entry arrays at reduced depth:
 
 | Unit | Laid out as |
 |---|---|
@@ -722,7 +722,7 @@ those of the scheduler at reduced depth:
 | `lmc_bank_timing` | `lmc_bank_layer` with the tCCD logic of layer 0 (eight instances in the unit) |
 | `lmc_slot_engine` | `lmc_slot_write`, `lmc_slot_read` |
 | `lmc_scheduler` | `lmc_sched_mode`, `lmc_sched_refresh`, `lmc_sched_mask`, `lmc_sched_rows`, `lmc_sched_page`, `lmc_sched_cand` of the write queue, `lmc_sched_policy`, at 16 read and 16 write entries |
-| `lmc_cmd_queue` | `lmc_queue_rd_entries`, `lmc_queue_wr_entries`, `lmc_queue_fill`, `lmc_queue_forward`, `lmc_queue_data_buffer` |
+| `lmc_cmd_queue` | `lmc_queue_rd_entries` and `lmc_queue_wr_entries` at 16 read and 16 write entries, `lmc_queue_fill`, `lmc_queue_forward`, `lmc_queue_data_buffer` |
 
 The glue logic of a unit laid out as submodules (for example the channel
 timers of the bank engine) is covered only by the synthesis of the unit and of
@@ -760,6 +760,7 @@ bank policy.
 | `lmc_sched_rows` | RD_ENTRIES 16, WR_ENTRIES 16 | 4ed2f37 | 8,123 | 788 | +49 | +436 | +96 | +46 | 0 | 0 | passed |
 | `lmc_sched_page` |  | 4ed2f37 | 8,712 | 1,103 | +102 | +353 | +19 | +16 | 0 | 0 | passed |
 | `lmc_sched_cand` | ENTRIES 16, WRITE_QUEUE 1 | 90ca44e | 11,042 | 1,046 | +1 | +82 | +37 | +18 | 0 | 0 | passed |
+| `lmc_queue_rd_entries` | RD_ENTRIES 16, WR_ENTRIES 16 | fccb417 | 10,628 | 1,450 | +64 | +200 | +21 | +20 | 0 | 0 | passed |
 | `lmc_queue_forward` |  | 98a86fc | 10,424 | 1,269 | +182 | +329 | +46 | +33 | 0 | 0 | passed |
 | `lmc_queue_data_buffer` |  | 98a86fc | 14,897 | 1,643 | +50 | +226 | +57 | +13 | 0 | 0 | passed |
 <!-- pnr table end -->
@@ -793,6 +794,12 @@ With the copy request leaving the sequencer 150 ps earlier, the worst of
 these paths had -31 ps after placement, +1 ps after global route and -42 ps
 after detailed route. The sequencer meets its side of the split with +61 ps.
 
+At full size `lmc_queue_rd_entries` (8,109 port bits) missed setup at WC by
+70 ps after global route (`make pnr`, commit 9aca1e2), on its register
+outputs `rd_alloc` and `rd_fwd`, which have 10 % of the period and cross a
+die sized for the ports. The entry arrays are therefore laid out at 16 read
+and 16 write entries, where the same outputs meet their share.
+
 These layout units have no finished layout. Their cell counts are those of
 the full-size synthesis of `lmc_top`:
 
@@ -800,7 +807,6 @@ the full-size synthesis of `lmc_top`:
 |---|---|---|
 | `lmc_slot_write` | 68,653 | Scaled by cell count from `lmc_addr_map`, its detailed route would need about 23 GB, nearly all of the 24 GB of the build machine |
 | `lmc_slot_read` | 73,900 | Same, with its eight SECDED decoders (about 25 GB) |
-| `lmc_queue_rd_entries` | 51,824 | Not run for lack of machine time. With its age matrix and row tracking, its detailed route would need about 17 GB |
 | `lmc_queue_wr_entries` | 87,864 | Same as the slot units, with its age matrix and row tracking (about 29 GB) |
 | `lmc_queue_fill` | 28,478 | Laid out to global route only (commit ff03175, 7 % utilization for its 7,644 port bits, 35,762 cells): setup +8 ps at WC and +294 ps at BC, hold +88 ps and +41 ps. Detailed route was not run for lack of machine time |
 | `lmc_sched_policy` at 16+16 | 45,502 | Laid out to global route only (commit dad5229, 30 % utilization): setup +166 ps at WC and +639 ps at BC, hold +46 ps and +24 ps. Its detailed route with six threads left 86,916 violations after the first pass, reached 18.7 GB in the second and was stopped unfinished for lack of machine time |
