@@ -628,15 +628,16 @@ cells, 62 minutes of synthesis beside four layouts). Its worst path runs
 from the scheduler's issue register through stage 2 to the switch count of
 the direction mode (48 levels). At 16+16 entries the same RTL (commit
 103bdd3) meets 3.0 ns with +457 ps. The RTL has not changed since either
-commit, and later changes to the flow touched only the budgets of the
-scheduler's submodules and of the two early-completion ports of the slot
-engine, which apply to the units alone and not to `lmc_top`. Minutes are the
+commit. Later changes to `syn/` alter unit budget rows and layout settings
+only. None of them applies to `lmc_top`, whose ports keep the same pin
+budgets. Minutes are the
 elapsed time of the synthesis steps, which depends on the load of the
 machine. The scheduler, like the top, is synthesized with its stages kept
 apart.
 
 `lmc_scheduler` and `lmc_cmd_queue` alone at 64+64 entries were last
-synthesized on commits 4b4283c and 6dded72, under the earlier budgets. The
+synthesized on commits 4b4283c and 6dded72, whose RTL and budgets both
+predate the present tree. The
 scheduler then had +478 ps from register to register and missed only on 11
 paths from input ports to output ports. The worst ran from the configuration
 input through stage 2 to `sched_queue_pick` (51 levels, -679 ps). Within
@@ -664,8 +665,9 @@ input through stage 2 to `sched_queue_pick` (51 levels, -679 ps). Within
 The ten units synthesized on commit a334881 meet their port budgets in
 their own synthesis. The slot engine's
 closest paths are the write line from the queue into its line buffer
-(+45 ps) and the early completion, whose budget rows were set from this
-synthesis (the slot engine needs about 900 ps from `phy_slot_rd_beat` and
+(+45 ps) and the early completion, whose budget rows were set earlier
+(commit 45e2400) from the slot engine's own synthesis and are met here (the
+slot engine needs about 900 ps from `phy_slot_rd_beat` and
 about 1,150 ps from the configuration to the tag of the next early
 completion).
 
@@ -711,8 +713,8 @@ wherever it starts.
 
 ### Layout
 
-`make pnr` lays out the units in the order below, smallest and most settled
-first. Units above about 50,000 cells are laid out as their submodules, and
+`make pnr` lays out the units in the order of `pnr_units` in `syn/run`,
+smallest and most settled first. Units above about 50,000 cells are laid out as their submodules, and
 those of the scheduler and the queue's entry arrays at reduced depth:
 
 | Unit | Laid out as |
@@ -727,8 +729,9 @@ those of the scheduler and the queue's entry arrays at reduced depth:
 The glue logic of a unit laid out as submodules (for example the channel
 timers of the bank engine) is covered only by the synthesis of the unit and of
 `lmc_top`. The die of each layout is sized from its cell area at 40 %
-utilization (30 % for `lmc_sched_policy`, whose global route overflowed at
-40 %), or larger where the ports need more edge than that gives (about
+utilization (25 % for `lmc_sched_policy`, whose global route overflowed at
+40 % and whose detailed route at 30 % left about 87,000 violations after the
+first pass), or larger where the ports need more edge than that gives (about
 0.1 um per port bit).
 
 `make pnr` gives these figures, with slack in ps. Each row names the commit
@@ -736,8 +739,10 @@ that its layout ran on. The RTL has not changed since commit fe4d40a. For
 every row, the share of each port of the unit in `syn/budgets.tcl` is the same
 on that commit as on the present tree (compared port by port), and later
 changes to the constraint file and the flow apply only to blocks without a
-clock, to the refresh unit's registered copies and to the utilization of the
-bank policy.
+clock, to the refresh unit's registered copies, to the depth of the queue's
+entry arrays, to the utilization of the bank policy, and to a setup-repair
+margin of 60 ps for `lmc_addr_map` and the units without a finished layout.
+The `lmc_addr_map` row ran without that margin.
 
 <!-- pnr table begin -->
 | Unit | Parameters | Commit | Cells | Cell area (um^2) | Setup WC | Setup BC | Hold WC | Hold BC | Unrouted nets | DRC | Check |
@@ -801,15 +806,15 @@ die sized for the ports. The entry arrays are therefore laid out at 16 read
 and 16 write entries, where the same outputs meet their share.
 
 These layout units have no finished layout. Their cell counts are those of
-the full-size synthesis of `lmc_top`:
+the full-size synthesis of `lmc_top`, the bank policy's at 16+16 entries:
 
 | Unit | Cells | Reason |
 |---|---|---|
 | `lmc_slot_write` | 68,653 | Scaled by cell count from `lmc_addr_map`, its detailed route would need about 23 GB, nearly all of the 24 GB of the build machine |
 | `lmc_slot_read` | 73,900 | Same, with its eight SECDED decoders (about 25 GB) |
-| `lmc_queue_wr_entries` | 87,864 | Same as the slot units, with its age matrix and row tracking (about 29 GB) |
-| `lmc_queue_fill` | 28,478 | Laid out to global route only (commit ff03175, 7 % utilization for its 7,644 port bits, 35,762 cells): setup +8 ps at WC and +294 ps at BC, hold +88 ps and +41 ps. Detailed route was not run for lack of machine time |
-| `lmc_sched_policy` at 16+16 | 45,502 | Laid out to global route only (commit dad5229, 30 % utilization): setup +166 ps at WC and +639 ps at BC, hold +46 ps and +24 ps. Its detailed route with six threads left 86,916 violations after the first pass, reached 18.7 GB in the second and was stopped unfinished for lack of machine time |
+| `lmc_queue_wr_entries` | 87,864 | Laid out at 16 read and 16 write entries since commit af02568. At full size its 16,724 port bits and its age matrix and row tracking need a die and a detailed route (about 29 GB) beyond the build machine |
+| `lmc_queue_fill` | 28,478 | Laid out to global route only (commit ff03175, 7 % utilization for its 7,644 port bits, 35,762 cells): setup +8 ps at WC and +294 ps at BC, hold +88 ps and +41 ps, without the 60 ps setup margin. Detailed route was not run for lack of machine time |
+| `lmc_sched_policy` at 16+16 | 45,502 | Laid out to global route only (commit dad5229, 30 % utilization, without the 60 ps setup margin): setup +166 ps at WC and +639 ps at BC, hold +46 ps and +24 ps. Its detailed route with six threads left 86,916 violations after the first pass, reached 18.7 GB in the second and was stopped unfinished for lack of machine time |
 
 Their budget rows were compared with the arrival times at their ports in the
 synthesis of `lmc_top`, at 16+16 entries for the scheduler and host units and
@@ -1019,10 +1024,11 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   output register of the address map, in two layouts with the copy request
   at 30 % and at 25 % of the period. An output register on the copy request
   in the sequencer, or a pipeline stage in the address map's request select,
-  would remove the path. Neither is in the design.
-- Layout (see "Layout"): the slot engine halves and the queue's entry
-  arrays have not been laid out, and the queue's fill unit and the bank
-  policy only to global route. The port budgets of the first four are
+  would remove the path. Neither is in the design. No finished layout with
+  the 60 ps setup margin has been reported.
+- Layout (see "Layout"): the slot engine halves and the write queue's entry
+  array have not been laid out, and the queue's fill unit and the bank
+  policy only to global route. The port budgets of the first three are
   checked only against the synthesis of `lmc_top`, and those of the other
   two up to global route. The glue of the
   units laid out as submodules (stage 2 of the scheduler among them) is timed
