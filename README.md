@@ -766,6 +766,7 @@ The `lmc_addr_map` row ran without that margin.
 | `lmc_sched_page` |  | 4ed2f37 | 8,712 | 1,103 | +102 | +353 | +19 | +16 | 0 | 0 | passed |
 | `lmc_sched_cand` | ENTRIES 16, WRITE_QUEUE 1 | 90ca44e | 11,042 | 1,046 | +1 | +82 | +37 | +18 | 0 | 0 | passed |
 | `lmc_queue_rd_entries` | RD_ENTRIES 16, WR_ENTRIES 16 | fccb417 | 10,628 | 1,450 | +64 | +200 | +21 | +20 | 0 | 0 | passed |
+| `lmc_queue_wr_entries` | RD_ENTRIES 16, WR_ENTRIES 16 | fccb417 | 23,009 | 2,950 | +62 | +175 | +32 | +20 | 0 | 0 | passed |
 | `lmc_queue_forward` |  | 98a86fc | 10,424 | 1,269 | +182 | +329 | +46 | +33 | 0 | 0 | passed |
 | `lmc_queue_data_buffer` |  | 98a86fc | 14,897 | 1,643 | +50 | +226 | +57 | +13 | 0 | 0 | passed |
 <!-- pnr table end -->
@@ -799,7 +800,10 @@ With the copy request leaving the sequencer 150 ps earlier, the worst of
 these paths had -31 ps after placement, +1 ps after global route and -42 ps
 after detailed route. The sequencer meets its side of the split with +61 ps.
 
-At full size `lmc_queue_rd_entries` (8,109 port bits) missed setup at WC by
+At full size `lmc_queue_wr_entries` has 16,724 port bits and 87,864 cells,
+and its die and detailed route (about 29 GB, scaled by cell count from
+`lmc_addr_map`) lie beyond the 24 GB build machine. At full size
+`lmc_queue_rd_entries` (8,109 port bits) missed setup at WC by
 70 ps after global route (`make pnr`, commit 9aca1e2), on its register
 outputs `rd_alloc` and `rd_fwd`, which have 10 % of the period and cross a
 die sized for the ports. The entry arrays are therefore laid out at 16 read
@@ -812,7 +816,6 @@ the full-size synthesis of `lmc_top`, the bank policy's at 16+16 entries:
 |---|---|---|
 | `lmc_slot_write` | 68,653 | Scaled by cell count from `lmc_addr_map`, its detailed route would need about 23 GB, nearly all of the 24 GB of the build machine |
 | `lmc_slot_read` | 73,900 | Same, with its eight SECDED decoders (about 25 GB) |
-| `lmc_queue_wr_entries` | 87,864 | Laid out at 16 read and 16 write entries since commit af02568. At full size its 16,724 port bits and its age matrix and row tracking need a die and a detailed route (about 29 GB) beyond the build machine |
 | `lmc_queue_fill` | 28,478 | Laid out to global route only (commit ff03175, 7 % utilization for its 7,644 port bits, 35,762 cells): setup +8 ps at WC and +294 ps at BC, hold +88 ps and +41 ps, without the 60 ps setup margin. Detailed route was not run for lack of machine time |
 | `lmc_sched_policy` at 16+16 | 45,502 | Laid out to global route only (commit dad5229, 30 % utilization, without the 60 ps setup margin): setup +166 ps at WC and +639 ps at BC, hold +46 ps and +24 ps. Its detailed route with six threads left 86,916 violations after the first pass, reached 18.7 GB in the second and was stopped unfinished for lack of machine time |
 
@@ -1026,13 +1029,13 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   in the sequencer, or a pipeline stage in the address map's request select,
   would remove the path. Neither is in the design. No finished layout with
   the 60 ps setup margin has been reported.
-- Layout (see "Layout"): the slot engine halves and the write queue's entry
-  array have not been laid out, and the queue's fill unit and the bank
-  policy only to global route. The port budgets of the first three are
-  checked only against the synthesis of `lmc_top`, and those of the other
-  two up to global route. The glue of the
-  units laid out as submodules (stage 2 of the scheduler among them) is timed
-  only in synthesis.
+- Layout (see "Layout"): the slot engine halves have not been laid out, the
+  queue's fill unit and the bank policy only to global route, and the
+  queue's entry arrays only at 16 read and 16 write entries. The port
+  budgets of the slot engine halves are checked only against the synthesis
+  of `lmc_top`, and those of the fill unit and the bank policy up to global
+  route. The glue of the units laid out as submodules (stage 2 of the
+  scheduler among them) is timed only in synthesis.
 - In `sched_hit_conflict_classes` the merged-rank cases run with tWR and
   tWTR_L raised to 40 cycles, because the boot of the merged rank keeps the
   timing set 0 that the independent cases of a capped request beside an
