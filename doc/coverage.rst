@@ -343,6 +343,39 @@ ids. Five were killed, each by a failing check.
      - ``unit_scheduler``
      - A row command other than the reference model's, in cycle 7
 
+Three rows moved when the read side of the slot engine was split into
+``lmc_slot_read_control`` and four data slices for layout. M29 kept its text
+and changed only its file and line. M06 lost the alignment of its text, because
+the flag now clears the held-beat select of the control instead of choosing
+the data. M04's line is gone, because the capture register now loads every
+expected beat already marked at the pins, so the missing-beat flag is formed
+only from the pin valid. M04 and M06 are back with their original ids and
+faults on the lines that now do their jobs. The three rows were run alone with
+``python3 dv/mutants/run.py``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 22 40
+
+   * - Row
+     - Earlier line
+     - Present line
+     - Result
+   * - M04
+     - capture marking of ``lane_beat`` in ``lmc_slot_read.sv``
+     - ``lmc_slot_read_control.sv:214``
+     - Killed by ``unit_slot_engine``, which finds the flags and data of an
+       early completion wrong in cycle 19
+   * - M06
+     - ``found`` of the line assembly in ``lmc_slot_read.sv``
+     - ``lmc_slot_read_control.sv:284``
+     - Killed by ``top_random_indep4``, through the slot engine checker's
+       ``a_early_matches``
+   * - M29
+     - reset value of ``capture_valid_q`` in ``lmc_slot_read.sv``
+     - ``lmc_slot_read_control.sv:227``
+     - Proved equivalent with eqy (188 s)
+
 M40 stays out. It set the per-bank precharge hold flag (``pre_hold_q``) to one
 instead of clearing it when the bank closed or the direction changed. The
 rebuilt scheduler keeps no such flag. Stage 1 recomputes the precharge veto of
@@ -509,12 +542,12 @@ same on both sides, and ``sby`` proves the others.
      - Slot engine with its read side, every other submodule and every input
        free
      - The capture valid is set to one only while the reset is asserted and
-       is reloaded from the pins at the first edge after it. Its two readers
-       AND it with the expected beat of the capture register and with the
-       beat count, which the same reset clears, so the missing and spurious
-       flags are zero on both sides until the valid agrees. The capture
-       registers and the expected-beat outputs that alias them are kept out of
-       matching, and ``sat`` proves every partition by induction (457 s)
+       is reloaded from the pins at the first edge after it. Its one reader,
+       the spurious-beat flag, ANDs it with the beat count, which the same
+       reset clears, so the flag is zero on both sides until the valid
+       agrees. The capture registers and the expected-beat outputs that alias
+       them are kept out of matching, and ``sat`` proves every partition by
+       induction (188 s)
    * - M46
      - Scheduler refresh issue alone, every input free
      - At ``serve_limit`` equal to 2 both forms of the comparison load

@@ -14,9 +14,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/lmc_sched_mask.sv" -match "*'timing'*"
 // The issued-command broadcast is taken whole; the slot path reads only the
 // column command, and the column record's routing fields are not used there
 lint_off -rule UNUSEDSIGNAL -file "*/lmc_slot_write.sv" -match "*'sched_all_cmd'*"
-lint_off -rule UNUSEDSIGNAL -file "*/lmc_slot_read.sv" -match "*'sched_all_cmd'*"
+lint_off -rule UNUSEDSIGNAL -file "*/lmc_slot_read_control.sv" -match "*'sched_all_cmd'*"
 lint_off -rule UNUSEDSIGNAL -file "*/lmc_slot_write.sv" -match "*'col'*"
-lint_off -rule UNUSEDSIGNAL -file "*/lmc_slot_read.sv" -match "*'col'*"
+lint_off -rule UNUSEDSIGNAL -file "*/lmc_slot_read_control.sv" -match "*'col'*"
 lint_off -rule UNUSEDSIGNAL -file "*/lmc_slot_engine.sv" -match "*'col'*"
 lint_off -rule UNUSEDSIGNAL -file "*/lmc_sched_page.sv" -match "*'cmd_s1'*"
 lint_off -rule UNUSEDSIGNAL -file "*/lmc_sched_policy.sv" -match "*'cmd_s1'*"

@@ -46,6 +46,8 @@ rtl/lmc_bank_layer.sv
 rtl/lmc_bank_timing.sv
 rtl/lmc_slot_due.sv
 rtl/lmc_slot_write.sv
+rtl/lmc_slot_read_control.sv
+rtl/lmc_slot_read_slice.sv
 rtl/lmc_slot_read.sv
 rtl/lmc_slot_engine.sv
 rtl/lmc_refresh_power.sv

@@ -246,6 +246,14 @@ package lmc_pkg;
     logic [LMC_LINE_BITS-1:0] data;
   } lmc_rd_cpl_t;
 
+  // Decode flags of one read beat, before the line is assembled
+  typedef struct packed {
+    logic                      missing;
+    logic [LMC_BEAT_WORDS-1:0] corrected;
+    logic [LMC_BEAT_WORDS-1:0] uncorrectable;
+    logic [LMC_BEAT_WORDS-1:0] poisoned;
+  } lmc_beat_flags_t;
+
   // Read answered from the write queue or with an error
   typedef struct packed {
     logic                     valid;

@@ -12,7 +12,7 @@ read_slang --keep-hierarchy -f gate.f --top lmc_slot_engine -I gate
 # Keep the read side and free every other submodule
 [script]
 hierarchy -top lmc_slot_engine
-blackbox =* %% =lmc_slot_engine %d =lmc_slot_read$* %d
+blackbox =* %% =lmc_slot_engine %d =lmc_slot_read* %d
 prep -top lmc_slot_engine
 flatten
 opt_clean -purge

@@ -316,7 +316,10 @@ fault was rewritten in place. Rows whose line moved were re-pointed with
 `draw.py --repoint` (M02 and M28, whose text stands on several lines, by
 hand), and the test of each row was narrowed to the one that kills it.
 M43 follows the read-kind function, which moved from the address map into
-`lmc_pkg`, with its fault and its test unchanged.
+`lmc_pkg`, with its fault and its test unchanged. M04, M06 and M29 moved into
+`lmc_slot_read_control` when the read side was split for layout. M29 kept its
+text, and M04 and M06 are back with their faults on the lines that now do their
+jobs.
 [doc/coverage.rst](doc/coverage.rst) gives the lines of the six rows and the
 history of the table.
 
