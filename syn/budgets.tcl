@@ -276,6 +276,40 @@ set interfaces {
   {read_room 0.35
     "Inside the slot engine, the read side compares its record count in a few levels,
      and the glue ANDs it into slot_sched_rd_ok."}
+  {pins_slice_beat 0.6
+    "Inside the read side of the slot engine, the lanes decoded at the pins, about ten
+     levels of SECDED decoding and the missing-beat marking after phy_slot_rd_beat (45 %).
+     The data slices load them into the capture register and select them into the early
+     line."}
+  {{control_pins_missing control_slice_capture_load} 0.5
+    "Inside the read side, the calendar entry of each lane at the pins met by the valid of
+     phy_slot_rd_beat (45 %) in one gate. The glue marks the decoded lane with it, and the
+     data slices take it as the load enable of the capture register."}
+  {control_slice_held_write 0.2
+    "Inside the read side, the write enables of the held beats, decoded from the registered
+     expected beats and the organization. The data slices select a captured lane into each
+     held beat."}
+  {{control_slice_line_select control_slice_line_held control_slice_line_layer} 0.25
+    "Inside the read side, the beats of the completed line, found in the registered expected
+     beats by the id of the burst whose last beat is captured. The data slices select the
+     capture lanes and the held beats with them."}
+  {{control_slice_early_pins_select control_slice_early_capture_select
+    control_slice_early_held} 0.3
+    "Inside the read side, the beats of the early line, from the calendar read at slot_base
+     and compared with the registered id of the early completion. The data slices AND them
+     with the lanes at the pins, which arrive at 60 %."}
+  {control_slice_early_layer 0.1
+    "Inside the read side, the layer register of the early completion, which selects the
+     held beats of the early line."}
+  {{slice_read_line slice_control_line_flags} 0.45
+    "Inside the read side, the completed line, a few levels of selects in the data slices
+     after the 25 % selects. The glue wires it into slot_all_cpl (50 %) behind an OR of the
+     missing flags, and the read control classifies its flags into the register of
+     slot_regs_err."}
+  {slice_read_early 0.75
+    "Inside the read side, the early line, selected in the data slices from the lanes at
+     the pins (60 %) in about four levels. The glue wires it into slot_host_early_cpl
+     (80 %) behind an OR of the missing flags."}
   {{read_expect read_expect_beat read_expect_layer write_beat_index write_beat_layer
     rd_free_valid wr_pin_count wr_war_count} 0.1
     "Registers that only the bound checkers read."}

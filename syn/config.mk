@@ -43,11 +43,11 @@ export ADDER_MAP_FILE     :=
 # picosecond from the slack that repair leaves after clock tree synthesis
 export HOLD_SLACK_MARGIN   = 15
 
-# Repair setup with a margin of 60 ps in the address map and in the large units that
+# Repair setup with a margin of 60 ps in the address map and in the units that
 # have no finished layout. In the address map the worst paths, from the copy request
 # into the output register, lost 43 ps from global route to detailed route, after
 # repair had stopped at zero slack.
-ifneq ($(filter lmc_addr_map lmc_queue_fill lmc_queue_rd_entries lmc_queue_wr_entries lmc_sched_policy lmc_slot_write lmc_slot_read,$(DESIGN_NAME)),)
+ifneq ($(filter lmc_addr_map lmc_queue_fill lmc_queue_rd_entries lmc_queue_wr_entries lmc_sched_policy lmc_slot_write lmc_slot_read_control lmc_slot_read_slice,$(DESIGN_NAME)),)
 export SETUP_SLACK_MARGIN  = 60
 endif
 
