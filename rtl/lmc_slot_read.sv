@@ -34,9 +34,6 @@ module lmc_slot_read
 );
 
   localparam int unsigned HELD_BEATS = LMC_BEATS - 1;
-  localparam int unsigned SLICES = 4;
-  localparam int unsigned SLICE_W = 34;
-  localparam int unsigned SLICED_W = SLICES * SLICE_W;
 
   typedef struct packed {
     lmc_beat_flags_t          flags;
@@ -44,6 +41,9 @@ module lmc_slot_read
   } lane_beat_t;
 
   localparam int unsigned LANE_BEAT_W = $bits(lane_beat_t);
+  localparam int unsigned SLICES = 4;
+  localparam int unsigned SLICE_W = (LANE_BEAT_W + SLICES - 1) / SLICES;
+  localparam int unsigned SLICED_W = SLICES * SLICE_W;
 
   // Treat a missing beat as two uncorrectable zero words
   function automatic lane_beat_t lane_mark(
@@ -170,7 +170,8 @@ module lmc_slot_read
 
   // Cut the lanes into identical data slices
   //
-  // The last slice carries one spare bit, driven with zero and not read.
+  // The beat is padded with zeros to a whole number of slices, and the pad
+  // bits are dropped again when the lines are put together.
   logic [LMC_BEATS-1:0][SLICED_W-1:0] line_sliced;
   logic [LMC_BEATS-1:0][SLICED_W-1:0] early_sliced;
 
