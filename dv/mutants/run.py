@@ -212,6 +212,10 @@ def faulted_run(row, tests, work):
 
 
 def cache_summary():
+    # The builds use ccache only where it is installed, as the Makefile does
+    if shutil.which("ccache") is None:
+        log("ccache is not installed, so the copies were built without the shared cache")
+        return
     stats = subprocess.run(["ccache", "--print-stats"], env=dict(os.environ, CCACHE_DIR=str(CACHE)),
                            capture_output=True, text=True).stdout
     counts = dict(line.split("\t", 1) for line in stats.splitlines() if "\t" in line)
