@@ -374,7 +374,7 @@ faults on the lines that now do their jobs. The three rows were run alone with
    * - M29
      - reset value of ``capture_valid_q`` in ``lmc_slot_read.sv``
      - ``lmc_slot_read_control.sv:227``
-     - Proved equivalent with eqy (188 s)
+     - Proved equivalent with eqy (108 s)
 
 M40 stays out. It set the per-bank precharge hold flag (``pre_hold_q``) to one
 instead of clearing it when the bank closed or the direction changed. The
@@ -547,7 +547,7 @@ same on both sides, and ``sby`` proves the others.
        reset clears, so the flag is zero on both sides until the valid
        agrees. The capture registers and the expected-beat outputs that alias
        them are kept out of matching, and ``sat`` proves every partition by
-       induction (188 s)
+       induction (108 s)
    * - M46
      - Scheduler refresh issue alone, every input free
      - At ``serve_limit`` equal to 2 both forms of the comparison load
