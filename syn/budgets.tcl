@@ -294,10 +294,11 @@ set interfaces {
      beats by the id of the burst whose last beat is captured. The data slices select the
      capture lanes and the held beats with them."}
   {{control_slice_early_pins_select control_slice_early_capture_select
-    control_slice_early_held} 0.3
+    control_slice_early_held} 0.45
     "Inside the read side, the beats of the early line, from the calendar read at slot_base
-     and compared with the registered id of the early completion. The data slices AND them
-     with the lanes at the pins, which arrive at 60 %."}
+     (10 %) and compared with the registered id of the early completion in about 18 levels,
+     which arrived at 37 % after global route. The data slices AND them with the lanes at
+     the pins, which arrive later (60 %)."}
   {control_slice_early_layer 0.1
     "Inside the read side, the layer register of the early completion, which selects the
      held beats of the early line."}
