@@ -94,10 +94,11 @@ set interfaces {
      fans out to the 512-bit data field, which takes about 600 ps with its buffer tree
      after layout. The address map needs about 2,150 ps for the map, the sparing
      compare, the request select and its output register."}
-  {seq_map_copy_req* 0.25
+  {seq_map_copy_req* 0.22
     "The copy engine builds its request from registers through a select of its read
-     and write halves, about 500 ps after layout. The address map needs about 2,150 ps
-     for the map, the sparing compare, the request select and its output register."}
+     and write halves, about 500 ps after layout. The address map needs about 2,300 ps
+     after detailed route for the map, the sparing compare, the request select and its
+     output register."}
   {regs_map_spare_raddr* 0.1
     "The index of a sparing-table read is a register in the register block."}
   {map_regs_spare_rdata* 0.8
