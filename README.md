@@ -630,8 +630,12 @@ size (64+64 entries, eight layers) meets 3.0 ns on commit 8eb5e05 with
 cells, 62 minutes of synthesis beside four layouts). Its worst path runs
 from the scheduler's issue register through stage 2 to the switch count of
 the direction mode (48 levels). At 16+16 entries the same RTL (commit
-103bdd3) meets 3.0 ns with +457 ps. The RTL has not changed since either
-commit. Later changes to `syn/` alter unit budget rows and layout settings
+103bdd3) meets 3.0 ns with +457 ps. Since either commit the RTL has changed
+only by the split of the slot engine's read side into a read control and
+four data slices (commit 939e294), which an induction proof over the
+flattened modules (`yosys-abc` `dprove` on a miter from reset) shows
+equivalent at the ports of `lmc_slot_read`. `lmc_top` has not been
+synthesized since that split. Later changes to `syn/` alter unit budget rows and layout settings
 only. None of them applies to `lmc_top`, whose ports keep the same pin
 budgets. Minutes are the
 elapsed time of the synthesis steps, which depends on the load of the
@@ -658,15 +662,16 @@ input through stage 2 to `sched_queue_pick` (51 levels, -679 ps). Within
 | `lmc_addr_map` |  | a334881 | 41,386 | +142 | 0 | +1,233 | 5 | map_queue_valid$_DFF_PN0_/QN -> map_queue_valid (reg2out, 1 levels) |
 | `lmc_axi_host` |  | a334881 | 49,873 | +94 | 0 | +1,747 | 2 | axi_arvalid -> host_pwr_wake (in2out, 1 levels) |
 | `lmc_bank_timing` |  | a334881 | 79,812 | +87 | 0 | +2,089 | 5 | g_layer[2].u_layer.open_q[2]$_DFFE_PN0P_/QN -> bank_all_open[34] (reg2out, 3 levels) |
-| `lmc_slot_engine` |  | a334881 | 150,713 | +45 | 0 | +1,721 | 6 | queue_slot_wline[46] -> u_write.u_line_ram.g_tile[1].u_macro/wdata_in[1] (in2reg, 6 levels) |
+| `lmc_slot_engine` |  | 4ea3b57 | 143,747 | +45 | 0 | +1,656 | 4 | queue_slot_wline[208] -> u_write.u_line_ram.g_tile[4].u_macro/wdata_in[29] (in2reg, 6 levels) |
 | `lmc_scheduler` | 64+64 | 4b4283c | 555,740 | -679 | 11 | +478 | 112 | cfg[682] -> sched_queue_pick[9] (in2out, 51 levels) |
 | `lmc_cmd_queue` | 64+64 | 6dded72 | 193,794 | +69 | 0 | +1,163 | 68 | queue_regs_rd_count[3]$_DFF_PN0_/QN -> queue_sched_rd_count[3] (reg2out, 2 levels) |
 | `lmc_top` | 64+64 | 8eb5e05 | 1,219,049 | +345 | 0 | +345 | 62 | u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN -> u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D (reg2reg, 48 levels) |
 | `lmc_top` | 16+16 | 103bdd3 | 576,527 | +457 | 0 | +457 | 20 | u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN -> u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D (reg2reg, 45 levels) |
 <!-- synth table end -->
 
-The ten units synthesized on commit a334881 meet their port budgets in
-their own synthesis. The slot engine's
+The units synthesized on commit a334881, and the slot engine on commit
+4ea3b57 after the split of its read side, meet their port budgets in their
+own synthesis. The slot engine's
 closest paths are the write line from the queue into its line buffer
 (+45 ps) and the early completion, whose budget rows were set earlier
 (commit 45e2400) from the slot engine's own synthesis and are met here (the
