@@ -730,12 +730,12 @@ those of the scheduler and the queue's entry arrays at reduced depth:
 | `lmc_refresh_power`, `lmc_phy_if`, `lmc_apb_cdc`, `lmc_scrub`, `lmc_regs`, `lmc_reconfig_seq`, `lmc_addr_map` | the whole unit |
 | `lmc_axi_host` | `lmc_host_read_split`, `lmc_host_read_tags`, `lmc_host_read_data`, `lmc_host_write` |
 | `lmc_bank_timing` | `lmc_bank_layer` with the tCCD logic of layer 0 (eight instances in the unit) |
-| `lmc_slot_engine` | `lmc_slot_write`, `lmc_slot_read` |
+| `lmc_slot_engine` | `lmc_slot_write`, `lmc_slot_read_control`, `lmc_slot_read_slice` (one of the four data slices of the read side) |
 | `lmc_scheduler` | `lmc_sched_mode`, `lmc_sched_refresh`, `lmc_sched_mask`, `lmc_sched_rows`, `lmc_sched_page`, `lmc_sched_cand` of the write queue, `lmc_sched_policy`, at 16 read and 16 write entries |
 | `lmc_cmd_queue` | `lmc_queue_rd_entries` and `lmc_queue_wr_entries` at 16 read and 16 write entries, `lmc_queue_fill`, `lmc_queue_forward`, `lmc_queue_data_buffer` |
 
 The glue logic of a unit laid out as submodules (for example the channel
-timers of the bank engine) is covered only by the synthesis of the unit and of
+timers of the bank engine or the SECDED decoders of the read side) is covered only by the synthesis of the unit and of
 `lmc_top`. The die of each layout is sized from its cell area at 40 %
 utilization (25 % for `lmc_sched_policy`, whose global route overflowed at
 40 % and whose detailed route at 30 % left about 87,000 violations after the
@@ -743,7 +743,9 @@ first pass), or larger where the ports need more edge than that gives (about
 0.1 um per port bit).
 
 `make pnr` gives these figures, with slack in ps. Each row names the commit
-that its layout ran on. The RTL has not changed since commit fe4d40a. For
+that its layout ran on. The RTL has not changed since commit fe4d40a except
+for the split of the slot engine's read side (commit 939e294), which changed
+no module other than `lmc_slot_read`, and whose layouts ran after it. For
 every row, the share of each port of the unit in `syn/budgets.tcl` is the same
 on that commit as on the present tree (compared port by port), and later
 changes to the constraint file and the flow apply only to blocks without a
@@ -760,12 +762,14 @@ The `lmc_addr_map` row ran without that margin.
 | `lmc_apb_cdc` |  | 05d547f | 532 | 69 | +129 | +223 | +20 | +17 | 0 | 0 | passed |
 | `lmc_scrub` |  | ac8727d | 4,598 | 575 | +103 | +213 | +48 | +27 | 0 | 0 | passed |
 | `lmc_regs` |  | 18fd8cd | 20,595 | 2,861 | +76 | +200 | +10 | +12 | 0 | 0 | passed |
-| `lmc_reconfig_seq` |  | 98a86fc | 18,176 | 2,264 | +61 | +189 | +35 | +25 | 0 | 0 | passed |
+| `lmc_reconfig_seq` |  | 4ea3b57 | 18,169 | 2,265 | +51 | +184 | +42 | +27 | 0 | 0 | passed |
 | `lmc_host_read_split` |  | d71ac78 | 1,368 | 174 | +55 | +212 | +19 | +17 | 0 | 0 | passed |
 | `lmc_host_read_tags` |  | 98a86fc | 14,809 | 2,021 | +70 | +300 | +25 | +18 | 0 | 0 | passed |
 | `lmc_host_read_data` |  | 90ca44e | 15,988 | 2,241 | +97 | +200 | +48 | +8 | 0 | 0 | passed |
 | `lmc_host_write` |  | 45e2400 | 22,175 | 3,297 | +109 | +213 | +44 | +28 | 0 | 0 | passed |
 | `lmc_bank_layer` | HAS_CCD 1 | fe4d40a | 11,698 | 1,364 | +56 | +196 | +19 | +18 | 0 | 0 | passed |
+| `lmc_slot_read_control` |  | 4ea3b57 | 23,089 | 2,785 | +34 | +94 | +21 | +19 | 0 | 0 | passed |
+| `lmc_slot_read_slice` |  | 4ea3b57 | 9,961 | 1,342 | +91 | +309 | +76 | +45 | 0 | 0 | passed |
 | `lmc_addr_map` |  | ac8727d | 46,056 | 5,486 | -42 | +177 | +14 | +15 | 0 | 0 | failed: setup at WC |
 | `lmc_sched_mode` | RD_ENTRIES 16, WR_ENTRIES 16 | 90ca44e | 844 | 92 | +114 | +224 | +24 | +21 | 0 | 0 | passed |
 | `lmc_sched_refresh` |  | a6e027c | 5,025 | 506 | +28 | +93 | +21 | +20 | 0 | 0 | passed |
@@ -823,7 +827,6 @@ the full-size synthesis of `lmc_top`, the bank policy's at 16+16 entries:
 | Unit | Cells | Reason |
 |---|---|---|
 | `lmc_slot_write` | 68,653 | Scaled by cell count from `lmc_addr_map`, its detailed route would need about 23 GB, nearly all of the 24 GB of the build machine |
-| `lmc_slot_read` | 73,900 | Same, with its eight SECDED decoders (about 25 GB) |
 | `lmc_queue_fill` | 28,478 | Laid out to global route only (commit ff03175, 7 % utilization for its 7,644 port bits, 35,762 cells): setup +8 ps at WC and +294 ps at BC, hold +88 ps and +41 ps, without the 60 ps setup margin. Detailed route was not run for lack of machine time |
 | `lmc_sched_policy` at 16+16 | 45,502 | Laid out to global route only (commit dad5229, 30 % utilization, without the 60 ps setup margin): setup +166 ps at WC and +639 ps at BC, hold +46 ps and +24 ps. Its detailed route with six threads left 86,916 violations after the first pass, reached 18.7 GB in the second and was stopped unfinished for lack of machine time |
 
