@@ -745,7 +745,8 @@ first pass), or larger where the ports need more edge than that gives (about
 `make pnr` gives these figures, with slack in ps. Each row names the commit
 that its layout ran on. The RTL has not changed since commit fe4d40a except
 for the split of the slot engine's read side (commit 939e294), which changed
-no module other than `lmc_slot_read`, and whose layouts ran after it. For
+only `lmc_slot_read` and added a type to `lmc_pkg`, and whose layouts ran
+after it. For
 every row, the share of each port of the unit in `syn/budgets.tcl` is the same
 on that commit as on the present tree (compared port by port), and later
 changes to the constraint file and the flow apply only to blocks without a
