@@ -45,6 +45,7 @@ rtl/lmc_bank_timer.sv
 rtl/lmc_bank_layer.sv
 rtl/lmc_bank_timing.sv
 rtl/lmc_slot_due.sv
+rtl/lmc_slot_ring.sv
 rtl/lmc_slot_write.sv
 rtl/lmc_slot_read_control.sv
 rtl/lmc_slot_read_slice.sv

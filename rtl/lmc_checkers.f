@@ -10,3 +10,4 @@ rtl/lmc_regs_checker.sv
 rtl/lmc_scheduler_checker.sv
 rtl/lmc_scrub_checker.sv
 rtl/lmc_slot_engine_checker.sv
+rtl/lmc_slot_ring_checker.sv

@@ -170,26 +170,48 @@ module lmc_slot_write
   end
 
   // Beat ring indexed by bus slot
+  //
+  // The valid flags stay here and the beats are held in four bit slices, which
+  // are laid out on their own. The four beats of a line always land in four
+  // different slots and lanes, so every select decoded here for the slices is
+  // one-hot or zero, and the slices combine them without priority.
+  localparam int unsigned PLACED_W    = $bits(placed_beat_t);
+  localparam int unsigned RING_SLICES = 4;
+  localparam int unsigned SLICE_W     = PLACED_W / RING_SLICES;
+
+  if (SLICE_W * RING_SLICES != PLACED_W) begin : g_bad_slices
+    $error("lmc_slot_write: placed beat does not split into equal ring slices");
+  end
+
   logic [RING_DEPTH-1:0] ring_valid_q;
-  placed_beat_t          ring_beat_q [RING_DEPTH];
 
   // Select each lane of the next cycle
-  placed_beat_t [LMC_LANES-1:0]          lane_next;
-  logic [LMC_LANES-1:0][RING_W-1:0]      lane_slot;
-  logic [LMC_LANES-1:0]                  lane_take;
+  logic [LMC_LANES-1:0][RING_W-1:0]     lane_slot;
+  logic [LMC_LANES-1:0]                 lane_take;
+  logic [LMC_LANES-1:0][RING_DEPTH-1:0] lane_select;
+  logic [LMC_LANES-1:0][LMC_BEATS-1:0]  lane_bypass;
 
   always_comb begin
     for (int unsigned lane = 0; lane < LMC_LANES; lane++) begin
       lane_slot[lane] = slot_base + RING_W'(beats) + RING_W'(lane);
       lane_take[lane] = (lane < 32'(beats));
-      lane_next[lane] = '0;
-      if (lane_take[lane] && ring_valid_q[lane_slot[lane]]) begin
-        lane_next[lane] = ring_beat_q[lane_slot[lane]];
+      for (int unsigned slot = 0; slot < RING_DEPTH; slot++) begin
+        lane_select[lane][slot] = lane_take[lane] && ring_valid_q[slot]
+                                  && (lane_slot[lane] == RING_W'(slot));
       end
       for (int unsigned beat = 0; beat < LMC_BEATS; beat++) begin
-        if (place_next_cycle[beat] && (place_offset[beat] == RING_W'(lane))) begin
-          lane_next[lane] = place_beat[beat];
-        end
+        lane_bypass[lane][beat] = place_next_cycle[beat] && (place_offset[beat] == RING_W'(lane));
+      end
+    end
+  end
+
+  // Select the slot that each later beat is written into
+  logic [RING_DEPTH-1:0][LMC_BEATS-1:0] ring_write;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < RING_DEPTH; slot++) begin
+      for (int unsigned beat = 0; beat < LMC_BEATS; beat++) begin
+        ring_write[slot][beat] = place_later[beat] && (place_slot[beat] == RING_W'(slot));
       end
     end
   end
@@ -211,26 +233,43 @@ module lmc_slot_write
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int unsigned beat = 0; beat < LMC_BEATS; beat++) begin
-      if (place_later[beat]) begin
-        ring_beat_q[place_slot[beat]] <= place_beat[beat];
+  // Split the beats across the ring slices
+  logic         [RING_SLICES-1:0][LMC_BEATS-1:0][SLICE_W-1:0] slice_place_beat;
+  logic         [RING_SLICES-1:0][LMC_LANES-1:0][SLICE_W-1:0] slice_lane_beat;
+  placed_beat_t [LMC_LANES-1:0]                               lane_beat;
+
+  always_comb begin
+    for (int unsigned slice = 0; slice < RING_SLICES; slice++) begin
+      for (int unsigned beat = 0; beat < LMC_BEATS; beat++) begin
+        slice_place_beat[slice][beat] = place_beat[beat][slice*SLICE_W+:SLICE_W];
+      end
+      for (int unsigned lane = 0; lane < LMC_LANES; lane++) begin
+        lane_beat[lane][slice*SLICE_W+:SLICE_W] = slice_lane_beat[slice][lane];
       end
     end
   end
 
-  // Drive the lanes from a register
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_phy_wr_beat <= '0;
-      write_beat_index <= '0;
-      write_beat_layer <= '0;
-    end else begin
-      for (int unsigned lane = 0; lane < LMC_LANES; lane++) begin
-        slot_phy_wr_beat[lane] <= lane_next[lane].beat;
-        write_beat_index[lane] <= lane_next[lane].index;
-        write_beat_layer[lane] <= lane_next[lane].layer;
-      end
+  for (genvar slice = 0; slice < RING_SLICES; slice++) begin : g_ring
+    lmc_slot_ring #(
+      .WIDTH (SLICE_W),
+      .DEPTH (RING_DEPTH)
+    ) u_ring (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .place_beat  (slice_place_beat[slice]),
+      .place_write (ring_write),
+      .lane_select (lane_select),
+      .lane_bypass (lane_bypass),
+      .lane_beat   (slice_lane_beat[slice])
+    );
+  end
+
+  // Drive the lanes from the slice registers
+  always_comb begin
+    for (int unsigned lane = 0; lane < LMC_LANES; lane++) begin
+      slot_phy_wr_beat[lane] = lane_beat[lane].beat;
+      write_beat_index[lane] = lane_beat[lane].index;
+      write_beat_layer[lane] = lane_beat[lane].layer;
     end
   end
 

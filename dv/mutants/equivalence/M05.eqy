@@ -12,7 +12,7 @@ read_slang --keep-hierarchy -f gate.f --top lmc_top -I gate -G RD_ENTRIES=16 -G 
 # Keep the queue and the slot engine's write side, and free every other unit
 [script]
 hierarchy -top lmc_top
-blackbox =* %% =lmc_top %d =lmc_cmd_queue$* %d =lmc_slot_engine$* %d =lmc_slot_write$* %d
+blackbox =* %% =lmc_top %d =lmc_cmd_queue$* %d =lmc_slot_engine$* %d =lmc_slot_write$* %d =lmc_slot_ring$* %d
 prep -top lmc_top
 flatten
 opt_clean -purge
