@@ -312,6 +312,30 @@ set interfaces {
     "Inside the read side, the early line, selected in the data slices from the lanes at
      the pins (60 %) in about four levels. The glue wires it into slot_host_early_cpl
      (80 %) behind an OR of the missing flags."}
+  {place_beat 0.2
+    "Inside the slot engine, the write side passes the read data of its line RAM (about
+     220 ps from the clock) and the mask register to the ring slices without logic, and
+     the layer two gates after layer_mask (15 %). A slice fans each bit out to 32 slot
+     loads and four lane bypasses and needs about four gate levels."}
+  {place_write 0.45
+    "Inside the slot engine, the write side works out the slot of each later beat from
+     the placement registers, slot_base and the slot geometry (15 %) through two 5-bit
+     adds and a 32-way decode, about 16 gate levels, and drives four slices. A slice ORs
+     the four selects of a slot into its load enable and picks the beat in about three
+     levels behind a fan-out to 38 flops."}
+  {lane_select 0.4
+    "Inside the slot engine, the slot of each lane in the next cycle (slot_base plus the
+     burst length plus the lane) is decoded and ANDed with the ring valid flags, about 14
+     gate levels after the slot geometry (15 %), and drives four slices. A slice reads
+     its 32 slots into each lane register through an AND-OR of about eight levels."}
+  {lane_bypass 0.35
+    "Inside the slot engine, the beats placed for the next cycle are matched with each
+     lane from their slot offsets, about nine gate levels after the slot geometry (15 %)
+     and a fan-out to four slices. A slice puts the matched beat ahead of its ring read
+     in about four levels."}
+  {lane_beat 0.1
+    "Inside the slot engine, the lane registers of the ring slices, joined into
+     slot_phy_wr_beat and the checker outputs without logic."}
   {{read_expect read_expect_beat read_expect_layer write_beat_index write_beat_layer
     rd_free_valid wr_pin_count wr_war_count} 0.1
     "Registers that only the bound checkers read."}

@@ -47,19 +47,13 @@ export HOLD_SLACK_MARGIN   = 15
 # have no finished layout. In the address map the worst paths, from the copy request
 # into the output register, lost 43 ps from global route to detailed route, after
 # repair had stopped at zero slack.
-ifneq ($(filter lmc_addr_map lmc_queue_fill lmc_queue_rd_entries lmc_queue_wr_entries lmc_sched_policy lmc_slot_write lmc_slot_read_control lmc_slot_read_slice,$(DESIGN_NAME)),)
+ifneq ($(filter lmc_addr_map lmc_queue_fill lmc_queue_rd_entries lmc_queue_wr_entries lmc_sched_policy lmc_slot_ring lmc_slot_read_control lmc_slot_read_slice,$(DESIGN_NAME)),)
 export SETUP_SLACK_MARGIN  = 60
 endif
 
 # Floorplan. The layout script lowers the utilization of pin-bound units.
 export CORE_UTILIZATION   ?= 40
 export PLACE_DENSITY      ?= 0.60
-
-# Accept the beat ring of the slot engine (32 x 151 bits) as flops, because all four
-# lanes write and read it in one cycle and no register-file macro has that many ports
-ifneq ($(filter lmc_slot_engine lmc_slot_write lmc_top,$(DESIGN_NAME)),)
-export SYNTH_MEMORY_MAX_BITS = 8192
-endif
 
 # Place the feedthrough pins of the PHY interface in pairs. About 1,260 of its 3,607
 # port bits pass from an input straight to an output (the write and read lanes and
