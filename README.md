@@ -631,11 +631,21 @@ cells, 62 minutes of synthesis beside four layouts). Its worst path runs
 from the scheduler's issue register through stage 2 to the switch count of
 the direction mode (48 levels). At 16+16 entries the same RTL (commit
 103bdd3) meets 3.0 ns with +457 ps. Since either commit the RTL has changed
-only by the split of the slot engine's read side into a read control and
-four data slices (commit 939e294), which an induction proof over the
-flattened modules (`yosys-abc` `dprove` on a miter from reset) shows
-equivalent at the ports of `lmc_slot_read`. `lmc_top` has not been
-synthesized since that split. Later changes to `syn/` alter unit budget rows and layout settings
+only by two splits of the slot engine for layout, each proved equivalent at
+the ports of the module it splits, from reset, with flops without reset
+starting at zero on both sides:
+
+- The read side into a read control and four data slices (commit 939e294).
+  `formal/equiv/slot_read_split.sh` proves `lmc_slot_read` equal to its form
+  before the split by induction over the flattened modules (`yosys-abc`
+  `dprove` on a miter), in about five minutes.
+- The beat ring of the write side into four bit slices (commit 47f4bda).
+  A register-matched proof (`equiv_make` assertions proved by `sby` with
+  `abc pdr`, with the line RAM cut out as shared inputs and compared outputs)
+  showed `lmc_slot_write` equal to its form before the split. Its script is
+  not in the repository.
+
+`lmc_top` has not been synthesized since these splits. Later changes to `syn/` alter unit budget rows and layout settings
 only. None of them applies to `lmc_top`, whose ports keep the same pin
 budgets. Minutes are the
 elapsed time of the synthesis steps, which depends on the load of the
@@ -730,12 +740,14 @@ those of the scheduler and the queue's entry arrays at reduced depth:
 | `lmc_refresh_power`, `lmc_phy_if`, `lmc_apb_cdc`, `lmc_scrub`, `lmc_regs`, `lmc_reconfig_seq`, `lmc_addr_map` | the whole unit |
 | `lmc_axi_host` | `lmc_host_read_split`, `lmc_host_read_tags`, `lmc_host_read_data`, `lmc_host_write` |
 | `lmc_bank_timing` | `lmc_bank_layer` with the tCCD logic of layer 0 (eight instances in the unit) |
-| `lmc_slot_engine` | `lmc_slot_write`, `lmc_slot_read_control`, `lmc_slot_read_slice` (one of the four data slices of the read side) |
+| `lmc_slot_engine` | `lmc_slot_ring` (one of the four ring slices of the write side), `lmc_slot_read_control`, `lmc_slot_read_slice` (one of the four data slices of the read side) |
 | `lmc_scheduler` | `lmc_sched_mode`, `lmc_sched_refresh`, `lmc_sched_mask`, `lmc_sched_rows`, `lmc_sched_page`, `lmc_sched_cand` of the write queue, `lmc_sched_policy`, at 16 read and 16 write entries |
 | `lmc_cmd_queue` | `lmc_queue_rd_entries` and `lmc_queue_wr_entries` at 16 read and 16 write entries, `lmc_queue_fill`, `lmc_queue_forward`, `lmc_queue_data_buffer` |
 
 The glue logic of a unit laid out as submodules (for example the channel
-timers of the bank engine or the SECDED decoders of the read side) is covered only by the synthesis of the unit and of
+timers of the bank engine, the SECDED decoders of the read side, or the line
+RAM, encoders, due and mask rings and ring select decoders of the write side)
+is covered only by the synthesis of the unit and of
 `lmc_top`. The die of each layout is sized from its cell area at 40 %
 utilization (25 % for `lmc_sched_policy`, whose global route overflowed at
 40 % and whose detailed route at 30 % left about 87,000 violations after the
@@ -744,9 +756,9 @@ first pass), or larger where the ports need more edge than that gives (about
 
 `make pnr` gives these figures, with slack in ps. Each row names the commit
 that its layout ran on. The RTL has not changed since commit fe4d40a except
-for the split of the slot engine's read side (commit 939e294), which changed
-only `lmc_slot_read` and added a type to `lmc_pkg`, and whose layouts ran
-after it. For
+for the two splits of the slot engine (commits 939e294 and 47f4bda), which
+changed only `lmc_slot_read` and `lmc_slot_write` and added a type to
+`lmc_pkg`, and whose layouts ran after them. For
 every row, the share of each port of the unit in `syn/budgets.tcl` is the same
 on that commit as on the present tree (compared port by port), and later
 changes to the constraint file and the flow apply only to blocks without a
@@ -900,7 +912,8 @@ limit, `LMC_GLS_ICARUS_GB` (10 by default) for Icarus and
 
 `syn/gls`, the script behind `make gls`, gave these results on the 16+16
 netlist of commit 103bdd3 (576,527 cell instances, 20 minutes of
-synthesis, +457 ps at WC), whose RTL is that of the present tree. The two
+synthesis, +457 ps at WC), whose RTL differs from the present tree only by
+the two equivalent splits of the slot engine (see "Synthesis"). The two
 checks were run one at a time, with `LMC_GLS_CHECKS` set to each, in a
 checkout of commit 8eb5e05 beside a full-size synthesis and three layouts.
 
