@@ -492,7 +492,7 @@ them.
 `python3 syn/check_ports.py` elaborates every block that `make synth` and
 `make pnr` build (module or build names select some of them), lists its ports
 and fails on a port that is not a clock, a reset or a pin of `lmc_top` and
-matches no row or more than one. It takes under a minute for all 33 blocks.
+matches no row or more than one. It takes under a minute for all 34 blocks.
 `syn/run` runs the check on the selected blocks before it starts and runs
 nothing if one fails, and the constraint file stops with an error on such a
 port when the flow loads it.
