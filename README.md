@@ -840,8 +840,8 @@ the full-size synthesis of `lmc_top`, the bank policy's at 16+16 entries:
 | Unit | Cells | Reason |
 |---|---|---|
 | `lmc_slot_write` | 68,653 | Scaled by cell count from `lmc_addr_map`, its detailed route would need about 23 GB, nearly all of the 24 GB of the build machine |
-| `lmc_queue_fill` | 28,478 | Laid out to global route only (commit ff03175, 7 % utilization for its 7,644 port bits, 35,762 cells): setup +8 ps at WC and +294 ps at BC, hold +88 ps and +41 ps, without the 60 ps setup margin. Detailed route was not run for lack of machine time |
-| `lmc_sched_policy` at 16+16 | 45,502 | Laid out to global route only (commit dad5229, 30 % utilization, without the 60 ps setup margin): setup +166 ps at WC and +639 ps at BC, hold +46 ps and +24 ps. Its detailed route with six threads left 86,916 violations after the first pass, reached 18.7 GB in the second and was stopped unfinished for lack of machine time |
+| `lmc_queue_fill` | 28,478 | Laid out to global route only (commit fccb417, 7 % utilization for its 7,644 port bits, 35,775 cells): setup +54 ps at WC and +306 ps at BC, hold +88 ps and +41 ps. Its detailed route needs more memory than the build machine has: with six threads it stopped at 16 GB under the flow's memory limit and, with the limit raised, grew past 21 GB in the first pass and was killed when the machine ran out of memory |
+| `lmc_sched_policy` at 16+16 | 45,502 | Laid out to global route only (commit fccb417, 25 % utilization, 45,676 cells): setup +151 ps at WC and +620 ps at BC, hold +68 ps and +32 ps. Its detailed route with six threads left 84,141 violations after the first pass (86,916 at 30 % on commit dad5229), most of them end-of-line keep-out and shorts on M2 to M4 with 574 mm of wire, passed 19 GB in the second pass and was stopped unfinished |
 
 Their budget rows were compared with the arrival times at their ports in the
 synthesis of `lmc_top`, at 16+16 entries for the scheduler and host units and
