@@ -672,7 +672,7 @@ input through stage 2 to `sched_queue_pick` (51 levels, -679 ps). Within
 | `lmc_addr_map` |  | a334881 | 41,386 | +142 | 0 | +1,233 | 5 | map_queue_valid$_DFF_PN0_/QN -> map_queue_valid (reg2out, 1 levels) |
 | `lmc_axi_host` |  | a334881 | 49,873 | +94 | 0 | +1,747 | 2 | axi_arvalid -> host_pwr_wake (in2out, 1 levels) |
 | `lmc_bank_timing` |  | a334881 | 79,812 | +87 | 0 | +2,089 | 5 | g_layer[2].u_layer.open_q[2]$_DFFE_PN0P_/QN -> bank_all_open[34] (reg2out, 3 levels) |
-| `lmc_slot_engine` |  | 4ea3b57 | 143,747 | +45 | 0 | +1,656 | 4 | queue_slot_wline[208] -> u_write.u_line_ram.g_tile[4].u_macro/wdata_in[29] (in2reg, 6 levels) |
+| `lmc_slot_engine` |  | 5118c38 | 118,749 | +47 | 0 | +1,651 | 5 | queue_slot_wline[123] -> u_write.u_line_ram.g_tile[2].u_macro/wdata_in[12] (in2reg, 6 levels) |
 | `lmc_scheduler` | 64+64 | 4b4283c | 555,740 | -679 | 11 | +478 | 112 | cfg[682] -> sched_queue_pick[9] (in2out, 51 levels) |
 | `lmc_cmd_queue` | 64+64 | 6dded72 | 193,794 | +69 | 0 | +1,163 | 68 | queue_regs_rd_count[3]$_DFF_PN0_/QN -> queue_sched_rd_count[3] (reg2out, 2 levels) |
 | `lmc_top` | 64+64 | 8eb5e05 | 1,219,049 | +345 | 0 | +345 | 62 | u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN -> u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D (reg2reg, 48 levels) |
@@ -680,7 +680,7 @@ input through stage 2 to `sched_queue_pick` (51 levels, -679 ps). Within
 <!-- synth table end -->
 
 The units synthesized on commit a334881, and the slot engine on commit
-4ea3b57 after the split of its read side, meet their port budgets in their
+5118c38 after both of its splits, meet their port budgets in their
 own synthesis. The slot engine's
 closest paths are the write line from the queue into its line buffer
 (+45 ps) and the early completion, whose budget rows were set earlier
