@@ -683,7 +683,7 @@ The units synthesized on commit a334881, and the slot engine on commit
 5118c38 after both of its splits, meet their port budgets in their
 own synthesis. The slot engine's
 closest paths are the write line from the queue into its line buffer
-(+45 ps) and the early completion, whose budget rows were set earlier
+(+47 ps) and the early completion, whose budget rows were set earlier
 (commit 45e2400) from the slot engine's own synthesis and are met here (the
 slot engine needs about 900 ps from `phy_slot_rd_beat` and
 about 1,150 ps from the configuration to the tag of the next early
