@@ -681,7 +681,9 @@ input through stage 2 to `sched_queue_pick` (51 levels, -679 ps). Within
 
 The units synthesized on commit a334881, and the slot engine on commit
 5118c38 after both of its splits, meet their port budgets in their
-own synthesis. The slot engine's
+own synthesis, each under the budgets of its commit. Since commit a334881
+the copy request has moved from 25 % to 22 % of the period, which the later
+layouts of the sequencer and the address map meet. The slot engine's
 closest paths are the write line from the queue into its line buffer
 (+47 ps) and the early completion, whose budget rows were set earlier
 (commit 45e2400) from the slot engine's own synthesis and are met here (the
@@ -764,8 +766,8 @@ on that commit as on the present tree (compared port by port), and later
 changes to the constraint file and the flow apply only to blocks without a
 clock, to the refresh unit's registered copies, to the depth of the queue's
 entry arrays, to the utilization of the bank policy, and to a setup-repair
-margin of 60 ps for `lmc_addr_map` and the units without a finished layout.
-The `lmc_addr_map` row ran without that margin.
+margin of 60 ps for `lmc_addr_map`, the slot engine's slices and read
+control, the queue's entry arrays and fill unit, and the bank policy.
 
 <!-- pnr table begin -->
 | Unit | Parameters | Commit | Cells | Cell area (um^2) | Setup WC | Setup BC | Hold WC | Hold BC | Unrouted nets | DRC | Check |
@@ -783,7 +785,7 @@ The `lmc_addr_map` row ran without that margin.
 | `lmc_bank_layer` | HAS_CCD 1 | fe4d40a | 11,698 | 1,364 | +56 | +196 | +19 | +18 | 0 | 0 | passed |
 | `lmc_slot_read_control` |  | 4ea3b57 | 23,089 | 2,785 | +34 | +94 | +21 | +19 | 0 | 0 | passed |
 | `lmc_slot_read_slice` |  | 4ea3b57 | 9,961 | 1,342 | +91 | +309 | +76 | +45 | 0 | 0 | passed |
-| `lmc_addr_map` |  | ac8727d | 46,056 | 5,486 | -42 | +177 | +14 | +15 | 0 | 0 | failed: setup at WC |
+| `lmc_addr_map` |  | 4ea3b57 | 46,283 | 5,504 | +12 | +200 | +33 | +24 | 0 | 0 | passed |
 | `lmc_sched_mode` | RD_ENTRIES 16, WR_ENTRIES 16 | 90ca44e | 844 | 92 | +114 | +224 | +24 | +21 | 0 | 0 | passed |
 | `lmc_sched_refresh` |  | a6e027c | 5,025 | 506 | +28 | +93 | +21 | +20 | 0 | 0 | passed |
 | `lmc_sched_mask` | RD_ENTRIES 16, WR_ENTRIES 16 | a6e027c | 3,360 | 355 | +20 | +268 | +85 | +39 | 0 | 0 | passed |
@@ -815,15 +817,13 @@ to 6 GB for the units of about 15,000 to 20,000 cells, with two to four
 threads. The first pass leaves several thousand violations, most of them
 end-of-line keep-out on M2, and later passes clear them.
 
-`lmc_addr_map` misses setup at WC by 42 ps on 185 endpoints, all of them
-paths from the copy request `seq_map_copy_req` (25 %) through the map, the
+The worst paths of `lmc_addr_map` run from the scrub and copy requests
+(`scrub_map_req` at 25 %, `seq_map_copy_req` at 22 %) through the map, the
 sparing compare and the request select into the output register
-`map_queue_req` (34 levels). Setup at BC, hold at both corners and routing
-pass. Under the earlier split (copy request 30 %, sparing-table write 85 %,
-copy grant 60 %) it missed by 43 ps on the same paths and on the table write.
-With the copy request leaving the sequencer 150 ps earlier, the worst of
-these paths had -31 ps after placement, +1 ps after global route and -42 ps
-after detailed route. The sequencer meets its side of the split with +61 ps.
+`map_queue_req` (about 34 levels). They lose 40 to 55 ps from global route to
+detailed route, so the address map is repaired with a setup margin of 60 ps,
+and the sequencer gives up 3 % of the period on the copy request, which it
+meets with +51 ps.
 
 At full size `lmc_queue_wr_entries` has 16,724 port bits and 87,864 cells,
 and its die and detailed route (about 29 GB, scaled by cell count from
@@ -1047,13 +1047,6 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   its test passes late in the test stage. On a machine with fewer cores the
   run takes longer in proportion to its CPU work (see "Continuous
   integration").
-- `lmc_addr_map` misses setup at WC after detailed route by 42 ps
-  (`make pnr`, commit ac8727d), on the paths from the copy request into the
-  output register of the address map, in two layouts with the copy request
-  at 30 % and at 25 % of the period. An output register on the copy request
-  in the sequencer, or a pipeline stage in the address map's request select,
-  would remove the path. Neither is in the design. No finished layout with
-  the 60 ps setup margin has been reported.
 - Layout (see "Layout"): the slot engine halves have not been laid out, the
   queue's fill unit and the bank policy only to global route, and the
   queue's entry arrays only at 16 read and 16 write entries. The port
