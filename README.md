@@ -783,6 +783,7 @@ control, the queue's entry arrays and fill unit, and the bank policy.
 | `lmc_host_read_data` |  | 90ca44e | 15,988 | 2,241 | +97 | +200 | +48 | +8 | 0 | 0 | passed |
 | `lmc_host_write` |  | 45e2400 | 22,175 | 3,297 | +109 | +213 | +44 | +28 | 0 | 0 | passed |
 | `lmc_bank_layer` | HAS_CCD 1 | fe4d40a | 11,698 | 1,364 | +56 | +196 | +19 | +18 | 0 | 0 | passed |
+| `lmc_slot_ring` |  | 5118c38 | 11,408 | 1,689 | +156 | +235 | +23 | +24 | 0 | 0 | passed |
 | `lmc_slot_read_control` |  | 4ea3b57 | 23,089 | 2,785 | +34 | +94 | +21 | +19 | 0 | 0 | passed |
 | `lmc_slot_read_slice` |  | 4ea3b57 | 9,961 | 1,342 | +91 | +309 | +76 | +45 | 0 | 0 | passed |
 | `lmc_addr_map` |  | 4ea3b57 | 46,283 | 5,504 | +12 | +200 | +33 | +24 | 0 | 0 | passed |
@@ -839,14 +840,17 @@ the full-size synthesis of `lmc_top`, the bank policy's at 16+16 entries:
 
 | Unit | Cells | Reason |
 |---|---|---|
-| `lmc_slot_write` | 68,653 | Scaled by cell count from `lmc_addr_map`, its detailed route would need about 23 GB, nearly all of the 24 GB of the build machine |
 | `lmc_queue_fill` | 28,478 | Laid out to global route only (commit fccb417, 7 % utilization for its 7,644 port bits, 35,775 cells): setup +54 ps at WC and +306 ps at BC, hold +88 ps and +41 ps. Its detailed route needs more memory than the build machine has: with six threads it stopped at 16 GB under the flow's memory limit and, with the limit raised, grew past 21 GB in the first pass and was killed when the machine ran out of memory |
 | `lmc_sched_policy` at 16+16 | 45,502 | Laid out to global route only (commit fccb417, 25 % utilization, 45,676 cells): setup +151 ps at WC and +620 ps at BC, hold +68 ps and +32 ps. Its detailed route with six threads left 84,141 violations after the first pass (86,916 at 30 % on commit dad5229), most of them end-of-line keep-out and shorts on M2 to M4 with 574 mm of wire, passed 19 GB in the second pass and was stopped unfinished |
 
-Their budget rows were compared with the arrival times at their ports in the
-synthesis of `lmc_top`, at 16+16 entries for the scheduler and host units and
-at full size for the queue and slot units. Rows that the driving side could
-not meet before layout were moved to the measured delay. In that comparison
+The budget rows of the units without a finished layout, and those of the
+slot engine's ports, were compared with the arrival times at their ports in
+the synthesis of `lmc_top`, at 16+16 entries for the scheduler and host units
+and at full size for the queue and slot units. Rows that the driving side
+could not meet before layout were moved to the measured delay. The rows
+inside the slot engine between its glue and its slices were set from the
+logic depth on each side and are met by the slices' layouts and by the
+synthesis of `lmc_slot_engine`. In that comparison
 the tag of the next early completion (`slot_host_early_next_tag`) arrives at
 1,868 ps at full size against its 55 %, because there the configuration
 reaches the slot engine through the timing-set select of the register block
@@ -1047,12 +1051,13 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   its test passes late in the test stage. On a machine with fewer cores the
   run takes longer in proportion to its CPU work (see "Continuous
   integration").
-- Layout (see "Layout"): the slot engine halves have not been laid out, the
-  queue's fill unit and the bank policy only to global route, and the
-  queue's entry arrays only at 16 read and 16 write entries. The port
-  budgets of the slot engine halves are checked only against the synthesis
-  of `lmc_top`, and those of the fill unit and the bank policy up to global
-  route. The glue of the units laid out as submodules (stage 2 of the
+- Layout (see "Layout"): the queue's fill unit and the bank policy are laid
+  out only to global route, because their detailed routes need more memory
+  or time than the build machine gives, and the queue's entry arrays only at
+  16 read and 16 write entries. The port budgets of the fill unit and the
+  bank policy are checked up to global route, and the inner rows of the
+  slot engine's slices are not compared with a synthesis of `lmc_top`. The
+  glue of the units laid out as submodules (stage 2 of the
   scheduler among them) is timed only in synthesis.
 - In `sched_hit_conflict_classes` the merged-rank cases run with tWR and
   tWTR_L raised to 40 cycles, because the boot of the merged rank keeps the
