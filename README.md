@@ -849,8 +849,9 @@ the synthesis of `lmc_top`, at 16+16 entries for the scheduler and host units
 and at full size for the queue and slot units. Rows that the driving side
 could not meet before layout were moved to the measured delay. The rows
 inside the slot engine between its glue and its slices were set from the
-logic depth on each side and are met by the slices' layouts and by the
-synthesis of `lmc_slot_engine`. In that comparison
+logic depth on each side. The slices' layouts meet them, and the paths
+through them, timed whole in the synthesis of `lmc_slot_engine`, meet the
+period. In that comparison
 the tag of the next early completion (`slot_host_early_next_tag`) arrives at
 1,868 ps at full size against its 55 %, because there the configuration
 reaches the slot engine through the timing-set select of the register block
