@@ -812,10 +812,13 @@ limit after 470 buffers. The sign-off check is unchanged.
 timing limits ahead of the value select, so that the readiness outputs leave
 the layer engine within their share.
 
-Detailed route is the longest step of every layout. It peaked at 15.3 GB for
-`lmc_addr_map` (46,056 cells after layout), at 7.1 GB for `lmc_regs` and at 5
-to 6 GB for the units of about 15,000 to 20,000 cells, with two to four
-threads. The first pass leaves several thousand violations, most of them
+Detailed route is the longest step of every layout. It peaked at 16.7 GB
+for `lmc_addr_map` (46,283 cells, seven threads, 46 minutes), at 10.6 GB for
+`lmc_queue_wr_entries` at 16+16 (23,009 cells, six threads), at 7.1 to
+7.4 GB for `lmc_regs`, `lmc_reconfig_seq` and `lmc_slot_read_control`, and at
+4 to 6 GB for the units of about 10,000 to 20,000 cells, with two to eight
+threads. Its memory grows with the threads, so `LMC_MEMORY_GB` (16 by
+default) must be raised for `lmc_addr_map`. The first pass leaves several thousand violations, most of them
 end-of-line keep-out on M2, and later passes clear them.
 
 The worst paths of `lmc_addr_map` run from the scrub and copy requests
