@@ -816,8 +816,8 @@ Detailed route is the longest step of every layout. It peaked at 16.7 GB
 for `lmc_addr_map` (46,283 cells, seven threads, 46 minutes), at 10.6 GB for
 `lmc_queue_wr_entries` at 16+16 (23,009 cells, six threads), at 7.1 to
 7.4 GB for `lmc_regs`, `lmc_reconfig_seq` and `lmc_slot_read_control`, and at
-4 to 6 GB for the units of about 10,000 to 20,000 cells, with two to eight
-threads. Its memory grows with the threads, so `LMC_MEMORY_GB` (16 by
+4 to 10 GB for the units of about 10,000 to 20,000 cells (10.0 GB for
+`lmc_slot_ring` with eight threads), with two to eight threads. Its memory grows with the threads, so `LMC_MEMORY_GB` (16 by
 default) must be raised for `lmc_addr_map`. The first pass leaves several thousand violations, most of them
 end-of-line keep-out on M2, and later passes clear them.
 
