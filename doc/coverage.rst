@@ -347,10 +347,10 @@ Three rows moved when the read side of the slot engine was split into
 ``lmc_slot_read_control`` and four data slices for layout. M29 kept its text
 and changed only its file and line. M06 kept its fault on a line whose
 alignment changed, because the flag now gates the held-beat select of the
-control instead of the data. M04's line is gone, because the capture register
-now loads every expected beat already marked at the pins, so the missing-beat
-flag is formed only from the pin valid. M04 is back with its original id and
-fault on the line that now does its job. The three rows were run alone with
+control instead of the data. M04's line was rewritten, because the capture
+register now loads every expected beat already marked at the pins, so the
+missing-beat flag is formed only from the pin valid. M04 keeps its id and
+its operator on the line that now does that job. The three rows were run alone with
 ``python3 dv/run_suite.py mutants M04 M06 M29``.
 
 .. list-table::
