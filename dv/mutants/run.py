@@ -10,6 +10,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
@@ -28,8 +29,20 @@ POLL = 5
 CACHE = pathlib.Path(os.environ.get("CCACHE_DIR", BUILD / "ccache"))
 
 
+# Rows whose copies are being built or run, which share the JOBS cores
+active_rows = 0
+active_lock = threading.Lock()
+
+
 def log(message):
     print(message, flush=True)
+
+
+def build_jobs():
+    # Give a copy the cores that the other running rows leave, so that the last
+    # rows of a run do not compile with one job on an idle machine
+    with active_lock:
+        return max(1, JOBS // max(1, active_rows))
 
 
 def load_rows():
@@ -178,10 +191,15 @@ def run_test(work, test):
 def run_row(row, tests):
     # Keep the logs of a copy and drop its builds and proof files, which hold about
     # 360 MB per row and would fill the disk over a whole table
+    global active_rows
     work = WORK / row["id"]
+    with active_lock:
+        active_rows += 1
     try:
         return faulted_run(row, tests, work)
     finally:
+        with active_lock:
+            active_rows -= 1
         for folder in ("build", "eqy"):
             shutil.rmtree(work / folder, ignore_errors=True)
 
@@ -199,7 +217,7 @@ def faulted_run(row, tests, work):
     tried = []
     for test in tests:
         binary = binary_of(test)
-        ok, output, _ = build(work, binary, 1)
+        ok, output, _ = build(work, binary, build_jobs())
         if not ok:
             (work / f"{test}.build.log").write_text(output)
             return row, "nobuild", f"does not build for {test}", None, time.monotonic() - start

@@ -154,8 +154,9 @@ The scheduler unit test runs its phases in four processes side by side
 (`dv/unit/run_parts.sh`, with the count in `dv/unit/scheduler/parts`) and
 merges their coverage, and took 394 s with its build in the run above. Its
 mutant rows run it the same way. The last row to end was M47, whose test
-`train_pd_long_txp_indep` passes late in the test stage and whose copy then
-compiles with one job.
+`train_pd_long_txp_indep` passes late in the test stage. A copy compiles
+with the cores that the other running rows leave (`JOBS` divided by the rows
+running), so the last rows of a run compile with several jobs.
 Measured on a loaded machine
 with the flags of the test build, the top-level testbench takes 2,260 s of CPU
 to compile with the coverage counters, and the Verilator front end of a mutant
