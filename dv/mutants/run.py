@@ -39,10 +39,12 @@ def log(message):
 
 
 def build_jobs():
-    # Give a copy the cores that the other running rows leave, so that the last
-    # rows of a run do not compile with one job on an idle machine
+    # Give a copy at least half the cores, and the cores that the other running
+    # rows leave once fewer run, because a copy keeps its job count to the end of
+    # its build and the last rows would otherwise compile with one job on an idle
+    # machine. The kernel shares the cores of this session among the copies.
     with active_lock:
-        return max(1, JOBS // max(1, active_rows))
+        return max(1, JOBS // 2, JOBS // max(1, active_rows))
 
 
 def load_rows():

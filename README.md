@@ -155,8 +155,8 @@ The scheduler unit test runs its phases in four processes side by side
 merges their coverage, and took 394 s with its build in the run above. Its
 mutant rows run it the same way. The last row to end was M47, whose test
 `train_pd_long_txp_indep` passes late in the test stage. A copy compiles
-with the cores that the other running rows leave (`JOBS` divided by the rows
-running), so the last rows of a run compile with several jobs.
+with half of `JOBS`, or with `JOBS` divided by the rows running once fewer
+than two run, because a copy keeps its job count to the end of its build.
 Measured on a loaded machine
 with the flags of the test build, the top-level testbench takes 2,260 s of CPU
 to compile with the coverage counters, and the Verilator front end of a mutant
