@@ -130,29 +130,25 @@ ROWS="M47"`), and `python3 dv/mutants/draw.py --repoint` moves rows whose
 line has moved after an RTL change. Both are described in
 [doc/coverage.rst](doc/coverage.rst).
 
-The continuous-integration run of commit 8eb5e05, whose RTL and tests are
-those of the present tree, passed in 1,795 s. The last `.ci/run` on this
-machine, on a clean clone of commit a334881 with an empty `HOME`, took
-3,188 s for its checks and ended with 297 passed and 0 failed. Two to three
-layouts and a synthesis ran beside it for the whole run, with about 16
-threads busy on the 8 cores, so its times are longer than on an idle machine.
-The mutants end last, because each row waits for its own test, and the rows
+The last `.ci/run` on this machine, on a clean clone of commit ff81ab6 with
+an empty `HOME` and nothing else running on its 8 cores, took 1,592 s for its
+checks and ended with 297 passed and 0 failed. The mutants end last, because each row waits for its own test, and the rows
 of the top-level tests start only once the top-level testbench is built and
 their test has passed. The compiler cache of the test builds served 92 % of
 the compiles of the mutant copies.
 
-| Stage (commit a334881, loaded machine) | Jobs on 8 cores | Start | Time |
+| Stage (commit ff81ab6) | Jobs on 8 cores | Start | Time |
 |---|---|---|---|
-| lint | 1 | +0 s | 414 s |
-| elab | 1 | +0 s | 171 s |
-| test | 7 | +0 s | 1,378 s |
-| coverage | 1 | +1,378 s | 5 s |
-| formal | 2 | +502 s | 319 s |
-| mutants | 8 | +0 s | 3,188 s |
+| lint | 1 | +0 s | 370 s |
+| elab | 1 | +0 s | 134 s |
+| test | 7 | +0 s | 924 s |
+| coverage | 1 | +924 s | 5 s |
+| formal | 2 | +446 s | 369 s |
+| mutants | 8 | +0 s | 1,592 s |
 
 The scheduler unit test runs its phases in four processes side by side
 (`dv/unit/run_parts.sh`, with the count in `dv/unit/scheduler/parts`) and
-merges their coverage, and took 394 s with its build in the run above. Its
+merges their coverage, and took 390 s with its build in the run above. Its
 mutant rows run it the same way. The last row to end was M47, whose test
 `train_pd_long_txp_indep` passes late in the test stage. A copy compiles
 with half of `JOBS`, or with `JOBS` divided by the rows running once fewer
@@ -1050,12 +1046,12 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   machine the four placement runs can pass the 600 s limit.
 - `make gls` ran its two checks one at a time on the 16+16 netlist, not in
   one run with both, and the full-size netlist is too large to simulate.
-- `.ci/run` of commit 8eb5e05, whose RTL and tests are those of the present
-  tree, took 1,795 s in continuous integration, against a limit of 2,100 s,
-  so the margin is small. The last mutant row (M47) sets the length, because
-  its test passes late in the test stage. On a machine with fewer cores the
-  run takes longer in proportion to its CPU work (see "Continuous
-  integration").
+- `.ci/run` of commit ff81ab6 took 1,592 s on this machine, against a limit
+  of 2,100 s. Its longest mutant rows (M03, M05, M06 and M29, 536 to 660 s
+  each) are those with an equivalence proof or a copy of the top-level
+  testbench that the compiler cache serves least, and a run before the copies compiled with at least half the cores
+  took 2,245 s. On a machine with fewer cores the run takes longer in
+  proportion to its CPU work (see "Continuous integration").
 - Layout (see "Layout"): the queue's fill unit and the bank policy are laid
   out only to global route, because their detailed routes need more memory
   or time than the build machine gives, and the queue's entry arrays only at
