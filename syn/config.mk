@@ -43,10 +43,10 @@ export ADDER_MAP_FILE     :=
 # picosecond from the slack that repair leaves after clock tree synthesis
 export HOLD_SLACK_MARGIN   = 15
 
-# Repair setup with a margin of 60 ps in the address map and in the units that
-# have no finished layout. In the address map the worst paths, from the copy request
-# into the output register, lost 43 ps from global route to detailed route, after
-# repair had stopped at zero slack.
+# Repair setup with a margin of 60 ps in the address map, the slot engine's slices
+# and read control, the queue's entry arrays and fill unit, and the bank policy. In
+# the address map the worst paths, from the scrub and copy requests into the output
+# register, lose 40 to 55 ps from global route to detailed route.
 ifneq ($(filter lmc_addr_map lmc_queue_fill lmc_queue_rd_entries lmc_queue_wr_entries lmc_sched_policy lmc_slot_ring lmc_slot_read_control lmc_slot_read_slice,$(DESIGN_NAME)),)
 export SETUP_SLACK_MARGIN  = 60
 endif
