@@ -55,6 +55,14 @@ endif
 export CORE_UTILIZATION   ?= 40
 export PLACE_DENSITY      ?= 0.60
 
+# Place the pins of the fill unit one routing track apart instead of two, so that its
+# die, which is sized for its 7,644 port bits, shrinks to a quarter. On the die of
+# two tracks per pin the cells filled 7 % of the core and detailed route grew past
+# 21 GB.
+ifeq ($(DESIGN_NAME),lmc_queue_fill)
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
+endif
+
 # Place the feedthrough pins of the PHY interface in pairs. About 1,260 of its 3,607
 # port bits pass from an input straight to an output (the write and read lanes and
 # the command fields), and the floorplan removes their buffers, so the pin placer
