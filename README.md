@@ -622,29 +622,30 @@ from its launching to its capturing register and the port budgets apply only
 at the pins of `lmc_top`.
 
 `make synth` gave these figures at WC, with slack in ps. `lmc_top` at full
-size (64+64 entries, eight layers) meets 3.0 ns on commit 8eb5e05 with
-+345 ps, from register to register, with no failing endpoint (1,219,049
-cells, 62 minutes of synthesis beside four layouts). Its worst path runs
+size (64+64 entries, eight layers) meets 3.0 ns on commit 22d9290 with
++354 ps, from register to register, with no failing endpoint (1,193,173
+cells, 70 minutes of synthesis beside three layouts). Its worst path runs
 from the scheduler's issue register through stage 2 to the switch count of
-the direction mode (48 levels). At 16+16 entries the same RTL (commit
-103bdd3) meets 3.0 ns with +457 ps. Since either commit the RTL has changed
-only by two splits of the slot engine for layout, each proved equivalent at
-the ports of the module it splits, from reset, with flops without reset
-starting at zero on both sides:
+the direction mode (51 levels). At 16+16 entries the same RTL (commit
+40dc758) meets 3.0 ns with +565 ps. Both ran after the two splits of the
+slot engine for layout. Each split is also proved equivalent at the ports of
+the module it splits, from reset, with flops without reset starting at zero
+on both sides, by a script that reads both commits from git and runs outside
+CI:
 
 - The read side into a read control and four data slices (commit 939e294).
   `formal/equiv/slot_read_split.sh` proves `lmc_slot_read` equal to its form
   before the split by induction over the flattened modules (`yosys-abc`
   `dprove` on a miter), in about five minutes.
 - The beat ring of the write side into four bit slices (commit 47f4bda).
-  A register-matched proof (`equiv_make` assertions proved by `sby` with
-  `abc pdr`, with the line RAM cut out as shared inputs and compared outputs)
-  showed `lmc_slot_write` equal to its form before the split. Its script is
-  not in the repository.
+  `formal/equiv/slot_ring_split.sh` proves `lmc_slot_write` equal to its
+  form before the split in the same way, with the line RAM mapped to flops
+  on both sides, in about four minutes. Its BMC conflict limit is raised to
+  20,000, because with the default limit a fault planted in the ring was
+  still undecided after an hour, and with the raised limit it is reported as
+  a counterexample in about two minutes.
 
-`lmc_top` has not been synthesized since these splits. Later changes to `syn/` alter unit budget rows and layout settings
-only. None of them applies to `lmc_top`, whose ports keep the same pin
-budgets. Minutes are the
+Later changes to `syn/` alter layout settings of single units only. Minutes are the
 elapsed time of the synthesis steps, which depends on the load of the
 machine. The scheduler, like the top, is synthesized with its stages kept
 apart.
@@ -672,8 +673,8 @@ input through stage 2 to `sched_queue_pick` (51 levels, -679 ps). Within
 | `lmc_slot_engine` |  | 5118c38 | 118,749 | +47 | 0 | +1,651 | 5 | queue_slot_wline[123] -> u_write.u_line_ram.g_tile[2].u_macro/wdata_in[12] (in2reg, 6 levels) |
 | `lmc_scheduler` | 64+64 | 4b4283c | 555,740 | -679 | 11 | +478 | 112 | cfg[682] -> sched_queue_pick[9] (in2out, 51 levels) |
 | `lmc_cmd_queue` | 64+64 | 6dded72 | 193,794 | +69 | 0 | +1,163 | 68 | queue_regs_rd_count[3]$_DFF_PN0_/QN -> queue_sched_rd_count[3] (reg2out, 2 levels) |
-| `lmc_top` | 64+64 | 8eb5e05 | 1,219,049 | +345 | 0 | +345 | 62 | u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN -> u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D (reg2reg, 48 levels) |
-| `lmc_top` | 16+16 | 103bdd3 | 576,527 | +457 | 0 | +457 | 20 | u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN -> u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D (reg2reg, 45 levels) |
+| `lmc_top` | 64+64 | 22d9290 | 1,193,173 | +354 | 0 | +354 | 70 | u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN -> u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D (reg2reg, 51 levels) |
+| `lmc_top` | 16+16 | 40dc758 | 548,376 | +565 | 0 | +565 | 20 | u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN -> u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D (reg2reg, 45 levels) |
 <!-- synth table end -->
 
 The units synthesized on commit a334881, and the slot engine on commit
@@ -689,21 +690,21 @@ about 1,150 ps from the configuration to the tag of the next early
 completion).
 
 The first table below gives the worst path of each combinational crossing
-between units in the synthesis of `lmc_top` at full size (commit 8eb5e05).
+between units in the synthesis of `lmc_top` at full size (commit 22d9290).
 
 <!-- crossing table begin -->
 | Path | Slack | Levels | Startpoint | Endpoint |
 |---|---|---|---|---|
-| stage-2 issue to the queue | +482 | 48 | `u_scheduler/sched_all_cmd[4]$_DFF_PN0_/QN` | `u_cmd_queue/u_wr_entries/queue_sched_wr_due[19]$_DFF_PN0_/D` |
-| stage-2 issue to the bank engine | +1,573 | 25 | `u_scheduler/sched_all_cmd[69]$_DFF_PN0_/QN` | `u_bank_timing/bank_all_closed$_DFF_PN0_/D` |
-| stage-2 issue to the slot engine | +1,441 | 23 | `u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN` | `u_slot_engine/layer_last_q[70]$_DFF_PN0_/D` |
-| idle fast path | +1,542 | 31 | `u_addr_map/map_queue_req[644]$_DFFE_PP_/Q` | `u_scheduler/sched_all_cmd[69]$_DFF_PN0_/D` |
+| stage-2 issue to the queue | +466 | 48 | `u_scheduler/sched_all_cmd[2]$_DFF_PN0_/QN` | `u_cmd_queue/u_wr_entries/queue_sched_wr_due[19]$_DFF_PN0_/D` |
+| stage-2 issue to the bank engine | +1,548 | 25 | `u_scheduler/sched_all_cmd[69]$_DFF_PN0_/QN` | `u_bank_timing/bank_all_closed$_DFF_PN0_/D` |
+| stage-2 issue to the slot engine | +1,423 | 23 | `u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN` | `u_slot_engine/layer_last_q[8]$_DFF_PN1_/D` |
+| idle fast path | +1,500 | 30 | `u_addr_map/map_queue_req[644]$_DFFE_PP_/Q` | `u_scheduler/sched_all_cmd[69]$_DFF_PN0_/D` |
 | queue view to stage 1 | +1,010 | 43 | `u_cmd_queue/u_rd_entries/queue_sched_rd_ent[1990]$_DFFE_PP_/Q` | `u_scheduler/u_mode/rd_owed_q[30]$_DFF_PN0_/D` |
-| bank readiness to the scheduler | +1,353 | 36 | `u_bank_timing/limits_q[389]$_DFF_PN0_/QN` | `u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D` |
-| PHY read pins to the R register | +784 | 22 | `phy_rd_data[108]` | `u_axi_host.u_read_data/axi_rresp[1]$_DFFE_PP_/D` |
-| PHY read pins to the read capture | +1,147 | 14 | `phy_rd_data[73]` | `u_slot_engine/u_read/capture_decoded_q[131]$_DFFE_PP_/D` |
-| read completion to the R register | +815 | 43 | `u_slot_engine/cycle_count_q[1]$_DFF_PN0_/QN` | `u_axi_host.u_read_tags/early_now[8]$_DFFE_PP_/D` |
-| read completion to the queue | +1,854 | 25 | `u_slot_engine/u_read/read_expect[0]$_DFF_PN0_/QN` | `u_cmd_queue/queue_map_rd_ready$_DFF_PN0_/D` |
+| bank readiness to the scheduler | +1,338 | 36 | `u_bank_timing/limits_q[389]$_DFF_PN0_/QN` | `u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D` |
+| PHY read pins to the R register | +767 | 23 | `phy_rd_data[108]` | `u_axi_host.u_read_data/axi_rresp[1]$_DFFE_PP_/D` |
+| PHY read pins to the read capture | +1,118 | 15 | `phy_rd_data[137]` | `u_slot_engine/u_read.g_slice[3].u_slice/capture_q[62]$_DFFE_PP_/D` |
+| read completion to the R register | +853 | 36 | `u_slot_engine/cycle_count_q[0]$_DFF_PN0_/QN` | `u_axi_host.u_read_tags/early_now[10]$_DFFE_PP_/D` |
+| read completion to the queue | +1,829 | 21 | `u_slot_engine/u_read.u_control/read_expect_beat[6]$_DFF_PN0_/QN` | `u_cmd_queue/u_fill/hold_bad[0]$_DFFE_PP_/D` |
 <!-- crossing table end -->
 
 The second table gives the worst path that ends in each unit instance,
@@ -715,17 +716,17 @@ wherever it starts.
 | u_addr_map | +946 | 42 | `u_addr_map/copy_turn_q$_DFF_PN0_/QN` | `u_addr_map/map_queue_req[347]$_DFFE_PP_/D` |
 | u_apb_cdc | +2,661 | 6 | `u_regs/regs_cdc_error$_DFFE_PN0P_/QN` | `u_apb_cdc.apb_prdata[0]$_DFFE_PN0P_/D` |
 | u_apb_rst_sync | +4,871 | 1 | `u_apb_rst_sync.meta$_DFF_PN0_/QN` | `u_apb_rst_sync.q$_DFF_PN0_/D` |
-| u_axi_host | +687 | 51 | `u_regs/u_config/active_timing_sel_q$_DFFE_PN0P_/QN` | `u_axi_host.u_read_tags/early_q[17]$_DFFE_PP_/D` |
-| u_bank_timing | +1,534 | 26 | `u_regs/u_config/regs_all_cfg[964]$_DFFE_PN0P_/QN` | `u_bank_timing/bank_all_closed$_DFF_PN0_/D` |
-| u_cmd_queue | +482 | 48 | `u_scheduler/sched_all_cmd[4]$_DFF_PN0_/QN` | `u_cmd_queue/u_wr_entries/queue_sched_wr_due[19]$_DFF_PN0_/D` |
+| u_axi_host | +762 | 23 | `axi_araddr[0]` | `u_axi_host.u_read_split.burst_left_q[6]$_DFFE_PP_/D` |
+| u_bank_timing | +1,449 | 26 | `u_regs/u_config/regs_all_cfg[964]$_DFFE_PN0P_/QN` | `u_bank_timing/bank_all_closed$_DFF_PN0_/D` |
+| u_cmd_queue | +466 | 48 | `u_scheduler/sched_all_cmd[2]$_DFF_PN0_/QN` | `u_cmd_queue/u_wr_entries/queue_sched_wr_due[19]$_DFF_PN0_/D` |
 | u_core_rst_sync | +2,871 | 1 | `u_core_rst_sync.meta$_DFF_PN0_/QN` | `u_core_rst_sync.q$_DFF_PN0_/D` |
-| u_phy_if | +1,035 | 15 | `axi_arvalid` | `u_phy_if.init_sched_cmd[10]$_DFF_PN0_/D` |
+| u_phy_if | +1,069 | 17 | `axi_arvalid` | `u_phy_if.init_sched_cmd[10]$_DFF_PN0_/D` |
 | u_reconfig_seq | +1,090 | 15 | `axi_arvalid` | `u_reconfig_seq/seq_sched_cmd[10]$_DFF_PN0_/D` |
-| u_refresh_power | +910 | 23 | `axi_arvalid` | `u_refresh_power/pwr_sched_yield$_DFF_PN0_/D` |
+| u_refresh_power | +966 | 20 | `axi_arvalid` | `u_refresh_power/pwr_sched_yield$_DFF_PN0_/D` |
 | u_regs | +1,851 | 20 | `u_regs/sel_q[6]$_DFFE_PN0P_/QN` | `u_regs/u_counters/err_count_q[144]$_DFFE_PN0P_/D` |
-| u_scheduler | +345 | 48 | `u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN` | `u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D` |
-| u_scrub | +1,859 | 23 | `u_reconfig_seq/u_copy/out_write_q$_DFFE_PN0P_/QN` | `u_scrub/block_q[31]$_DFFE_PN0P_/D` |
-| u_slot_engine | +1,118 | 38 | `u_regs/u_config/active_timing_sel_q$_DFFE_PN0P_/QN` | `u_slot_engine/u_read/slot_host_early_cpl[544]$_DFFE_PP_/D` |
+| u_scheduler | +354 | 51 | `u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN` | `u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D` |
+| u_scrub | +1,474 | 29 | `u_slot_engine/u_read.u_control/read_expect_beat[6]$_DFF_PN0_/QN` | `u_scrub/block_q[26]$_DFFE_PN0P_/D` |
+| u_slot_engine | +1,118 | 15 | `phy_rd_data[137]` | `u_slot_engine/u_read.g_slice[3].u_slice/capture_q[62]$_DFFE_PP_/D` |
 <!-- top unit table end -->
 
 ### Layout
@@ -750,8 +751,11 @@ is covered only by the synthesis of the unit and of
 `lmc_top`. The die of each layout is sized from its cell area at 40 %
 utilization (25 % for `lmc_sched_policy`, whose global route overflowed at
 40 % and whose detailed route at 30 % left about 87,000 violations after the
-first pass), or larger where the ports need more edge than that gives (about
-0.1 um per port bit).
+first pass), or larger where the ports need more edge than that gives. The
+pin placer puts pins two routing tracks apart, about 0.1 um of edge per port
+bit. The pins of `lmc_queue_fill` are placed one track apart instead, about
+0.05 um per port bit, because on the die sized for two tracks its cells
+filled 7 % of the core and its detailed route grew past 21 GB.
 
 `make pnr` gives these figures, with slack in ps. Each row names the commit
 that its layout ran on. The RTL has not changed since commit fe4d40a except
@@ -762,7 +766,8 @@ every row, the share of each port of the unit in `syn/budgets.tcl` is the same
 on that commit as on the present tree (compared port by port), and later
 changes to the constraint file and the flow apply only to blocks without a
 clock, to the refresh unit's registered copies, to the depth of the queue's
-entry arrays, to the utilization of the bank policy, and to a setup-repair
+entry arrays, to the utilization of the bank policy, to the pin spacing of
+the fill unit, and to a setup-repair
 margin of 60 ps for `lmc_addr_map`, the slot engine's slices and read
 control, the queue's entry arrays and fill unit, and the bank policy.
 
@@ -792,6 +797,7 @@ control, the queue's entry arrays and fill unit, and the bank policy.
 | `lmc_sched_cand` | ENTRIES 16, WRITE_QUEUE 1 | 90ca44e | 11,042 | 1,046 | +1 | +82 | +37 | +18 | 0 | 0 | passed |
 | `lmc_queue_rd_entries` | RD_ENTRIES 16, WR_ENTRIES 16 | fccb417 | 10,628 | 1,450 | +64 | +200 | +21 | +20 | 0 | 0 | passed |
 | `lmc_queue_wr_entries` | RD_ENTRIES 16, WR_ENTRIES 16 | fccb417 | 23,009 | 2,950 | +62 | +175 | +32 | +20 | 0 | 0 | passed |
+| `lmc_queue_fill` |  | 6cff8d8 | 34,890 | 3,679 | +127 | +383 | +64 | +31 | 0 | 0 | passed |
 | `lmc_queue_forward` |  | 98a86fc | 10,424 | 1,269 | +182 | +329 | +46 | +33 | 0 | 0 | passed |
 | `lmc_queue_data_buffer` |  | 98a86fc | 14,897 | 1,643 | +50 | +226 | +57 | +13 | 0 | 0 | passed |
 <!-- pnr table end -->
@@ -811,7 +817,8 @@ the layer engine within their share.
 
 Detailed route is the longest step of every layout. It peaked at 16.7 GB
 for `lmc_addr_map` (46,283 cells, seven threads, 46 minutes), at 10.6 GB for
-`lmc_queue_wr_entries` at 16+16 (23,009 cells, six threads), at 7.1 to
+`lmc_queue_wr_entries` at 16+16 (23,009 cells, six threads), at 11.7 GB for
+`lmc_queue_fill` (34,890 cells, three threads, 35 minutes), at 7.1 to
 7.4 GB for `lmc_regs`, `lmc_reconfig_seq` and `lmc_slot_read_control`, and at
 4 to 10 GB for the units of about 10,000 to 20,000 cells (10.0 GB for
 `lmc_slot_ring` with eight threads), with two to eight threads. Its memory grows with the threads, so `LMC_MEMORY_GB` (16 by
@@ -840,7 +847,6 @@ the full-size synthesis of `lmc_top`, the bank policy's at 16+16 entries:
 
 | Unit | Cells | Reason |
 |---|---|---|
-| `lmc_queue_fill` | 28,478 | Laid out to global route only (commit fccb417, 7 % utilization for its 7,644 port bits, 35,775 cells): setup +54 ps at WC and +306 ps at BC, hold +88 ps and +41 ps. Its detailed route needs more memory than the build machine has: with six threads it stopped at 16 GB under the flow's memory limit and, with the limit raised, grew past 21 GB in the first pass and was killed when the machine ran out of memory |
 | `lmc_sched_policy` at 16+16 | 45,502 | Laid out to global route only (commit fccb417, 25 % utilization, 45,676 cells): setup +151 ps at WC and +620 ps at BC, hold +68 ps and +32 ps. Its detailed route with six threads left 84,141 violations after the first pass (86,916 at 30 % on commit dad5229), most of them end-of-line keep-out and shorts on M2 to M4 with 574 mm of wire, passed 19 GB in the second pass and was stopped unfinished |
 
 The budget rows of the units without a finished layout, and those of the
@@ -916,23 +922,21 @@ limit, `LMC_GLS_ICARUS_GB` (10 by default) for Icarus and
 `LMC_GLS_VERILATOR_GB` (8 by default) for Verilator and the compiler.
 
 `syn/gls`, the script behind `make gls`, gave these results on the 16+16
-netlist of commit 103bdd3 (576,527 cell instances, 20 minutes of
-synthesis, +457 ps at WC), whose RTL differs from the present tree only by
-the two equivalent splits of the slot engine (see "Synthesis"). The two
-checks were run one at a time, with `LMC_GLS_CHECKS` set to each, in a
-checkout of commit 8eb5e05 beside a full-size synthesis and three layouts.
+netlist of commit 40dc758 (548,376 cell instances, 20 minutes of
+synthesis, +565 ps at WC). Both checks ran in one `make gls` in a checkout
+of that commit, beside two layouts.
 
 | Check | Result | Time | Peak memory |
 |---|---|---|---|
-| Reset from an unknown state (Icarus) | passed: 3,095 cycles checked, 353 row commands, no unknown control output | 45 s compile, 307 s run | 5.9 GB compile, 2.1 GB run |
-| `ordering_read_after_b` (Verilator) | passed: 240 line reads and 272 write bursts checked, no stack-model violation | 309 s Verilator, 388 s compile, 16 s run | 4.6 GB Verilator, 1.1 GB compile, 41 MB run |
+| Reset from an unknown state (Icarus) | passed: 3,095 cycles checked, 353 row commands, no unknown control output | 54 s compile, 308 s run | 5.8 GB compile, 2.1 GB run |
+| `ordering_read_after_b` (Verilator) | passed: 240 line reads and 272 write bursts checked, no stack-model violation | 320 s Verilator, 412 s compile, 29 s run | 4.5 GB Verilator, 1.7 GB compile, 42 MB run |
 
 ## Known issues
 
 Each failing check below is listed in `dv/tests/known_failures.txt`.
 
 - The bank policy of stage 1 (`lmc_sched_policy`) is the largest block of
-  the design, 237,255 of the 1,219,049 cells of `lmc_top` at full size. It
+  the design, 237,255 of the 1,193,173 cells of `lmc_top` at full size. It
   reads same-bank matrices that the queue keeps, in place of a bank decoder
   per entry and a compare of bank indices for every pair of entries. Alone at
   64+64 entries it has 474,659 generic Yosys cells (`synth -flatten -noabc`),
@@ -1044,19 +1048,19 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   72 cycles, not a proof. Two attempts at an inductive version were not
   inductive or gave no answer within about 11 minutes. On a heavily loaded
   machine the four placement runs can pass the 600 s limit.
-- `make gls` ran its two checks one at a time on the 16+16 netlist, not in
-  one run with both, and the full-size netlist is too large to simulate.
+- `make gls` checks the 16+16 netlist only, because the full-size netlist is
+  too large to simulate.
 - `.ci/run` of commit ff81ab6 took 1,592 s on this machine, against a limit
   of 2,100 s. Its longest mutant rows (M03, M05, M06 and M29, 536 to 660 s
   each) are those with an equivalence proof or a copy of the top-level
   testbench that the compiler cache serves least, and a run before the copies compiled with at least half the cores
   took 2,245 s. On a machine with fewer cores the run takes longer in
   proportion to its CPU work (see "Continuous integration").
-- Layout (see "Layout"): the queue's fill unit and the bank policy are laid
-  out only to global route, because their detailed routes need more memory
-  or time than the build machine gives, and the queue's entry arrays only at
-  16 read and 16 write entries. The port budgets of the fill unit and the
-  bank policy are checked up to global route, and the inner rows of the
+- Layout (see "Layout"): the bank policy is laid out only to global route,
+  because its detailed route needs more memory or time than the build
+  machine gives, and the queue's entry arrays only at 16 read and 16 write
+  entries. The port budgets of the bank policy are checked up to global
+  route, and the inner rows of the
   slot engine's slices are not compared with a synthesis of `lmc_top`. The
   glue of the units laid out as submodules (stage 2 of the
   scheduler among them) is timed only in synthesis.
