@@ -119,8 +119,8 @@ tests are named as in the test list, unit tests by their unit.
      - Area
      - A 7-bit bank index per entry and a lookup of the one command it needs.
        Unit-by-unit pnr at 16 plus 16 entries, full-size synthesis.
-     - Cell counts of the queue alone (Yosys), full-size ``make synth``
-       not yet run
+     - Cell counts of the queue alone (Yosys) and the full-size ``make synth``
+       of ``lmc_top``
    * - R13
      - Stage 2 masks only the bank of the command in the issue register. Two
        reads to different banks of one layer, picked in consecutive cycles,

@@ -57,8 +57,8 @@ export PLACE_DENSITY      ?= 0.60
 
 # Place the pins of the fill unit one routing track apart instead of two, so that its
 # die, which is sized for its 7,644 port bits, shrinks to a quarter. On the die of
-# two tracks per pin the cells filled 7 % of the core and detailed route grew past
-# 21 GB.
+# two tracks per pin the cells filled 7 % of the core and detailed route with six
+# threads grew past 21 GB.
 ifeq ($(DESIGN_NAME),lmc_queue_fill)
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 endif

@@ -624,7 +624,7 @@ at the pins of `lmc_top`.
 `make synth` gave these figures at WC, with slack in ps. `lmc_top` at full
 size (64+64 entries, eight layers) meets 3.0 ns on commit 22d9290 with
 +354 ps, from register to register, with no failing endpoint (1,193,173
-cells, 70 minutes of synthesis beside three layouts). Its worst path runs
+cells, 70 minutes of synthesis beside up to three layouts). Its worst path runs
 from the scheduler's issue register through stage 2 to the switch count of
 the direction mode (51 levels). At 16+16 entries the same RTL (commit
 40dc758) meets 3.0 ns with +565 ps. Both ran after the two splits of the
@@ -645,8 +645,8 @@ CI:
   still undecided after an hour, and with the raised limit it is reported as
   a counterexample in about two minutes.
 
-Later changes to `syn/` alter layout settings of single units only. Minutes are the
-elapsed time of the synthesis steps, which depends on the load of the
+Later changes to `syn/` alter layout settings of single units only. Minutes
+are the elapsed time of the synthesis steps, which depends on the load of the
 machine. The scheduler, like the top, is synthesized with its stages kept
 apart.
 
@@ -754,12 +754,14 @@ utilization (25 % for `lmc_sched_policy`, whose global route overflowed at
 first pass), or larger where the ports need more edge than that gives. The
 pin placer puts pins two routing tracks apart, about 0.1 um of edge per port
 bit. The pins of `lmc_queue_fill` are placed one track apart instead, about
-0.05 um per port bit, because on the die sized for two tracks its cells
-filled 7 % of the core and its detailed route grew past 21 GB.
+0.05 um per port bit, which gives its die a quarter of the core area (26 %
+utilization instead of 7 %). On the larger die its detailed route with six
+threads grew past 21 GB.
 
 `make pnr` gives these figures, with slack in ps. Each row names the commit
 that its layout ran on. The RTL has not changed since commit fe4d40a except
-for the two splits of the slot engine (commits 939e294 and 47f4bda), which
+for the two splits of the slot engine (commits 939e294 and 47f4bda, with
+860ee09 in the read side), which
 changed only `lmc_slot_read` and `lmc_slot_write` and added a type to
 `lmc_pkg`, and whose layouts ran after them. For
 every row, the share of each port of the unit in `syn/budgets.tcl` is the same
@@ -767,9 +769,9 @@ on that commit as on the present tree (compared port by port), and later
 changes to the constraint file and the flow apply only to blocks without a
 clock, to the refresh unit's registered copies, to the depth of the queue's
 entry arrays, to the utilization of the bank policy, to the pin spacing of
-the fill unit, and to a setup-repair
-margin of 60 ps for `lmc_addr_map`, the slot engine's slices and read
-control, the queue's entry arrays and fill unit, and the bank policy.
+the fill unit, and to a setup-repair margin of 60 ps for `lmc_addr_map`, the
+slot engine's slices and read control, the queue's entry arrays and fill
+unit, and the bank policy.
 
 <!-- pnr table begin -->
 | Unit | Parameters | Commit | Cells | Cell area (um^2) | Setup WC | Setup BC | Hold WC | Hold BC | Unrouted nets | DRC | Check |
@@ -816,9 +818,9 @@ timing limits ahead of the value select, so that the readiness outputs leave
 the layer engine within their share.
 
 Detailed route is the longest step of every layout. It peaked at 16.7 GB
-for `lmc_addr_map` (46,283 cells, seven threads, 46 minutes), at 10.6 GB for
-`lmc_queue_wr_entries` at 16+16 (23,009 cells, six threads), at 11.7 GB for
-`lmc_queue_fill` (34,890 cells, three threads, 35 minutes), at 7.1 to
+for `lmc_addr_map` (46,283 cells, seven threads, 46 minutes), at 11.7 GB for
+`lmc_queue_fill` (34,890 cells, three threads, 35 minutes), at 10.6 GB for
+`lmc_queue_wr_entries` at 16+16 (23,009 cells, six threads), at 7.1 to
 7.4 GB for `lmc_regs`, `lmc_reconfig_seq` and `lmc_slot_read_control`, and at
 4 to 10 GB for the units of about 10,000 to 20,000 cells (10.0 GB for
 `lmc_slot_ring` with eight threads), with two to eight threads. Its memory grows with the threads, so `LMC_MEMORY_GB` (16 by
@@ -924,7 +926,7 @@ limit, `LMC_GLS_ICARUS_GB` (10 by default) for Icarus and
 `syn/gls`, the script behind `make gls`, gave these results on the 16+16
 netlist of commit 40dc758 (548,376 cell instances, 20 minutes of
 synthesis, +565 ps at WC). Both checks ran in one `make gls` in a checkout
-of that commit, beside two layouts.
+of that commit, beside up to three layouts.
 
 | Check | Result | Time | Peak memory |
 |---|---|---|---|
@@ -1049,7 +1051,7 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   inductive or gave no answer within about 11 minutes. On a heavily loaded
   machine the four placement runs can pass the 600 s limit.
 - `make gls` checks the 16+16 netlist only, because the full-size netlist is
-  too large to simulate.
+  too large to simulate in reasonable time.
 - `.ci/run` of commit ff81ab6 took 1,592 s on this machine, against a limit
   of 2,100 s. Its longest mutant rows (M03, M05, M06 and M29, 536 to 660 s
   each) are those with an equivalence proof or a copy of the top-level
