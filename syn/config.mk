@@ -55,6 +55,14 @@ endif
 export CORE_UTILIZATION   ?= 40
 export PLACE_DENSITY      ?= 0.60
 
+# Spread the cells of the bank policy over most of its die. Its pairwise matrices
+# give it far more wire per cell than any other unit, and the placer packs cells to
+# the placement density whatever the die size, so a larger die alone left the
+# detailed route with tens of thousands of violations in the cell rows.
+ifeq ($(DESIGN_NAME),lmc_sched_policy)
+export PLACE_DENSITY       = 0.35
+endif
+
 # Place the feedthrough pins of the PHY interface in pairs. About 1,260 of its 3,607
 # port bits pass from an input straight to an output (the write and read lanes and
 # the command fields), and the floorplan removes their buffers, so the pin placer
