@@ -750,8 +750,7 @@ RAM, encoders, due and mask rings and ring select decoders of the write side)
 is covered only by the synthesis of the unit and of
 `lmc_top`. The die of each layout is sized from its cell area at 40 %
 utilization (25 % for `lmc_sched_policy`, whose global route overflowed at
-40 % and whose detailed route at 30 % left about 87,000 violations after the
-first pass), or larger where the ports need more edge than that gives. The
+40 %), or larger where the ports need more edge than that gives. The
 pin placer puts pins two routing tracks apart, about 0.1 um of edge per port
 bit. The pins of `lmc_queue_fill` are placed one track apart instead, about
 0.05 um per port bit, which gives its die a quarter of the core area (26 %
@@ -768,7 +767,8 @@ every row, the share of each port of the unit in `syn/budgets.tcl` is the same
 on that commit as on the present tree (compared port by port), and later
 changes to the constraint file and the flow apply only to blocks without a
 clock, to the refresh unit's registered copies, to the depth of the queue's
-entry arrays, to the utilization of the bank policy, to the pin spacing of
+entry arrays, to the utilization and placement density of the bank policy,
+to the pin spacing of
 the fill unit, and to a setup-repair margin of 60 ps for `lmc_addr_map`, the
 slot engine's slices and read control, the queue's entry arrays and fill
 unit, and the bank policy.
@@ -797,6 +797,7 @@ unit, and the bank policy.
 | `lmc_sched_rows` | RD_ENTRIES 16, WR_ENTRIES 16 | 4ed2f37 | 8,123 | 788 | +49 | +436 | +96 | +46 | 0 | 0 | passed |
 | `lmc_sched_page` |  | 4ed2f37 | 8,712 | 1,103 | +102 | +353 | +19 | +16 | 0 | 0 | passed |
 | `lmc_sched_cand` | ENTRIES 16, WRITE_QUEUE 1 | 90ca44e | 11,042 | 1,046 | +1 | +82 | +37 | +18 | 0 | 0 | passed |
+| `lmc_sched_policy` | RD_ENTRIES 16, WR_ENTRIES 16 | bfa5137 | 46,549 | 5,085 | -3 | +546 | +45 | +26 | 0 | 0 | failed: setup at WC |
 | `lmc_queue_rd_entries` | RD_ENTRIES 16, WR_ENTRIES 16 | fccb417 | 10,628 | 1,450 | +64 | +200 | +21 | +20 | 0 | 0 | passed |
 | `lmc_queue_wr_entries` | RD_ENTRIES 16, WR_ENTRIES 16 | fccb417 | 23,009 | 2,950 | +62 | +175 | +32 | +20 | 0 | 0 | passed |
 | `lmc_queue_fill` |  | 6cff8d8 | 34,890 | 3,679 | +127 | +383 | +64 | +31 | 0 | 0 | passed |
@@ -817,15 +818,19 @@ limit after 470 buffers. The sign-off check is unchanged.
 timing limits ahead of the value select, so that the readiness outputs leave
 the layer engine within their share.
 
-Detailed route is the longest step of every layout. It peaked at 16.7 GB
-for `lmc_addr_map` (46,283 cells, seven threads, 46 minutes), at 11.7 GB for
+Detailed route is the longest step of every layout. It peaked at 19.8 GB
+for `lmc_sched_policy` at 16+16 (46,549 cells, three threads, 2 hours 22
+minutes), at 16.7 GB for `lmc_addr_map` (46,283 cells, seven threads, 46
+minutes), at 11.7 GB for
 `lmc_queue_fill` (34,890 cells, three threads, 35 minutes), at 10.6 GB for
 `lmc_queue_wr_entries` at 16+16 (23,009 cells, six threads), at 7.1 to
 7.4 GB for `lmc_regs`, `lmc_reconfig_seq` and `lmc_slot_read_control`, and at
 4 to 10 GB for the units of about 10,000 to 20,000 cells (10.0 GB for
-`lmc_slot_ring` with eight threads), with two to eight threads. Its memory grows with the threads, so `LMC_MEMORY_GB` (16 by
-default) must be raised for `lmc_addr_map`. The first pass leaves several thousand violations, most of them
-end-of-line keep-out on M2, and later passes clear them.
+`lmc_slot_ring` with eight threads), with two to eight threads. Its memory
+grows with the threads, so `LMC_MEMORY_GB` (16 by default) must be raised
+for `lmc_addr_map` and `lmc_sched_policy`. The first pass leaves several
+thousand violations, most of them end-of-line keep-out on M2 (tens of
+thousands in the bank policy), and later passes clear them.
 
 The worst paths of `lmc_addr_map` run from the scrub and copy requests
 (`scrub_map_req` at 25 %, `seq_map_copy_req` at 22 %) through the map, the
@@ -844,27 +849,33 @@ outputs `rd_alloc` and `rd_fwd`, which have 10 % of the period and cross a
 die sized for the ports. The entry arrays are therefore laid out at 16 read
 and 16 write entries, where the same outputs meet their share.
 
-These layout units have no finished layout. Their cell counts are those of
-the full-size synthesis of `lmc_top`, the bank policy's at 16+16 entries:
+`lmc_sched_policy` at 16+16 is routed with no violation but misses setup
+at WC by 2.7 ps on one path, from `wr_class_s0[5]` to `wr_policy_s0[8]`
+(14 levels, input to output). The next worst path has +31.6 ps. Its setup
+slack at WC fell from +60 ps after global route to -2.7 ps after detailed
+route, more than the setup-repair margin of 60 ps covers, and no ECO has
+been made. Its detailed route with three threads took 2 hours 22 minutes
+and peaked at 19.8 GB. The first pass left 50,825 violations, most of them
+end-of-line keep-out on M2, and the tenth left none. Packed at the default
+placement density of 0.60, on dies of 25 % and 30 % utilization, the same
+route left over 80,000 violations after the first pass and passed 19 GB in
+the second, so the bank policy is placed at a density of 0.35, which spreads
+its cells over most of its die.
 
-| Unit | Cells | Reason |
-|---|---|---|
-| `lmc_sched_policy` at 16+16 | 45,502 | Laid out to global route only (commit fccb417, 25 % utilization, 45,676 cells): setup +151 ps at WC and +620 ps at BC, hold +68 ps and +32 ps. Its detailed route with six threads left 84,141 violations after the first pass (86,916 at 30 % on commit dad5229), most of them end-of-line keep-out and shorts on M2 to M4 with 574 mm of wire, passed 19 GB in the second pass and was stopped unfinished |
-
-The budget rows of the units without a finished layout, and those of the
-slot engine's ports, were compared with the arrival times at their ports in
-the synthesis of `lmc_top`, at 16+16 entries for the scheduler and host units
-and at full size for the queue and slot units. Rows that the driving side
-could not meet before layout were moved to the measured delay. The rows
-inside the slot engine between its glue and its slices were set from the
-logic depth on each side. The slices' layouts meet them, and the paths
-through them, timed whole in the synthesis of `lmc_slot_engine`, meet the
-period. In that comparison
-the tag of the next early completion (`slot_host_early_next_tag`) arrives at
-1,868 ps at full size against its 55 %, because there the configuration
-reaches the slot engine through the timing-set select of the register block
-rather than at its 10 %. In the synthesis of `lmc_slot_engine` alone the port
-meets its share.
+The budget rows of the bank policy and the fill unit, set before either had
+a layout, and those of the slot engine's ports, were compared with the
+arrival times at their ports in the synthesis of `lmc_top`, at 16+16 entries
+for the scheduler and host units and at full size for the queue and slot
+units. Rows that the driving side could not meet before layout were moved to
+the measured delay. The rows inside the slot engine between its glue and its
+slices were set from the logic depth on each side. The slices' layouts meet
+them, and the paths through them, timed whole in the synthesis of
+`lmc_slot_engine`, meet the period. In that comparison the tag of the next
+early completion (`slot_host_early_next_tag`) arrives at 1,868 ps at full
+size against its 55 %, because there the configuration reaches the slot
+engine through the timing-set select of the register block rather than at
+its 10 %. In the synthesis of `lmc_slot_engine` alone the port meets its
+share.
 
 ### Gate level
 
@@ -1058,11 +1069,11 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   testbench that the compiler cache serves least, and a run before the copies compiled with at least half the cores
   took 2,245 s. On a machine with fewer cores the run takes longer in
   proportion to its CPU work (see "Continuous integration").
-- Layout (see "Layout"): the bank policy is laid out only to global route,
-  because its detailed route needs more memory or time than the build
-  machine gives, and the queue's entry arrays only at 16 read and 16 write
-  entries. The port budgets of the bank policy are checked up to global
-  route, and the inner rows of the
+- Layout (see "Layout"): the layout of the bank policy at 16+16 misses
+  setup at WC by 2.7 ps on one path from an input to an output after
+  detailed route, so its row fails the layout check and `make pnr` ends with
+  one failed unit. The queue's entry arrays are laid out only at 16 read and
+  16 write entries, and the inner rows of the
   slot engine's slices are not compared with a synthesis of `lmc_top`. The
   glue of the units laid out as submodules (stage 2 of the
   scheduler among them) is timed only in synthesis.
