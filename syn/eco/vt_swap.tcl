@@ -21,7 +21,7 @@ for { set round 0 } { $round < 8 } { incr round } {
   if { [llength $ends] == 0 } {
     break
   }
-  puts "eco: round $round, [llength $ends] paths below $limit ps, worst [format %.1f [expr { [[lindex $ends 0] slack] * $ps }]] ps"
+  puts "eco: round $round, [llength $ends] paths below $limit ps, worst [format %.1f [expr { [[lindex $ends 0] slack] * 1e12 }]] ps"
   set changed 0
   foreach path_end $ends {
     foreach pin [[$path_end path] pins] {
