@@ -150,7 +150,13 @@ def pnr_row(build, entry):
     verdict = find(r"^Layout check (passed|failed.*)$", text, "layout verdict", path)
     words = entry.split()
     params = ", ".join(f"{words[i]} {words[i + 1]}" for i in range(1, len(words) - 1, 2))
-    return [f"`{words[0]}`", params, commit_of(folder), f"{cells:,}", f"{area:,.0f}",
+    commit = commit_of(folder)
+    eco = folder / "eco_commit"
+    if eco.is_file():
+        if not eco.read_text().strip():
+            raise ReportError(f"{eco}: empty")
+        commit += f", LVT swap {eco.read_text().strip()}"
+    return [f"`{words[0]}`", params, commit, f"{cells:,}", f"{area:,.0f}",
             f"{setup_wc:+,.0f}", f"{setup_bc:+,.0f}", f"{hold_wc:+,.0f}", f"{hold_bc:+,.0f}",
             str(unrouted), str(drc), verdict]
 

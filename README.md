@@ -758,7 +758,8 @@ utilization instead of 7 %). On the larger die its detailed route with six
 threads grew past 21 GB.
 
 `make pnr` gives these figures, with slack in ps. Each row names the commit
-that its layout ran on. The RTL has not changed since commit fe4d40a except
+that its layout ran on, and for the bank policy also the commit of the LVT
+swap. The RTL has not changed since commit fe4d40a except
 for the two splits of the slot engine (commits 939e294 and 47f4bda, with
 860ee09 in the read side), which
 changed only `lmc_slot_read` and `lmc_slot_write` and added a type to
@@ -797,7 +798,7 @@ unit, and the bank policy.
 | `lmc_sched_rows` | RD_ENTRIES 16, WR_ENTRIES 16 | 4ed2f37 | 8,123 | 788 | +49 | +436 | +96 | +46 | 0 | 0 | passed |
 | `lmc_sched_page` |  | 4ed2f37 | 8,712 | 1,103 | +102 | +353 | +19 | +16 | 0 | 0 | passed |
 | `lmc_sched_cand` | ENTRIES 16, WRITE_QUEUE 1 | 90ca44e | 11,042 | 1,046 | +1 | +82 | +37 | +18 | 0 | 0 | passed |
-| `lmc_sched_policy` | RD_ENTRIES 16, WR_ENTRIES 16 | bfa5137 | 46,549 | 5,085 | -3 | +546 | +45 | +26 | 0 | 0 | failed: setup at WC |
+| `lmc_sched_policy` | RD_ENTRIES 16, WR_ENTRIES 16 | bfa5137, LVT swap cf37726 | 46,549 | 5,085 | +35 | +546 | +45 | +26 | 0 | 0 | passed |
 | `lmc_queue_rd_entries` | RD_ENTRIES 16, WR_ENTRIES 16 | fccb417 | 10,628 | 1,450 | +64 | +200 | +21 | +20 | 0 | 0 | passed |
 | `lmc_queue_wr_entries` | RD_ENTRIES 16, WR_ENTRIES 16 | fccb417 | 23,009 | 2,950 | +62 | +175 | +32 | +20 | 0 | 0 | passed |
 | `lmc_queue_fill` |  | 6cff8d8 | 34,890 | 3,679 | +127 | +383 | +64 | +31 | 0 | 0 | passed |
@@ -849,12 +850,19 @@ outputs `rd_alloc` and `rd_fwd`, which have 10 % of the period and cross a
 die sized for the ports. The entry arrays are therefore laid out at 16 read
 and 16 write entries, where the same outputs meet their share.
 
-`lmc_sched_policy` at 16+16 is routed with no violation but misses setup
-at WC by 2.7 ps on one path, from `wr_class_s0[5]` to `wr_policy_s0[8]`
-(14 levels, input to output). The next worst path has +31.6 ps. Its setup
-slack at WC fell from +60 ps after global route to -2.7 ps after detailed
-route, more than the setup-repair margin of 60 ps covers, and no ECO has
-been made. Its detailed route with three threads took 2 hours 22 minutes
+`lmc_sched_policy` at 16+16 is routed with no violation. After detailed
+route it missed setup at WC by 2.7 ps on one path, from `wr_class_s0[5]` to
+`wr_policy_s0[8]` (14 levels, input to output), because its slack fell from
++60 ps after global route, more than the setup-repair margin of 60 ps
+covers. The next worst path had +31.6 ps. `syn/eco/vt_swap` (commit
+cf37726) then swapped the 14 cells of that path to their LVT twins and timed
+the layout again with the LVT libraries loaded, and the row gives that
+result. The LVT cells share the footprint and pin shapes of the RVT cells, so
+the routes and the extracted parasitics stay valid. You run the script by
+hand after `make pnr`, for example `bash syn/eco/vt_swap build/pnr
+lmc_sched_policy RD_ENTRIES 16 WR_ENTRIES 16`. It keeps the layout and the
+report from before the swap in the build folder, and it does not write the
+GDS again. Its detailed route with three threads took 2 hours 22 minutes
 and peaked at 19.8 GB. The first pass left 50,825 violations, most of them
 end-of-line keep-out on M2, and the tenth left none. Packed at the default
 placement density of 0.60, on dies of 25 % and 30 % utilization, the same
@@ -1070,9 +1078,10 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   took 2,245 s. On a machine with fewer cores the run takes longer in
   proportion to its CPU work (see "Continuous integration").
 - Layout (see "Layout"): the layout of the bank policy at 16+16 misses
-  setup at WC by 2.7 ps on one path from an input to an output after
-  detailed route, so its row fails the layout check and `make pnr` ends with
-  one failed unit. The queue's entry arrays are laid out only at 16 read and
+  setup at WC by 2.7 ps on one path after detailed route, so `make pnr` ends
+  with one failed unit. It passes only after `syn/eco/vt_swap`, run by hand,
+  swaps the 14 cells of that path to LVT, and the GDS of the build is not
+  written again after the swap. The queue's entry arrays are laid out only at 16 read and
   16 write entries, and the inner rows of the
   slot engine's slices are not compared with a synthesis of `lmc_top`. The
   glue of the units laid out as submodules (stage 2 of the
