@@ -1086,6 +1086,14 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   slot engine's slices are not compared with a synthesis of `lmc_top`. The
   glue of the units laid out as submodules (stage 2 of the
   scheduler among them) is timed only in synthesis.
+- The layout check counts no slew, capacitance or fanout limit. The final
+  report of the bank policy lists 71 pins on 11 nets above the library's
+  maximum slew of 320 ps at WC, by up to 44 ps, before and after the LVT
+  swap. A trial that also swapped the 11 drivers to LVT left 12 such pins,
+  and one more swap of the remaining driver, an input buffer of high
+  fanout, to SLVT left 2, so those nets need buffering and a new route. The
+  report of `lmc_queue_fill` lists none, and the other rows were not checked
+  for them.
 - In `sched_hit_conflict_classes` the merged-rank cases run with tWR and
   tWTR_L raised to 40 cycles, because the boot of the merged rank keeps the
   timing set 0 that the independent cases of a capped request beside an
