@@ -59,7 +59,7 @@ export PLACE_DENSITY      ?= 0.60
 # die, which is sized for its 7,644 port bits, shrinks to a quarter. On the die of
 # two tracks per pin the cells filled 7 % of the core and detailed route grew past
 # 21 GB.
-ifeq ($(DESIGN_NAME),lmc_queue_fill)
+ifneq ($(filter lmc_queue_fill lmc_queue_rd_entries,$(DESIGN_NAME)),)
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 endif
 

@@ -672,7 +672,7 @@ input through stage 2 to `sched_queue_pick` (51 levels, -679 ps). Within
 | `lmc_slot_engine` |  | 5118c38 | 118,749 | +47 | 0 | +1,651 | 5 | queue_slot_wline[123] -> u_write.u_line_ram.g_tile[2].u_macro/wdata_in[12] (in2reg, 6 levels) |
 | `lmc_scheduler` | 64+64 | 4b4283c | 555,740 | -679 | 11 | +478 | 112 | cfg[682] -> sched_queue_pick[9] (in2out, 51 levels) |
 | `lmc_cmd_queue` | 64+64 | 6dded72 | 193,794 | +69 | 0 | +1,163 | 68 | queue_regs_rd_count[3]$_DFF_PN0_/QN -> queue_sched_rd_count[3] (reg2out, 2 levels) |
-| `lmc_top` | 64+64 | 8eb5e05 | 1,219,049 | +345 | 0 | +345 | 62 | u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN -> u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D (reg2reg, 48 levels) |
+| `lmc_top` | 64+64 | 22d9290 | 1,193,173 | +354 | 0 | +354 | 70 | u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN -> u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D (reg2reg, 51 levels) |
 | `lmc_top` | 16+16 | 103bdd3 | 576,527 | +457 | 0 | +457 | 20 | u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN -> u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D (reg2reg, 45 levels) |
 <!-- synth table end -->
 
@@ -694,16 +694,16 @@ between units in the synthesis of `lmc_top` at full size (commit 8eb5e05).
 <!-- crossing table begin -->
 | Path | Slack | Levels | Startpoint | Endpoint |
 |---|---|---|---|---|
-| stage-2 issue to the queue | +482 | 48 | `u_scheduler/sched_all_cmd[4]$_DFF_PN0_/QN` | `u_cmd_queue/u_wr_entries/queue_sched_wr_due[19]$_DFF_PN0_/D` |
-| stage-2 issue to the bank engine | +1,573 | 25 | `u_scheduler/sched_all_cmd[69]$_DFF_PN0_/QN` | `u_bank_timing/bank_all_closed$_DFF_PN0_/D` |
-| stage-2 issue to the slot engine | +1,441 | 23 | `u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN` | `u_slot_engine/layer_last_q[70]$_DFF_PN0_/D` |
-| idle fast path | +1,542 | 31 | `u_addr_map/map_queue_req[644]$_DFFE_PP_/Q` | `u_scheduler/sched_all_cmd[69]$_DFF_PN0_/D` |
+| stage-2 issue to the queue | +466 | 48 | `u_scheduler/sched_all_cmd[2]$_DFF_PN0_/QN` | `u_cmd_queue/u_wr_entries/queue_sched_wr_due[19]$_DFF_PN0_/D` |
+| stage-2 issue to the bank engine | +1,548 | 25 | `u_scheduler/sched_all_cmd[69]$_DFF_PN0_/QN` | `u_bank_timing/bank_all_closed$_DFF_PN0_/D` |
+| stage-2 issue to the slot engine | +1,423 | 23 | `u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN` | `u_slot_engine/layer_last_q[8]$_DFF_PN1_/D` |
+| idle fast path | +1,500 | 30 | `u_addr_map/map_queue_req[644]$_DFFE_PP_/Q` | `u_scheduler/sched_all_cmd[69]$_DFF_PN0_/D` |
 | queue view to stage 1 | +1,010 | 43 | `u_cmd_queue/u_rd_entries/queue_sched_rd_ent[1990]$_DFFE_PP_/Q` | `u_scheduler/u_mode/rd_owed_q[30]$_DFF_PN0_/D` |
-| bank readiness to the scheduler | +1,353 | 36 | `u_bank_timing/limits_q[389]$_DFF_PN0_/QN` | `u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D` |
-| PHY read pins to the R register | +784 | 22 | `phy_rd_data[108]` | `u_axi_host.u_read_data/axi_rresp[1]$_DFFE_PP_/D` |
-| PHY read pins to the read capture | +1,147 | 14 | `phy_rd_data[73]` | `u_slot_engine/u_read/capture_decoded_q[131]$_DFFE_PP_/D` |
-| read completion to the R register | +815 | 43 | `u_slot_engine/cycle_count_q[1]$_DFF_PN0_/QN` | `u_axi_host.u_read_tags/early_now[8]$_DFFE_PP_/D` |
-| read completion to the queue | +1,854 | 25 | `u_slot_engine/u_read/read_expect[0]$_DFF_PN0_/QN` | `u_cmd_queue/queue_map_rd_ready$_DFF_PN0_/D` |
+| bank readiness to the scheduler | +1,338 | 36 | `u_bank_timing/limits_q[389]$_DFF_PN0_/QN` | `u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D` |
+| PHY read pins to the R register | +767 | 23 | `phy_rd_data[108]` | `u_axi_host.u_read_data/axi_rresp[1]$_DFFE_PP_/D` |
+| PHY read pins to the read capture | +1,118 | 15 | `phy_rd_data[137]` | `u_slot_engine/u_read.g_slice[3].u_slice/capture_q[62]$_DFFE_PP_/D` |
+| read completion to the R register | +853 | 36 | `u_slot_engine/cycle_count_q[0]$_DFF_PN0_/QN` | `u_axi_host.u_read_tags/early_now[10]$_DFFE_PP_/D` |
+| read completion to the queue | +1,829 | 21 | `u_slot_engine/u_read.u_control/read_expect_beat[6]$_DFF_PN0_/QN` | `u_cmd_queue/u_fill/hold_bad[0]$_DFFE_PP_/D` |
 <!-- crossing table end -->
 
 The second table gives the worst path that ends in each unit instance,
@@ -715,17 +715,17 @@ wherever it starts.
 | u_addr_map | +946 | 42 | `u_addr_map/copy_turn_q$_DFF_PN0_/QN` | `u_addr_map/map_queue_req[347]$_DFFE_PP_/D` |
 | u_apb_cdc | +2,661 | 6 | `u_regs/regs_cdc_error$_DFFE_PN0P_/QN` | `u_apb_cdc.apb_prdata[0]$_DFFE_PN0P_/D` |
 | u_apb_rst_sync | +4,871 | 1 | `u_apb_rst_sync.meta$_DFF_PN0_/QN` | `u_apb_rst_sync.q$_DFF_PN0_/D` |
-| u_axi_host | +687 | 51 | `u_regs/u_config/active_timing_sel_q$_DFFE_PN0P_/QN` | `u_axi_host.u_read_tags/early_q[17]$_DFFE_PP_/D` |
-| u_bank_timing | +1,534 | 26 | `u_regs/u_config/regs_all_cfg[964]$_DFFE_PN0P_/QN` | `u_bank_timing/bank_all_closed$_DFF_PN0_/D` |
-| u_cmd_queue | +482 | 48 | `u_scheduler/sched_all_cmd[4]$_DFF_PN0_/QN` | `u_cmd_queue/u_wr_entries/queue_sched_wr_due[19]$_DFF_PN0_/D` |
+| u_axi_host | +762 | 23 | `axi_araddr[0]` | `u_axi_host.u_read_split.burst_left_q[6]$_DFFE_PP_/D` |
+| u_bank_timing | +1,449 | 26 | `u_regs/u_config/regs_all_cfg[964]$_DFFE_PN0P_/QN` | `u_bank_timing/bank_all_closed$_DFF_PN0_/D` |
+| u_cmd_queue | +466 | 48 | `u_scheduler/sched_all_cmd[2]$_DFF_PN0_/QN` | `u_cmd_queue/u_wr_entries/queue_sched_wr_due[19]$_DFF_PN0_/D` |
 | u_core_rst_sync | +2,871 | 1 | `u_core_rst_sync.meta$_DFF_PN0_/QN` | `u_core_rst_sync.q$_DFF_PN0_/D` |
-| u_phy_if | +1,035 | 15 | `axi_arvalid` | `u_phy_if.init_sched_cmd[10]$_DFF_PN0_/D` |
+| u_phy_if | +1,069 | 17 | `axi_arvalid` | `u_phy_if.init_sched_cmd[10]$_DFF_PN0_/D` |
 | u_reconfig_seq | +1,090 | 15 | `axi_arvalid` | `u_reconfig_seq/seq_sched_cmd[10]$_DFF_PN0_/D` |
-| u_refresh_power | +910 | 23 | `axi_arvalid` | `u_refresh_power/pwr_sched_yield$_DFF_PN0_/D` |
+| u_refresh_power | +966 | 20 | `axi_arvalid` | `u_refresh_power/pwr_sched_yield$_DFF_PN0_/D` |
 | u_regs | +1,851 | 20 | `u_regs/sel_q[6]$_DFFE_PN0P_/QN` | `u_regs/u_counters/err_count_q[144]$_DFFE_PN0P_/D` |
-| u_scheduler | +345 | 48 | `u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN` | `u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D` |
-| u_scrub | +1,859 | 23 | `u_reconfig_seq/u_copy/out_write_q$_DFFE_PN0P_/QN` | `u_scrub/block_q[31]$_DFFE_PN0P_/D` |
-| u_slot_engine | +1,118 | 38 | `u_regs/u_config/active_timing_sel_q$_DFFE_PN0P_/QN` | `u_slot_engine/u_read/slot_host_early_cpl[544]$_DFFE_PP_/D` |
+| u_scheduler | +354 | 51 | `u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN` | `u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D` |
+| u_scrub | +1,474 | 29 | `u_slot_engine/u_read.u_control/read_expect_beat[6]$_DFF_PN0_/QN` | `u_scrub/block_q[26]$_DFFE_PN0P_/D` |
+| u_slot_engine | +1,118 | 15 | `phy_rd_data[137]` | `u_slot_engine/u_read.g_slice[3].u_slice/capture_q[62]$_DFFE_PP_/D` |
 <!-- top unit table end -->
 
 ### Layout
