@@ -55,11 +55,12 @@ endif
 export CORE_UTILIZATION   ?= 40
 export PLACE_DENSITY      ?= 0.60
 
-# Place the pins of the fill unit one routing track apart instead of two, so that its
-# die, which is sized for its 7,644 port bits, shrinks to a quarter. On the die of
-# two tracks per pin the cells filled 7 % of the core and detailed route with six
-# threads grew past 21 GB.
-ifeq ($(DESIGN_NAME),lmc_queue_fill)
+# Place the pins of the fill unit and of the read entry array one routing track apart
+# instead of two, so that their dies, which are sized for their port bits, shrink.
+# On dies for two tracks per pin the fill unit's cells filled 7 % of the core and its
+# detailed route with six threads grew past 21 GB, and the read entry array missed
+# setup by 70 ps at global route on registered outputs that crossed the die.
+ifneq ($(filter lmc_queue_fill lmc_queue_rd_entries,$(DESIGN_NAME)),)
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 endif
 
