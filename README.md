@@ -732,8 +732,9 @@ wherever it starts.
 ### Layout
 
 `make pnr` lays out the units in the order of `pnr_units` in `syn/run`,
-smallest and most settled first. Units above about 50,000 cells are laid out as their submodules, and
-those of the scheduler and the queue's entry arrays at reduced depth:
+smallest and most settled first. Units above about 50,000 cells are laid
+out as their submodules, and those of the scheduler and the write entry
+array at reduced depth:
 
 | Unit | Laid out as |
 |---|---|
@@ -742,7 +743,7 @@ those of the scheduler and the queue's entry arrays at reduced depth:
 | `lmc_bank_timing` | `lmc_bank_layer` with the tCCD logic of layer 0 (eight instances in the unit) |
 | `lmc_slot_engine` | `lmc_slot_ring` (one of the four ring slices of the write side), `lmc_slot_read_control`, `lmc_slot_read_slice` (one of the four data slices of the read side) |
 | `lmc_scheduler` | `lmc_sched_mode`, `lmc_sched_refresh`, `lmc_sched_mask`, `lmc_sched_rows`, `lmc_sched_page`, `lmc_sched_cand` of the write queue, `lmc_sched_policy`, at 16 read and 16 write entries |
-| `lmc_cmd_queue` | `lmc_queue_rd_entries` and `lmc_queue_wr_entries` at 16 read and 16 write entries, `lmc_queue_fill`, `lmc_queue_forward`, `lmc_queue_data_buffer` |
+| `lmc_cmd_queue` | `lmc_queue_rd_entries`, `lmc_queue_wr_entries` at 16 read and 16 write entries, `lmc_queue_fill`, `lmc_queue_forward`, `lmc_queue_data_buffer` |
 
 The glue logic of a unit laid out as submodules (for example the channel
 timers of the bank engine, the SECDED decoders of the read side, or the line
@@ -752,10 +753,11 @@ is covered only by the synthesis of the unit and of
 utilization (25 % for `lmc_sched_policy`, whose global route overflowed at
 40 %), or larger where the ports need more edge than that gives. The
 pin placer puts pins two routing tracks apart, about 0.1 um of edge per port
-bit. The pins of `lmc_queue_fill` are placed one track apart instead, about
-0.05 um per port bit, which gives its die a quarter of the core area (26 %
-utilization instead of 7 %). On the larger die its detailed route with six
-threads grew past 21 GB.
+bit. The pins of `lmc_queue_fill` and `lmc_queue_rd_entries` are placed one
+track apart instead, about 0.05 um per port bit. This gives the fill unit's
+die a quarter of the core area (26 % utilization instead of 7 %), and on the
+larger die its detailed route with six threads grew past 21 GB. The read
+entry array's die is then sized by its cells at 40 %.
 
 `make pnr` gives these figures, with slack in ps. Each row names the commit
 that its layout ran on, and for the bank policy also the commit of the LVT
@@ -770,7 +772,7 @@ changes to the constraint file and the flow apply only to blocks without a
 clock, to the refresh unit's registered copies, to the depth of the queue's
 entry arrays, to the utilization and placement density of the bank policy,
 to the pin spacing of
-the fill unit, and to a setup-repair margin of 60 ps for `lmc_addr_map`, the
+the fill unit and the read entry array, and to a setup-repair margin of 60 ps for `lmc_addr_map`, the
 slot engine's slices and read control, the queue's entry arrays and fill
 unit, and the bank policy.
 
@@ -799,7 +801,7 @@ unit, and the bank policy.
 | `lmc_sched_page` |  | 4ed2f37 | 8,712 | 1,103 | +102 | +353 | +19 | +16 | 0 | 0 | passed |
 | `lmc_sched_cand` | ENTRIES 16, WRITE_QUEUE 1 | 90ca44e | 11,042 | 1,046 | +1 | +82 | +37 | +18 | 0 | 0 | passed |
 | `lmc_sched_policy` | RD_ENTRIES 16, WR_ENTRIES 16 | bfa5137, LVT swap cf37726 | 46,549 | 5,085 | +35 | +546 | +45 | +26 | 0 | 0 | passed |
-| `lmc_queue_rd_entries` | RD_ENTRIES 16, WR_ENTRIES 16 | fccb417 | 10,628 | 1,450 | +64 | +200 | +21 | +20 | 0 | 0 | passed |
+| `lmc_queue_rd_entries` |  | 81066dd | 60,319 | 8,189 | +33 | +163 | +50 | +32 | 0 | 0 | passed |
 | `lmc_queue_wr_entries` | RD_ENTRIES 16, WR_ENTRIES 16 | fccb417 | 23,009 | 2,950 | +62 | +175 | +32 | +20 | 0 | 0 | passed |
 | `lmc_queue_fill` |  | 6cff8d8 | 34,890 | 3,679 | +127 | +383 | +64 | +31 | 0 | 0 | passed |
 | `lmc_queue_forward` |  | 98a86fc | 10,424 | 1,269 | +182 | +329 | +46 | +33 | 0 | 0 | passed |
@@ -819,19 +821,20 @@ limit after 470 buffers. The sign-off check is unchanged.
 timing limits ahead of the value select, so that the readiness outputs leave
 the layer engine within their share.
 
-Detailed route is the longest step of every layout. It peaked at 19.8 GB
+Detailed route is the longest step of every layout. It peaked at 19.9 GB for
+`lmc_queue_rd_entries` (60,319 cells, six threads, 41 minutes), at 19.8 GB
 for `lmc_sched_policy` at 16+16 (46,549 cells, three threads, 2 hours 22
 minutes), at 16.7 GB for `lmc_addr_map` (46,283 cells, seven threads, 46
-minutes), at 11.7 GB for
-`lmc_queue_fill` (34,890 cells, three threads, 35 minutes), at 10.6 GB for
-`lmc_queue_wr_entries` at 16+16 (23,009 cells, six threads), at 7.1 to
-7.4 GB for `lmc_regs`, `lmc_reconfig_seq` and `lmc_slot_read_control`, and at
-4 to 10 GB for the units of about 10,000 to 20,000 cells (10.0 GB for
-`lmc_slot_ring` with eight threads), with two to eight threads. Its memory
-grows with the threads, so `LMC_MEMORY_GB` (16 by default) must be raised
-for `lmc_addr_map` and `lmc_sched_policy`. The first pass leaves several
-thousand violations, most of them end-of-line keep-out on M2 (tens of
-thousands in the bank policy), and later passes clear them.
+minutes), at 11.7 GB for `lmc_queue_fill` (34,890 cells, three threads, 35
+minutes), at 10.6 GB for `lmc_queue_wr_entries` at 16+16 (23,009 cells, six
+threads), at 7.1 to 7.4 GB for `lmc_regs`, `lmc_reconfig_seq` and
+`lmc_slot_read_control`, and at 4 to 10 GB for the units of about 10,000 to
+20,000 cells (10.0 GB for `lmc_slot_ring` with eight threads), with two to
+eight threads. Its memory grows with the threads, so `LMC_MEMORY_GB` (16 by
+default) must be raised for the first three of them, and the first two need
+the 24 GB build machine to themselves. The first pass
+leaves several thousand violations, most of them end-of-line keep-out on M2
+(tens of thousands in the bank policy), and later passes clear them.
 
 The worst paths of `lmc_addr_map` run from the scrub and copy requests
 (`scrub_map_req` at 25 %, `seq_map_copy_req` at 22 %) through the map, the
@@ -843,12 +846,13 @@ meets with +51 ps.
 
 At full size `lmc_queue_wr_entries` has 16,724 port bits and 87,864 cells,
 and its die and detailed route (about 29 GB, scaled by cell count from
-`lmc_addr_map`) lie beyond the 24 GB build machine. At full size
-`lmc_queue_rd_entries` (8,109 port bits) missed setup at WC by
-70 ps after global route (`make pnr`, commit 9aca1e2), on its register
-outputs `rd_alloc` and `rd_fwd`, which have 10 % of the period and cross a
-die sized for the ports. The entry arrays are therefore laid out at 16 read
-and 16 write entries, where the same outputs meet their share.
+`lmc_addr_map`) lie beyond the 24 GB build machine, so it is laid out at 16
+read and 16 write entries. `lmc_queue_rd_entries` (8,109 port bits) is laid
+out at full size. On a die sized for two tracks per pin it missed setup at
+WC by 70 ps after global route (`make pnr`, commit 9aca1e2), on its register
+outputs `rd_alloc` and `rd_fwd`, which have 10 % of the period and crossed
+the die. With its pins one track apart the same outputs keep +33 ps after
+detailed route.
 
 `lmc_sched_policy` at 16+16 is routed with no violation. After detailed
 route it missed setup at WC by 2.7 ps on one path, from `wr_class_s0[5]` to
@@ -1081,11 +1085,11 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   setup at WC by 2.7 ps on one path after detailed route, so `make pnr` ends
   with one failed unit. It passes only after `syn/eco/vt_swap`, run by hand,
   swaps the 14 cells of that path to LVT, and the GDS of the build is not
-  written again after the swap. The queue's entry arrays are laid out only at 16 read and
-  16 write entries, and the inner rows of the
-  slot engine's slices are not compared with a synthesis of `lmc_top`. The
-  glue of the units laid out as submodules (stage 2 of the
-  scheduler among them) is timed only in synthesis.
+  written again after the swap. The write entry array is laid out only at
+  16 read and 16 write entries, and the inner rows of the slot engine's
+  slices are not compared with a synthesis of `lmc_top`. The glue of the
+  units laid out as submodules (stage 2 of the scheduler among them) is
+  timed only in synthesis.
 - The layout check counts no slew, capacitance or fanout limit. The final
   report of the bank policy lists 71 pins on 11 nets above the library's
   maximum slew of 320 ps at WC, by up to 44 ps, before and after the LVT
