@@ -733,8 +733,9 @@ wherever it starts.
 
 `make pnr` lays out the units in the order of `pnr_units` in `syn/run`,
 smallest and most settled first. Units above about 50,000 cells are laid
-out as their submodules, and those of the scheduler and the write entry
-array at reduced depth:
+out as their submodules. The scheduler's submodules and the queue's write
+entry array are laid out at 16 read and 16 write entries, and the read entry
+array (60,319 cells) at full size:
 
 | Unit | Laid out as |
 |---|---|
@@ -743,7 +744,7 @@ array at reduced depth:
 | `lmc_bank_timing` | `lmc_bank_layer` with the tCCD logic of layer 0 (eight instances in the unit) |
 | `lmc_slot_engine` | `lmc_slot_ring` (one of the four ring slices of the write side), `lmc_slot_read_control`, `lmc_slot_read_slice` (one of the four data slices of the read side) |
 | `lmc_scheduler` | `lmc_sched_mode`, `lmc_sched_refresh`, `lmc_sched_mask`, `lmc_sched_rows`, `lmc_sched_page`, `lmc_sched_cand` of the write queue, `lmc_sched_policy`, at 16 read and 16 write entries |
-| `lmc_cmd_queue` | `lmc_queue_rd_entries`, `lmc_queue_wr_entries` at 16 read and 16 write entries, `lmc_queue_fill`, `lmc_queue_forward`, `lmc_queue_data_buffer` |
+| `lmc_cmd_queue` | `lmc_queue_rd_entries` at full size, `lmc_queue_wr_entries` at 16 read and 16 write entries, `lmc_queue_fill`, `lmc_queue_forward`, `lmc_queue_data_buffer` |
 
 The glue logic of a unit laid out as submodules (for example the channel
 timers of the bank engine, the SECDED decoders of the read side, or the line
@@ -759,22 +760,21 @@ die a quarter of the core area (26 % utilization instead of 7 %), and on the
 larger die its detailed route with six threads grew past 21 GB. The read
 entry array's die is then sized by its cells at 40 %.
 
-`make pnr` gives these figures, with slack in ps. Each row names the commit
-that its layout ran on, and for the bank policy also the commit of the LVT
-swap. The RTL has not changed since commit fe4d40a except
-for the two splits of the slot engine (commits 939e294 and 47f4bda, with
-860ee09 in the read side), which
-changed only `lmc_slot_read` and `lmc_slot_write` and added a type to
-`lmc_pkg`, and whose layouts ran after them. For
-every row, the share of each port of the unit in `syn/budgets.tcl` is the same
-on that commit as on the present tree (compared port by port), and later
-changes to the constraint file and the flow apply only to blocks without a
-clock, to the refresh unit's registered copies, to the depth of the queue's
-entry arrays, to the utilization and placement density of the bank policy,
-to the pin spacing of
-the fill unit and the read entry array, and to a setup-repair margin of 60 ps for `lmc_addr_map`, the
-slot engine's slices and read control, the queue's entry arrays and fill
-unit, and the bank policy.
+`make pnr` gives these figures, with slack in ps, and `syn/eco/vt_swap`
+those of the bank policy. Each row names the commit that its layout ran on,
+and for the bank policy also the commit of the LVT swap. The RTL has not
+changed since commit fe4d40a except for the two splits of the slot engine
+(commits 939e294 and 47f4bda, with 860ee09 in the read side), which changed
+only `lmc_slot_read` and `lmc_slot_write` and added a type to `lmc_pkg`, and
+whose layouts ran after them. For every row, the share of each port of the
+unit in `syn/budgets.tcl` is the same on that commit as on the present tree
+(compared port by port), and later changes to the constraint file and the
+flow apply only to blocks without a clock, to the refresh unit's registered
+copies, to the depth of the queue's entry arrays, to the utilization and
+placement density of the bank policy, to the pin spacing of the fill unit
+and the read entry array, and to a setup-repair margin of 60 ps for
+`lmc_addr_map`, the slot engine's slices and read control, the queue's entry
+arrays and fill unit, and the bank policy.
 
 <!-- pnr table begin -->
 | Unit | Parameters | Commit | Cells | Cell area (um^2) | Setup WC | Setup BC | Hold WC | Hold BC | Unrouted nets | DRC | Check |
@@ -832,9 +832,10 @@ threads), at 7.1 to 7.4 GB for `lmc_regs`, `lmc_reconfig_seq` and
 20,000 cells (10.0 GB for `lmc_slot_ring` with eight threads), with two to
 eight threads. Its memory grows with the threads, so `LMC_MEMORY_GB` (16 by
 default) must be raised for the first three of them, and the first two need
-the 24 GB build machine to themselves. The first pass
-leaves several thousand violations, most of them end-of-line keep-out on M2
-(tens of thousands in the bank policy), and later passes clear them.
+the 24 GB build machine to themselves. The first pass leaves thousands of
+violations (9,459 in the fill unit, 17,010 in the read entry array and
+50,825 in the bank policy), the largest group of them end-of-line keep-out
+on M2, and later passes clear them.
 
 The worst paths of `lmc_addr_map` run from the scrub and copy requests
 (`scrub_map_req` at 25 %, `seq_map_copy_req` at 22 %) through the map, the
@@ -859,20 +860,24 @@ route it missed setup at WC by 2.7 ps on one path, from `wr_class_s0[5]` to
 `wr_policy_s0[8]` (14 levels, input to output), because its slack fell from
 +60 ps after global route, more than the setup-repair margin of 60 ps
 covers. The next worst path had +31.6 ps. `syn/eco/vt_swap` (commit
-cf37726) then swapped the 14 cells of that path to their LVT twins and timed
-the layout again with the LVT libraries loaded, and the row gives that
-result. The LVT cells share the footprint and pin shapes of the RVT cells, so
+cf37726) then swapped every cell other than a flip-flop on each WC setup
+path with less than 10 ps of slack (`LMC_ECO_SLACK`) to its LVT twin, which
+here was the 14 cells of that one path, and timed the layout again with the
+LVT libraries loaded. The row gives that result. The LVT cells share the footprint and pin shapes of the RVT cells, so
 the routes and the extracted parasitics stay valid. You run the script by
 hand after `make pnr`, for example `bash syn/eco/vt_swap build/pnr
 lmc_sched_policy RD_ENTRIES 16 WR_ENTRIES 16`. It keeps the layout and the
-report from before the swap in the build folder, and it does not write the
-GDS again. Its detailed route with three threads took 2 hours 22 minutes
-and peaked at 19.8 GB. The first pass left 50,825 violations, most of them
-end-of-line keep-out on M2, and the tenth left none. Packed at the default
-placement density of 0.60, on dies of 25 % and 30 % utilization, the same
-route left over 80,000 violations after the first pass and passed 19 GB in
-the second, so the bank policy is placed at a density of 0.35, which spreads
-its cells over most of its die.
+report from before the swap in the build folder (`6_final_before_eco.odb`,
+`final_before_eco.rpt`) and rewrites only `6_final.odb`, so the GDS, DEF and
+netlist of the build still hold the RVT cells. `make pnr` refuses a build
+folder that holds a swapped layout, so lay the bank policy out again in a
+new one. The first pass of its detailed route left 50,825 violations,
+22,809 of them end-of-line keep-out on M2, and the tenth left none. Packed
+at the default placement density of 0.60, with six threads on dies of 25 %
+and 30 % utilization, the same route left 84,141 and 86,916 violations after
+the first pass, and both runs were stopped unfinished in the second. The
+bank policy is therefore placed at a density of 0.35, which spreads its
+cells over most of its die.
 
 The budget rows of the bank policy and the fill unit, set before either had
 a layout, and those of the slot engine's ports, were compared with the
@@ -958,7 +963,7 @@ of that commit, beside up to three layouts.
 
 ## Known issues
 
-Each failing check below is listed in `dv/tests/known_failures.txt`.
+Each failing test below is listed in `dv/tests/known_failures.txt`.
 
 - The bank policy of stage 1 (`lmc_sched_policy`) is the largest block of
   the design, 237,255 of the 1,193,173 cells of `lmc_top` at full size. It
@@ -1084,8 +1089,8 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
 - Layout (see "Layout"): the layout of the bank policy at 16+16 misses
   setup at WC by 2.7 ps on one path after detailed route, so `make pnr` ends
   with one failed unit. It passes only after `syn/eco/vt_swap`, run by hand,
-  swaps the 14 cells of that path to LVT, and the GDS of the build is not
-  written again after the swap. The write entry array is laid out only at
+  swaps the 14 cells of that path to LVT, and the GDS, DEF and netlist of
+  the build are not written again after the swap. The write entry array is laid out only at
   16 read and 16 write entries, and the inner rows of the slot engine's
   slices are not compared with a synthesis of `lmc_top`. The glue of the
   units laid out as submodules (stage 2 of the scheduler among them) is
@@ -1096,8 +1101,8 @@ Each failing check below is listed in `dv/tests/known_failures.txt`.
   swap. A trial that also swapped the 11 drivers to LVT left 12 such pins,
   and one more swap of the remaining driver, an input buffer of high
   fanout, to SLVT left 2, so those nets need buffering and a new route. The
-  report of `lmc_queue_fill` lists none, and the other rows were not checked
-  for them.
+  reports of `lmc_queue_fill` and `lmc_queue_rd_entries` list none, and the
+  other rows were not checked for them.
 - In `sched_hit_conflict_classes` the merged-rank cases run with tWR and
   tWTR_L raised to 40 cycles, because the boot of the merged rank keeps the
   timing set 0 that the independent cases of a capped request beside an
