@@ -130,25 +130,26 @@ ROWS="M47"`), and `python3 dv/mutants/draw.py --repoint` moves rows whose
 line has moved after an RTL change. Both are described in
 [doc/coverage.rst](doc/coverage.rst).
 
-The last `.ci/run` on this machine, on a clean clone of commit ff81ab6 with
-an empty `HOME` and nothing else running on its 8 cores, took 1,592 s for its
-checks and ended with 297 passed and 0 failed. The mutants end last, because each row waits for its own test, and the rows
-of the top-level tests start only once the top-level testbench is built and
-their test has passed. The compiler cache of the test builds served 92 % of
-the compiles of the mutant copies.
+The last `.ci/run` on this machine, on a clean clone of commit b1d7a37 with
+an empty `HOME` and nothing else running on its 8 cores, took 1,367 s for its
+checks and ended with 297 passed and 0 failed. The mutants end last, because
+each row waits for its own test, and the rows of the top-level tests start
+only once the top-level testbench is built and their test has passed. The
+compiler cache of the test builds served 89 % of the compiles of the mutant
+copies.
 
-| Stage (commit ff81ab6) | Jobs on 8 cores | Start | Time |
+| Stage (commit b1d7a37) | Jobs on 8 cores | Start | Time |
 |---|---|---|---|
-| lint | 1 | +0 s | 370 s |
-| elab | 1 | +0 s | 134 s |
-| test | 7 | +0 s | 924 s |
-| coverage | 1 | +924 s | 5 s |
-| formal | 2 | +446 s | 369 s |
-| mutants | 8 | +0 s | 1,592 s |
+| lint | 1 | +0 s | 255 s |
+| elab | 1 | +0 s | 93 s |
+| test | 7 | +0 s | 749 s |
+| coverage | 1 | +749 s | 4 s |
+| formal | 2 | +346 s | 285 s |
+| mutants | 8 | +0 s | 1,367 s |
 
 The scheduler unit test runs its phases in four processes side by side
 (`dv/unit/run_parts.sh`, with the count in `dv/unit/scheduler/parts`) and
-merges their coverage, and took 390 s with its build in the run above. Its
+merges their coverage, and took 312 s with its build in the run above. Its
 mutant rows run it the same way. The last row to end was M47, whose test
 `train_pd_long_txp_indep` passes late in the test stage. A copy compiles
 with half of `JOBS`, or with `JOBS` divided by the rows running once fewer
@@ -289,8 +290,8 @@ from the copy.
 
 ## Coverage and mutants
 
-`make coverage` measured, in the `.ci/run` on commit a334881, 99.3 % of
-the design's lines (of 4,014) and 98.4 % of its branches (of 10,579) over the
+`make coverage` measured, in the `.ci/run` on commit b1d7a37, 99.3 % of
+the design's lines (of 4,061) and 98.5 % of its branches (of 10,719) over the
 unit tests and the top-level suite, against a target of 90 % for each.
 Checkers and cover modules are excluded, each with its reason in
 `dv/coverage/exclusions.vlt`. All 59 cover points of the test plan are hit.
@@ -327,7 +328,7 @@ urgent bit is clear take the urgent candidates). M22's line reads the bank
 engine's self-refresh flag since the sequencer lost its own copy, and the
 row applies the same operator to the new operand.
 
-The last `.ci/run` (commit a334881) ran all 46 rows, each against the one
+The last `.ci/run` (commit b1d7a37) ran all 46 rows, each against the one
 test it names, and printed this count:
 
 | Result | Rows | Count |
@@ -353,7 +354,7 @@ holds only up to its depth. Each harness also has a cover run that must reach
 every cover point. A run that fails, ends undecided or passes the time limit
 (`FORMAL_TIMEOUT`, 600 s) counts as failed. The times below come from the
 formal stage of the `.ci/run` on commit 092057a, with two jobs beside the
-other stages. In the last run (commit 3d31ef8) all 22 runs passed, in 634 s
+other stages. In the last run (commit b1d7a37) all 22 runs passed, in 285 s
 for the stage. The time of `sched_progress` comes from a run of its own
 `sby` file on a shared machine, not from that stage.
 
@@ -1080,11 +1081,11 @@ Each failing test below is listed in `dv/tests/known_failures.txt`.
   machine the four placement runs can pass the 600 s limit.
 - `make gls` checks the 16+16 netlist only, because the full-size netlist is
   too large to simulate in reasonable time.
-- `.ci/run` of commit ff81ab6 took 1,592 s on this machine, against a limit
-  of 2,100 s. Its longest mutant rows (M03, M05, M06 and M29, 536 to 660 s
+- `.ci/run` of commit b1d7a37 took 1,367 s on this machine, against a limit
+  of 2,100 s. Its longest mutant rows (M03, M05, M06 and M29, 487 to 570 s
   each) are those with an equivalence proof or a copy of the top-level
-  testbench that the compiler cache serves least, and a run before the copies compiled with at least half the cores
-  took 2,245 s. On a machine with fewer cores the run takes longer in
+  testbench that the compiler cache serves least, and a run before the
+  copies compiled with at least half the cores took 2,245 s. On a machine with fewer cores the run takes longer in
   proportion to its CPU work (see "Continuous integration").
 - Layout (see "Layout"): the layout of the bank policy at 16+16 misses
   setup at WC by 2.7 ps on one path after detailed route, so `make pnr` ends
