@@ -50,8 +50,8 @@ def find(pattern, text, what, path):
     return match.groups() if len(match.groups()) > 1 else match.group(1)
 
 
-def commit_of(folder):
-    path = folder / "commit"
+def commit_of(folder, name="commit"):
+    path = folder / name
     if not path.is_file() or not path.read_text().strip():
         raise ReportError(f"{path}: missing")
     return path.read_text().strip()
@@ -151,11 +151,8 @@ def pnr_row(build, entry):
     words = entry.split()
     params = ", ".join(f"{words[i]} {words[i + 1]}" for i in range(1, len(words) - 1, 2))
     commit = commit_of(folder)
-    eco = folder / "eco_commit"
-    if eco.is_file():
-        if not eco.read_text().strip():
-            raise ReportError(f"{eco}: empty")
-        commit += f", LVT swap {eco.read_text().strip()}"
+    if (folder / "eco_commit").is_file():
+        commit += f", LVT swap {commit_of(folder, 'eco_commit')}"
     return [f"`{words[0]}`", params, commit, f"{cells:,}", f"{area:,.0f}",
             f"{setup_wc:+,.0f}", f"{setup_bc:+,.0f}", f"{hold_wc:+,.0f}", f"{hold_bc:+,.0f}",
             str(unrouted), str(drc), verdict]
