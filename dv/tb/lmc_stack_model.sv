@@ -60,6 +60,10 @@ module lmc_stack_model
   localparam longint      NEVER  = -(64'sd1 << 40);
   localparam int unsigned PRINT_LIMIT = 30;
 
+  // The test changes the refresh mode in the cycle it sees the commit's interrupt, at most this many cycles
+  // after the controller's commit cycle
+  localparam int unsigned COMMIT_DOUBT = 4;
+
   // SECDED data masks of check bits 0 to 7, and the syndrome of a poisoned word
   localparam logic [63:0] ECC_MASK [8] = '{
     64'hDF04225844B12CB7, 64'hEF0844A88952555B, 64'hF710893112649A6D, 64'h7B2111C22388E38E,
@@ -155,6 +159,9 @@ module lmc_stack_model
   int unsigned  debt_timer     [LAYERS];
   int unsigned  debt_interval  [LAYERS];
   int unsigned  debt_slack     [LAYERS];
+  longint       excess_start   [LAYERS];
+  int           excess_debt    [LAYERS];
+  bit           excess_judged  [LAYERS];
   int           debt_max_seen;
   int           debt_min_seen;
 
@@ -302,13 +309,24 @@ module lmc_stack_model
     end
   endfunction
 
-  // Change the refresh mode at a commit. The interval that runs across it may end in either unit
+  // Change the refresh mode at a commit, in the cycle the test sees it
+  //
+  // A change of ALL_BANK lets the interval that runs across the commit end in either unit, so one beyond a
+  // limit is allowed until the next interval has ended too. A change of ENABLE alone gets no such slack,
+  // because the timers stop and start again equally late and so stay in step with the controller's. Only
+  // a rise in the last few cycles before the timers stop may be one the controller never counted, so a
+  // debt beyond a limit that began there is dropped.
   function automatic void change_refresh(input bit enable, input bit all_bank);
+    for (int l = 0; l < LAYERS; l++) begin
+      if (cfg_refresh_enable && !enable && excess_start[l] != NEVER && !excess_judged[l]) begin
+        excess_start[l] = NEVER;
+      end
+      if (all_bank != cfg_all_bank) begin
+        debt_slack[l] = 2;
+      end
+    end
     cfg_refresh_enable = enable;
     cfg_all_bank       = all_bank;
-    for (int l = 0; l < LAYERS; l++) begin
-      debt_slack[l] = 2;
-    end
   endfunction
 
   // Test interface: faults
@@ -514,6 +532,9 @@ module lmc_stack_model
       debt_timer[l]    = 0;
       debt_interval[l] = 0;
       debt_slack[l]    = 0;
+      excess_start[l]  = NEVER;
+      excess_debt[l]   = 0;
+      excess_judged[l] = 1'b0;
       sre_forced[l]    = 1'b0;
     end
     power_state       = STATE_ACTIVE;
@@ -1225,8 +1246,37 @@ module lmc_stack_model
     return cfg_all_bank ? (ts().t_refi >> shift) : (ts().t_refi / BANKS) >> shift;
   endfunction
 
+  // Report a debt beyond its limit once it can no longer be dropped by a commit that stops the timers
+  function automatic void judge_excess();
+    for (int l = 0; l < int'(scope_layers()); l++) begin
+      if (excess_start[l] != NEVER && !excess_judged[l] && cyc - excess_start[l] >= COMMIT_DOUBT) begin
+        violation($sformatf("refresh debt of layer %0d at %0d from cycle %0d", l, excess_debt[l], excess_start[l]));
+        excess_judged[l] = 1'b1;
+      end
+    end
+  endfunction
+
+  // Note a debt beyond its limit, and report it again when it moves further
+  function automatic void note_excess(input int unsigned l);
+    if (excess_start[l] == NEVER) begin
+      excess_start[l]  = cyc;
+      excess_debt[l]   = debt[l];
+      excess_judged[l] = 1'b0;
+    end else if ((debt[l] > 0) ? debt[l] > excess_debt[l] : debt[l] < excess_debt[l]) begin
+      excess_debt[l] = debt[l];
+      if (excess_judged[l]) begin
+        violation($sformatf("refresh debt of layer %0d at %0d from cycle %0d", l, debt[l], cyc));
+      end
+    end
+  endfunction
+
   // Refresh debt accounting, with the rate sampled when each interval starts
+  //
+  // A debt beyond its limit is reported a few cycles after it began, because a commit that stops the
+  // timers reaches the model that much later than the controller.
   function automatic void advance_debt();
+    judge_excess();
+
     // The timers start counting in the cycle after the initial REFAB
     if (!debt_started || cyc == debt_start_cycle || !cfg_refresh_enable || power_state == STATE_SELFREFRESH) begin
       return;
@@ -1248,7 +1298,10 @@ module lmc_stack_model
         debt_min_seen = debt[l];
       end
       if (cfg_check_refresh && (debt[l] > 8 + int'(debt_slack[l] != 0) || debt[l] < -8 - int'(debt_slack[l] != 0))) begin
-        violation($sformatf("refresh debt of layer %0d at %0d", l, debt[l]));
+        note_excess(l);
+      end else if (excess_judged[l]) begin
+        excess_start[l]  = NEVER;
+        excess_judged[l] = 1'b0;
       end
     end
   endfunction

@@ -492,6 +492,28 @@ module tb_stack_model;
     step(10 * (timing.t_refi / 16));
     expect_violation("refresh debt past its bound", baseline, "refresh debt");
 
+    // A commit of REFRESH.ENABLE alone holds the debt and gives no slack once the timers run again
+    start(4, 1'b0);
+    baseline = u_stack.violations();
+    while (u_stack.refresh_debt(0) < 8) step(1);
+    step(5);
+    u_stack.change_refresh(1'b0, 1'b0);
+    step(3 * (timing.t_refi / 16));
+    expect_clean("refresh debt of 8 held while ENABLE is clear", baseline);
+    u_stack.change_refresh(1'b1, 1'b0);
+    step(timing.t_refi / 16);
+    expect_violation("refresh debt past its bound after ENABLE is set again", baseline, "refresh debt");
+
+    // A rise just before the test sees ENABLE cleared may be one the controller never counted
+    start(4, 1'b0);
+    baseline = u_stack.violations();
+    while (u_stack.refresh_debt(0) < 9) step(1);
+    u_stack.change_refresh(1'b0, 1'b0);
+    row(0, LMC_ROW_REFPB, 0, 0, 0, 1'b1);
+    step(1);
+    u_stack.change_refresh(1'b1, 1'b0);
+    expect_clean("refresh debt past its bound from a rise as ENABLE is cleared, paid before it is set", baseline);
+
     start(4, 1'b0);
     baseline = u_stack.violations();
     @(negedge clk);
