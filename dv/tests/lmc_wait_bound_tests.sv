@@ -32,21 +32,25 @@ package lmc_wait_bound_tests_pkg;
   // Uniform random single-line traffic at every reset value, 20 % of it at high QoS
   //
   // The traffic either holds 64 reads and 64 writes open or, balanced, sends half of each with at most 64
-  // of each open. With a copy, 1 % of the requests go to one row, which is copied to a spare row of its
-  // bank and swapped while the traffic runs. Every request must reach its column command (or, when
-  // forwarded, its first R beat) within AGE_CAP + 64 cycles of the cycle its age starts.
+  // of each open, or, mixed, draws a direction in every cycle and sends a line in it while it has room.
+  // With a copy, 1 % of the requests go to one row, which is copied to a spare row of its bank and swapped
+  // while the traffic runs. Every request must reach its column command (or, when forwarded, its first R
+  // beat) within AGE_CAP + 64 cycles of the cycle its age starts.
   class test_wait_bound_random extends lmc_reconfig_test;
     localparam int unsigned OUTSTANDING  = 64;
     localparam int unsigned HIGH_PERCENT = 20;
     localparam int unsigned ROW_PERCENT  = 1;
-    localparam int unsigned LAYER        = 2;
-    localparam int unsigned BANK         = 15;
-    localparam int unsigned ROW          = 20000;
-    localparam int unsigned SPARE        = 61000;
     localparam int unsigned CYCLES       = 30000;
 
     bit               with_copy;
     bit               balanced;
+    bit               mixed;
+    int unsigned      copy_index = 0;
+    int unsigned      copy_layer = 2;
+    int unsigned      copy_bank  = 15;
+    int unsigned      copy_row   = 20000;
+    int unsigned      copy_spare = 61000;
+    bit               row_on     = 1'b1;
     string            label;
     int unsigned      cycles;
     bit               traffic_on;
@@ -74,6 +78,11 @@ package lmc_wait_bound_tests_pkg;
                         choose(balanced, "_balanced", "")};
     endfunction
 
+    // Layer of the copied row as the PHY sees it, 0 in the merged rank
+    function int unsigned row_layer();
+      return env.cfg.merged ? 0 : copy_layer;
+    endfunction
+
     // Pick a line uniformly over the capacity, away from the copied row and its spare row
     function longint other_line();
       longint      line_index;
@@ -84,7 +93,7 @@ package lmc_wait_bound_tests_pkg;
       do begin
         line_index = {$urandom, $urandom} % env.traffic.capacity_lines;
         env.map.decode(line_index, layer, bank, row, col);
-      end while (with_copy && layer == LAYER && bank == BANK && (row == ROW || row == SPARE));
+      end while (with_copy && layer == row_layer() && bank == copy_bank && (row == copy_row || row == copy_spare));
       return line_index;
     endfunction
 
@@ -93,8 +102,8 @@ package lmc_wait_bound_tests_pkg;
       longint     line_index;
       bit         to_row;
       lmc_axi_txn txn;
-      to_row     = with_copy && chance(ROW_PERCENT);
-      line_index = to_row ? line_at(LAYER, BANK, ROW, $urandom % 64) : other_line();
+      to_row     = with_copy && row_on && chance(ROW_PERCENT);
+      line_index = to_row ? line_at(copy_layer, copy_bank, copy_row, $urandom % 64) : other_line();
       if (line_busy(write, line_index)) return 1'b0;
       txn     = line_burst(write, line_index, $urandom % 256);
       txn.qos = chance(HIGH_PERCENT) ? 8 + $urandom % 8 : $urandom % 8;
@@ -111,12 +120,17 @@ package lmc_wait_bound_tests_pkg;
     // A write gets its B once it has entered its queue, long before its column command, so holding both
     // directions at 64 sends about two writes for every read. The balanced mix sends half of each, and a
     // drawn request waits for room in its direction, so fewer than 64 writes are open most of the time.
+    // The mixed traffic draws a direction by a fair coin in every cycle and sends a line in it only while
+    // fewer than 64 of that direction are open, so a full direction loses its draw.
     task keep_traffic();
       bit write;
       bit drawn;
       drawn = 1'b0;
       while (traffic_on) begin
-        if (balanced) begin
+        if (mixed) begin
+          write = chance(50);
+          if ((write ? env.axi.writes_open : env.axi.reads_open) < OUTSTANDING) void'(send_one(write));
+        end else if (balanced) begin
           if (!drawn) write = chance(50);
           drawn = 1'b1;
           if ((write ? env.axi.writes_open : env.axi.reads_open) < OUTSTANDING && send_one(write)) begin
@@ -373,17 +387,44 @@ package lmc_wait_bound_tests_pkg;
     // Write full lines to every column of one row of the copied bank
     task fill_row(input int unsigned row);
       for (int col = 0; col < 64; col++) begin
-        void'(env.line_write(line_at(LAYER, BANK, row, col), random_line(), '1, 1));
+        void'(env.line_write(line_at(copy_layer, copy_bank, row, col), random_line(), '1, 1));
       end
       env.wait_idle();
+    endtask
+
+    // Give the copied row and its spare row different known data, and follow the row through the swap
+    task prepare_rows();
+      fill_row(copy_row);
+      fill_row(copy_spare);
+      tracking    = 1'b1;
+      track_layer = row_layer();
+      track_bank  = copy_bank;
+      track_row   = copy_row;
+      track_spare = copy_spare;
+    endtask
+
+    // Boot with every register at its reset value and check the scheduler registers by APB read
+    task boot_at_reset_values();
+      default_wait_limits();
+      env.cfg.hit_limit     = 2;
+      env.cfg.wr_high_mark  = 48;
+      env.cfg.wr_low_mark   = 16;
+      env.cfg.switch_after  = 4;
+      env.cfg.qos_threshold = 8;
+      env.cfg.page_idle     = 16;
+      env.boot();
+      check_wait_limits();
+      env.apb.expect_read(REG_SCHED, 32'h8410_3000);
+      env.apb.expect_read(REG_PAGE, 32'h10);
+      env.apb.expect_read(REG_REFRESH, 32'h1);
     endtask
 
     // Copy and swap the row once the traffic has run a while
     task run_copy();
       env.board.core_cycles(cycles / 8);
       copy_start = core_cycle;
-      start_copy(0, LAYER, BANK, ROW, SPARE);
-      wait_copy(0, LAYER, BANK, ROW, SPARE, 2 * cycles, copy_done);
+      start_copy(copy_index, copy_layer, copy_bank, copy_row, copy_spare);
+      wait_copy(copy_index, copy_layer, copy_bank, copy_row, copy_spare, 2 * cycles, copy_done);
       copy_ended = 1'b1;
     endtask
 
@@ -404,33 +445,14 @@ package lmc_wait_bound_tests_pkg;
       // Boot with every register at its reset value and check the wait limits
       if (!$value$plusargs("cycles=%d", cycles)) cycles = CYCLES;
       configure(4, 1'b0);
-      default_wait_limits();
-      env.cfg.hit_limit     = 2;
-      env.cfg.wr_high_mark  = 48;
-      env.cfg.wr_low_mark   = 16;
-      env.cfg.switch_after  = 4;
-      env.cfg.qos_threshold = 8;
-      env.cfg.page_idle     = 16;
-      env.boot();
-      check_wait_limits();
-      env.apb.expect_read(REG_SCHED, 32'h8410_3000);
-      env.apb.expect_read(REG_PAGE, 32'h10);
-      env.apb.expect_read(REG_REFRESH, 32'h1);
+      boot_at_reset_values();
       note($sformatf("%s: %s, AGE_CAP %0d, HIT_LIMIT %0d, bound %0d cycles, %0d cycles of traffic%s", label,
                      env.cfg.describe(), env.cfg.age_cap, env.cfg.hit_limit, env.cfg.age_cap + 64, cycles,
                      with_copy ? $sformatf(", %0d%% of it to layer %0d bank %0d row %0d, copied to row %0d",
-                                           ROW_PERCENT, LAYER, BANK, ROW, SPARE) : ""));
+                                           ROW_PERCENT, copy_layer, copy_bank, copy_row, copy_spare) : ""));
 
       // Give the copied row and its spare row different known data
-      if (with_copy) begin
-        fill_row(ROW);
-        fill_row(SPARE);
-        tracking    = 1'b1;
-        track_layer = LAYER;
-        track_bank  = BANK;
-        track_row   = ROW;
-        track_spare = SPARE;
-      end
+      if (with_copy) prepare_rows();
 
       // Run the traffic, with the copy in the middle of it
       env.axi.no_backpressure();
@@ -468,7 +490,7 @@ package lmc_wait_bound_tests_pkg;
       // Read every column of the copied row after the swap
       if (with_copy) begin
         for (int col = 0; col < 64; col++) begin
-          void'(env.line_read(line_at(LAYER, BANK, ROW, col), 3));
+          void'(env.line_read(line_at(copy_layer, copy_bank, copy_row, col), 3));
         end
         env.wait_idle();
       end
@@ -521,6 +543,164 @@ package lmc_wait_bound_tests_pkg;
     endtask
   endclass
 
+  // The row-sparing wait target under mixed random traffic at every reset value
+  //
+  // In every cycle a direction is drawn by a fair coin and one full line is sent in it while fewer than 64
+  // of that direction are open. After a warm-up, 1 % of the requests go to one row drawn from the seed, and
+  // that row is copied live to a spare row of its bank drawn likewise. The traffic runs until the swap and
+  // 1,000 cycles beyond it. Every request whose wait overlaps that span must reach its column command (or,
+  // when forwarded, its first R beat) within AGE_CAP + 64 cycles of the cycle its age starts.
+  class test_sparing_mixed extends test_wait_bound_random;
+    localparam int unsigned WARMUP      = 3000;
+    localparam int unsigned AFTER_SWAP  = 1000;
+    localparam int unsigned COPY_LIMIT  = 60000;
+    localparam int unsigned SPARE_INDEX = 5;
+
+    bit     merged_layers;
+    longint sent_before_row;
+
+    function new(input bit merged_layers);
+      super.new(1'b1, 1'b0);
+      this.merged_layers = merged_layers;
+      mixed              = 1'b1;
+      copy_index         = SPARE_INDEX;
+      label              = merged_layers ? "sparing_mixed_merged4" : "sparing_mixed_indep4";
+    endfunction
+
+    // Draw the copied row and a distinct spare row of its bank; the merged rank ignores the layer
+    function void draw_rows();
+      copy_layer = $urandom % env.cfg.layers();
+      copy_bank  = $urandom % 16;
+      copy_row   = $urandom % 65536;
+      do copy_spare = $urandom % 65536; while (copy_spare == copy_row);
+    endfunction
+
+    virtual task run();
+      int unsigned   warmup;
+      longint        traffic_end;
+      longint        worst;
+      longint        worst_before;
+      longint        worst_by_direction [2];
+      lmc_wait_watch longest;
+      int unsigned   count;
+      int unsigned   judged;
+      int unsigned   over;
+      int unsigned   over_all;
+      real           total;
+      string         refresh_text;
+      bit            refresh_inside;
+      logic [31:0]   read_occupancy;
+      logic [31:0]   write_occupancy;
+
+      // Boot with every register at its reset value and check them
+      if (!$value$plusargs("warmup=%d", warmup)) warmup = WARMUP;
+      configure(4, merged_layers);
+      boot_at_reset_values();
+      draw_rows();
+      note($sformatf("%s: %s, AGE_CAP %0d, HIT_LIMIT %0d, bound %0d cycles, mixed traffic, after %0d cycles %0d%% of it to layer %0d bank %0d row %0d, copied to row %0d as entry %0d",
+                     label, env.cfg.describe(), env.cfg.age_cap, env.cfg.hit_limit, env.cfg.age_cap + 64, warmup,
+                     ROW_PERCENT, copy_layer, copy_bank, copy_row, copy_spare, copy_index));
+
+      // Give the copied row and its spare row different known data
+      prepare_rows();
+
+      // Warm up without the row, then send its share and copy it
+      env.axi.no_backpressure();
+      env.apb.write(REG_CLEAR, CLEAR_COUNTERS);
+      fork
+        track_waits();
+        record_phy();
+      join_none
+      row_on        = 1'b0;
+      traffic_on    = 1'b1;
+      traffic_start = core_cycle;
+      fork
+        keep_traffic();
+      join_none
+      env.board.core_cycles(warmup);
+      sent_before_row = sent[0] + sent[1];
+      row_on          = 1'b1;
+      copy_start      = core_cycle;
+      start_copy(copy_index, copy_layer, copy_bank, copy_row, copy_spare);
+      wait_copy(copy_index, copy_layer, copy_bank, copy_row, copy_spare, COPY_LIMIT, copy_done);
+      if (copy_done < 0) report_error("stimulus: the copy did not finish while the traffic ran");
+      env.board.core_cycles(AFTER_SWAP);
+      traffic_on  = 1'b0;
+      traffic_end = core_cycle;
+      note($sformatf("%s: traffic stopped in cycle %0d, %0d reads and %0d writes sent, %0d at high QoS, %0d to the copied row; copy from cycle %0d to %0d",
+                     label, traffic_end, sent[0], sent[1], high_requests, row_requests, copy_start, copy_done));
+      env.apb.read(REG_RD_OCC, read_occupancy);
+      env.apb.read(REG_WR_OCC, write_occupancy);
+      env.wait_queues_empty();
+
+      // Read every column of the copied row after the swap
+      for (int col = 0; col < 64; col++) begin
+        void'(env.line_read(line_at(copy_layer, copy_bank, copy_row, col), 3));
+      end
+      env.wait_idle();
+
+      // Judge the requests whose wait overlaps the copy or the traffic after the swap
+      void'(worst_watch(count));
+      worst        = -1;
+      worst_before = -1;
+      judged       = 0;
+      over         = 0;
+      over_all     = 0;
+      total        = 0.0;
+      foreach (worst_by_direction[write]) worst_by_direction[write] = -1;
+      foreach (closed_watches[index]) begin
+        lmc_wait_watch watch;
+        longint        wait_cycles;
+        watch       = closed_watches[index];
+        wait_cycles = watch.end_cycle - watch.start_cycle();
+        total      += real'(wait_cycles);
+        over_all   += wait_cycles > longint'(env.cfg.age_cap) + 64;
+        if (watch.end_cycle < copy_start) begin
+          if (wait_cycles > worst_before) worst_before = wait_cycles;
+          continue;
+        end
+        if (watch.start_cycle() > traffic_end) continue;
+        judged++;
+        over += wait_cycles > longint'(env.cfg.age_cap) + 64;
+        if (wait_cycles > worst_by_direction[watch.txn.write]) worst_by_direction[watch.txn.write] = wait_cycles;
+        if (wait_cycles > worst) begin
+          worst   = wait_cycles;
+          longest = watch;
+        end
+      end
+      if (judged == 0 || longest == null) begin
+        report_error("no request was timed during the copy");
+        env.finish();
+        return;
+      end
+      refresh_inside = forced_inside(longest, refresh_text);
+      tell_story(longest);
+      measure({label, "_worst_wait"}, real'(worst), real'(env.cfg.age_cap + 64), 1'b1,
+              $sformatf("%s to layer %0d bank %0d row %0d, %s, handshake in cycle %0d, copy from cycle %0d to %0d",
+                        choose(longest.txn.write, "write", "read"), longest.layer, longest.bank, longest.row,
+                        refresh_text, longest.start_cycle(), copy_start, copy_done));
+      report_figure({label, "_worst_wait_before_copy"}, real'(worst_before),
+                    "waits that ended before the copy started");
+      report_figure({label, "_mean_wait"}, total / count, $sformatf("%0d requests timed", count));
+      report_figure({label, "_worst_read_wait"}, real'(worst_by_direction[0]), "during the copy and after it");
+      report_figure({label, "_worst_write_wait"}, real'(worst_by_direction[1]), "during the copy and after it");
+      report_figure({label, "_requests_over_bound"}, real'(over),
+                    $sformatf("of %0d requests whose wait overlaps the copy and the traffic after it, %0d in the whole run; forced refresh of its bank inside the worst wait: %s",
+                              judged, over_all, choose(refresh_inside, "yes", "no")));
+      report_figure({label, "_unused_acts"}, real'(unused_acts),
+                    $sformatf("of %0d ACT, closed again with no column command", act_count));
+      report_figure({label, "_copy_cycles"}, real'(copy_done - copy_start),
+                    "from the first sparing register write to the STATUS read that found SPARE_BUSY clear");
+      report_figure({label, "_queue_peaks"}, real'(write_occupancy[22:16]),
+                    $sformatf("write queue peak, read queue peak %0d, %0d reads and %0d writes sent",
+                              read_occupancy[22:16], sent[0], sent[1]));
+      report_figure({label, "_high_qos_share"}, 100.0 * high_requests / (sent[0] + sent[1]), "percent of requests");
+      report_figure({label, "_copied_row_share"}, 100.0 * row_requests / (sent[0] + sent[1] - sent_before_row),
+                    "percent of the requests sent from the copy start");
+      env.finish();
+    endtask
+  endclass
+
   function automatic lmc_test lmc_wait_bound_test_factory(input string name);
     case (name)
       "wait_bound_random_indep4": begin
@@ -537,6 +717,14 @@ package lmc_wait_bound_tests_pkg;
       end
       "wait_bound_copy_indep4_balanced": begin
         test_wait_bound_random test = new(1'b1, 1'b1);
+        return test;
+      end
+      "sparing_mixed_indep4": begin
+        test_sparing_mixed test = new(1'b0);
+        return test;
+      end
+      "sparing_mixed_merged4": begin
+        test_sparing_mixed test = new(1'b1);
         return test;
       end
       default: return null;
