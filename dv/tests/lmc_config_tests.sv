@@ -991,4 +991,342 @@ package lmc_config_tests_pkg;
     endtask
   endclass
 
+  // REFRESH.ENABLE cleared while a layer owes a forced refresh, and set again after 2,000 cycles
+  //
+  // At the quarter refresh interval (20 cycles) and under single-line traffic, each round waits until one
+  // layer's debt in the stack model reaches 5, 6 or 7, commits REFRESH.ENABLE 0, keeps the traffic running
+  // and commits ENABLE 1 again. The timers stand still in between, so a round that stops them late in an
+  // interval also starts them late in it, and the debt rises a few cycles after the second commit. Reads
+  // to many rows of the bank at the layer's refresh pointer and the two banks after it are kept queued, so
+  // that a forced refresh finds requests near the age cap to serve first. Some rounds also keep writes to
+  // the pointer bank coming up to the second commit, so that the refresh waits for their write recovery.
+  // The debt must never pass 8.
+  class test_refresh_reenable extends lmc_config_test;
+    localparam int unsigned ROUNDS       = 16;
+    localparam int unsigned ATTEMPTS     = 24;
+    localparam int unsigned OFF_CYCLES   = 2000;
+    localparam int unsigned REACH_LIMIT  = 4000;
+    localparam int unsigned WATCH_CYCLES = 300;
+    localparam int unsigned LATE_LEFT    = 3;
+    localparam int unsigned WRITE_LEAD   = 120;
+    localparam int unsigned WRITE_GAP    = 6;
+    localparam int unsigned WRITE_NEAR   = 24;
+    localparam int unsigned OUTSTANDING  = 128;
+    localparam int unsigned AGED_BANKS   = 3;
+    localparam int unsigned AGED_READS   = 14;
+
+    bit          refresh_change;
+    bit          refresh_enable;
+    bit          aging_on;
+    int unsigned focus;
+    int          seen_debt;
+    int unsigned seen_left;
+    string       seen_debts;
+    int          peak [4];
+    longint      peak_cycle [4];
+    int unsigned commit_latency;
+    lmc_axi_txn  aged [16][$];
+
+    // Note where the timers stood when the stack model took the commit, and restart the peaks after it
+    virtual function void commit_seen();
+      if (!refresh_change) return;
+      env.stack.change_refresh(refresh_enable, 1'b0);
+      refresh_change = 1'b0;
+      seen_debt      = env.stack.refresh_debt(focus);
+      seen_left      = env.stack.refresh_interval(focus) - env.stack.refresh_timer(focus);
+      seen_debts     = "";
+      foreach (peak[layer]) seen_debts = {seen_debts, $sformatf(" %0d", env.stack.refresh_debt(layer))};
+      foreach (peak[layer]) begin
+        peak[layer]       = env.stack.refresh_debt(layer);
+        peak_cycle[layer] = core_cycle;
+      end
+    endfunction
+
+    // Keep the highest debt of every layer in the stack model
+    task sample_debt();
+      forever begin
+        env.board.core_negedge();
+        foreach (peak[layer]) begin
+          if (env.stack.refresh_debt(layer) > peak[layer]) begin
+            peak[layer]       = env.stack.refresh_debt(layer);
+            peak_cycle[layer] = core_cycle;
+          end
+        end
+      end
+    endtask
+
+    // Keep reads to fresh rows queued at the focus layer's pointer bank and the banks after it
+    //
+    // One bank serves one row per tRC, so each read waits for those ahead of it and the oldest ones come
+    // near the age cap.
+    task age_pointer_banks();
+      forever begin
+        int unsigned pointer;
+        bit          sent;
+        env.board.core_cycles(1);
+        if (!aging_on) continue;
+        pointer = env.monitor.refpb[focus] % 16;
+        sent    = 1'b0;
+        for (int unsigned offset = 0; offset < AGED_BANKS && !sent; offset++) begin
+          int unsigned bank;
+          bank = (pointer + offset) % 16;
+          for (int index = aged[bank].size() - 1; index >= 0; index--) begin
+            if (aged[bank][index].done) aged[bank].delete(index);
+          end
+          if (aged[bank].size() < AGED_READS) begin
+            aged[bank].push_back(env.line_read(line_at(focus, bank, $urandom % 65536, $urandom % 64),
+                                               $urandom % 256));
+            sent = 1'b1;
+          end
+        end
+      end
+    endtask
+
+    // Commit REFRESH with ENABLE as given, optionally so that the timers stop late in an interval
+    task commit_refresh(input bit enable, input bit late, output longint commit_cycle);
+      longint call;
+      if (late) begin
+        int unsigned interval;
+        interval = env.stack.refresh_interval(focus);
+        while ((env.stack.refresh_timer(focus) + commit_latency + LATE_LEFT) % interval != 0) begin
+          env.board.core_cycles(1);
+        end
+      end
+      refresh_change = 1'b1;
+      refresh_enable = enable;
+      call           = core_cycle;
+      commit(commit_cycle);
+      if (commit_cycle >= 0) commit_latency = int'(commit_cycle - call);
+    endtask
+
+    // Wait for a debt of at least the target on the focus layer
+    task reach_target(input int target, output bit reached);
+      reached = 1'b0;
+      for (int unsigned waited = 0; waited < REACH_LIMIT && !reached; waited++) begin
+        reached = env.stack.refresh_debt(focus) >= target;
+        if (!reached) env.board.core_cycles(1);
+      end
+    endtask
+
+    // Send a full-line write to the bank at the refresh pointer of the focus layer, to its open row if any
+    function void pointer_write();
+      int unsigned bank;
+      int unsigned row;
+      bank = env.monitor.refpb[focus] % 16;
+      row  = env.monitor.row_open[focus][bank] ? env.monitor.open_row[focus][bank] : $urandom % 65536;
+      void'(env.line_write(line_at(focus, bank, row, $urandom % 64), random_line(), '1, $urandom % 256));
+    endfunction
+
+    // Last WR to a bank at or before a cycle, or -1
+    function longint last_write(input int unsigned layer, input int unsigned bank, input longint last);
+      for (int index = env.monitor.col_log.size() - 1; index >= 0; index--) begin
+        lmc_col_record_t record;
+        record = env.monitor.col_log[index];
+        if (record.cycle > last) continue;
+        if (record.write && record.layer == layer && record.bank == bank) return record.cycle;
+        if (record.cycle < last - 2000) break;
+      end
+      return -1;
+    endfunction
+
+    // REFPB count of each layer in a span of cycles
+    function string refreshes_between(input longint first, input longint last);
+      int unsigned counts [4];
+      string       text;
+      foreach (counts[layer]) counts[layer] = 0;
+      foreach (env.monitor.refreshes[index]) begin
+        lmc_refresh_record_t record;
+        record = env.monitor.refreshes[index];
+        if (record.cycle > first && record.cycle <= last && record.op == int'(LMC_ROW_REFPB) && record.layer < 4) begin
+          counts[record.layer]++;
+        end
+      end
+      text = "";
+      foreach (counts[layer]) text = {text, $sformatf(" %0d", counts[layer])};
+      return text;
+    endfunction
+
+    // First REFPB to a layer after a cycle, or -1
+    function longint refresh_after(input int unsigned layer, input longint first);
+      foreach (env.monitor.refreshes[index]) begin
+        lmc_refresh_record_t record;
+        record = env.monitor.refreshes[index];
+        if (record.cycle > first && record.layer == layer && record.op == int'(LMC_ROW_REFPB)) return record.cycle;
+      end
+      return -1;
+    endfunction
+
+    virtual task run();
+      int unsigned rounds;
+      int unsigned attempts;
+      int unsigned reached;
+      int unsigned late_landed;
+      int unsigned write_landed;
+      int unsigned high_landed;
+      int          highest;
+      int          highest_round;
+      longint      commit_cycle;
+      configure(4, 1'b0);
+      default_wait_limits();
+      env.cfg.int_enable = INT_COMMIT_DONE;
+      env.boot();
+      check_wait_limits();
+      env.apb.expect_read(REG_SCHED, SCHED_RESET);
+      env.apb.expect_read(REG_REFRESH, 32'h1);
+      if (!$value$plusargs("rounds=%d", rounds)) rounds = ROUNDS;
+
+      // Quarter the refresh interval and keep the queues busy with full single lines over the capacity
+      env.stack.set_temp_rate(2'd2);
+      env.axi.no_backpressure();
+      env.traffic.window_lines    = env.traffic.capacity_lines;
+      env.traffic.id_count        = 256;
+      env.traffic.narrow_percent  = 0;
+      env.traffic.long_percent    = 0;
+      env.traffic.wrap_percent    = 0;
+      env.traffic.fixed_percent   = 0;
+      env.traffic.partial_percent = 0;
+      env.traffic.empty_percent   = 0;
+      env.traffic.lock_percent    = 0;
+      start_traffic(OUTSTANDING, 50);
+      fork
+        sample_debt();
+        age_pointer_banks();
+      join_none
+      env.board.core_cycles(1000);
+
+      // Time a commit that changes nothing, to aim the later ones
+      write_shadow(REG_REFRESH, 32'h1);
+      commit_refresh(1'b1, 1'b0, commit_cycle);
+      note($sformatf("refresh enable: %s, phy_temp_rate 2, interval %0d cycles, %0d rounds, a commit lands %0d cycles after it is started",
+                     env.cfg.describe(), env.stack.refresh_interval(0), rounds, commit_latency));
+
+      // Run rounds until enough of them have reached their target
+      reached       = 0;
+      attempts      = 0;
+      late_landed   = 0;
+      write_landed  = 0;
+      high_landed   = 0;
+      highest       = -100;
+      highest_round = -1;
+      for (int round = 0; reached < rounds && round < int'(ATTEMPTS); round++) begin
+        int          target;
+        bit          late;
+        bit          writes;
+        bit          hit;
+        longint      off_cycle;
+        longint      on_cycle;
+        longint      written;
+        longint      refreshed;
+        int unsigned bank;
+        int          on_debt;
+        int unsigned on_left;
+        int          after;
+        int          reached_debt;
+        string       off_refreshes;
+        int          top;
+        attempts++;
+        target = 5 + round % 3;
+        late   = (round % 2) == 1;
+        writes = ((round / 2) % 2) == 1;
+        focus  = round % 4;
+
+        // Age the pointer banks of the focus layer, then stop the timers once it owes the target
+        write_shadow(REG_REFRESH, 32'h0);
+        aging_on = 1'b1;
+        env.board.core_cycles(AGED_READS * 24);
+        reach_target(target, hit);
+        if (!hit) begin
+          note($sformatf("refresh enable round %0d: layer %0d did not reach a debt of %0d in %0d cycles", round, focus,
+                         target, REACH_LIMIT));
+          aging_on = 1'b0;
+          continue;
+        end
+        reached++;
+        reached_debt = env.stack.refresh_debt(focus);
+        commit_refresh(1'b0, late, off_cycle);
+        if (off_cycle < 0) return;
+        note($sformatf("refresh enable round %0d: layer %0d owed %0d (target %0d), ENABLE 0 seen in cycle %0d with %0d cycles left in the interval, debts%s",
+                       round, focus, reached_debt, target, off_cycle, seen_left, seen_debts));
+
+        // Keep the traffic running with the timers stopped and the debts held
+        env.check_debt();
+        write_shadow(REG_REFRESH, 32'h1);
+        env.board.core_cycles(OFF_CYCLES / 2);
+        env.check_debt();
+        while (core_cycle < off_cycle + longint'(OFF_CYCLES) - longint'(writes ? WRITE_LEAD : 0)) begin
+          env.board.core_cycles(1);
+        end
+        if (writes) begin
+          for (int unsigned step = 0; step < WRITE_LEAD / WRITE_GAP; step++) begin
+            pointer_write();
+            env.board.core_cycles(WRITE_GAP);
+          end
+        end
+
+        // Start the timers again, with writes to the pointer bank still coming in the rounds that have them
+        bank = int'(env.monitor.refpb[focus] % 16);
+        if (writes) begin
+          fork
+            commit_refresh(1'b1, 1'b0, on_cycle);
+            while (refresh_change || !refresh_enable) begin
+              pointer_write();
+              env.board.core_cycles(WRITE_GAP);
+            end
+          join
+        end else begin
+          commit_refresh(1'b1, 1'b0, on_cycle);
+        end
+        if (on_cycle < 0) return;
+        off_refreshes = refreshes_between(off_cycle, on_cycle);
+        on_debt = seen_debt;
+        on_left = seen_left;
+        written = last_write(focus, bank, on_cycle);
+        late_landed  += on_left <= LATE_LEFT + 2;
+        high_landed  += on_debt >= 6;
+        write_landed += writes && written >= 0 && on_cycle - written <= longint'(WRITE_NEAR);
+
+        // Watch every layer's debt after the timers start again
+        env.board.core_cycles(WATCH_CYCLES);
+        aging_on  = 1'b0;
+        refreshed = refresh_after(focus, on_cycle);
+        after     = -100;
+        top       = 0;
+        foreach (peak[index]) begin
+          if (peak[index] > after) begin
+            after = peak[index];
+            top   = index;
+          end
+        end
+        note($sformatf("refresh enable round %0d: ENABLE 1 seen in cycle %0d with %0d cycles left, debts%s, REFPB per layer while off%s; pointer bank %0d of layer %0d with %0d aged reads queued, last written %s",
+                       round, on_cycle, on_left, seen_debts, off_refreshes, bank, focus, aged[bank].size(),
+                       written < 0 ? "never" : $sformatf("in cycle %0d, %0d cycles before", written, on_cycle - written)));
+        note($sformatf("refresh enable round %0d: first REFPB to layer %0d in cycle %0d, %0d cycles after ENABLE 1; highest debt %0d, on layer %0d in cycle %0d",
+                       round, focus, refreshed, refreshed - on_cycle, after, top, peak_cycle[top]));
+        report_figure($sformatf("refresh_reenable_debt_round%0d", round), real'(after),
+                      $sformatf("highest debt of any layer after ENABLE 1, on layer %0d; layer %0d held at %0d, %0d cycles left in the interval%s",
+                                top, focus, on_debt, on_left,
+                                (writes && written >= 0) ?
+                                $sformatf(", pointer bank written %0d cycles before", on_cycle - written) : ""));
+        if (after > highest) begin
+          highest       = after;
+          highest_round = round;
+        end
+        env.check_debt();
+      end
+      stop_traffic();
+
+      // Judge the stimulus and the highest debt
+      note($sformatf("refresh enable: %0d of %0d rounds reached their target, %0d started the timers again at a debt of 6 or more, %0d within %0d cycles of an interval end, %0d had a WR to the pointer bank within %0d cycles before ENABLE 1",
+                     reached, attempts, high_landed, late_landed, LATE_LEFT + 2, write_landed, WRITE_NEAR));
+      if (reached < 12) report_error($sformatf("stimulus: only %0d rounds reached their target debt", reached));
+      if (late_landed < 2) report_error($sformatf("stimulus: only %0d rounds started the timers late in an interval",
+                                                  late_landed));
+      measure("refresh_reenable_debt_highest", real'(highest), 8.0, 1'b1,
+              $sformatf("highest debt of any layer within %0d cycles of ENABLE 1, in round %0d", WATCH_CYCLES,
+                        highest_round));
+      env.stack.set_temp_rate(2'd0);
+      env.finish();
+    endtask
+  endclass
+
 endpackage

@@ -190,6 +190,10 @@ package lmc_tests_pkg;
         test_refresh_temperature test = new();
         return test;
       end
+      "refresh_reenable_debt": begin
+        test_refresh_reenable test = new();
+        return test;
+      end
       "scrub_under_traffic": begin
         test_scrub_under_traffic test = new();
         return test;
