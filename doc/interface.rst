@@ -1156,29 +1156,48 @@ presented at least tRFCpb cycles after the previous refresh of that layer
 (tRFCab in all-bank mode). That spacing gives requests to the next bank at the
 refresh pointer time to reach the queue. At a debt of 5 the
 refresh is forced. The scheduler then opens no new row in the bank and
-precharges it. Before it starts the refresh it first serves the requests to
-that bank that were queued or in the address-map output register when the
-refresh became forced and that would pass the age cap before the refresh
-ends. Requests that arrive later wait for the refresh, so a host that keeps
-the queue full cannot hold it off.
+precharges it. A refresh that becomes forced when the debt rises from 4 to 5,
+or below 5 under a quiesce or a pull-in, first serves the requests to that
+bank that were queued or in the address-map output register when it became
+forced and that would pass the age cap before the refresh ends. Requests that
+arrive later wait for the refresh, so a host that keeps the queue full cannot
+hold it off.
 
 The scheduler serves those requests for at most tRFCpb cycles (tRFCab in
 all-bank mode), counted from the cycle the refresh becomes forced, whatever it
-issues meanwhile. The requests of that snapshot rank as past the cap, but
-neither the direction rules nor the bank policy keep their direction or their
-bank for them. A request of the snapshot that has had no column command when
-the window ends waits for the precharge, the refresh and a new activate, and
-can then wait longer than ``AGE_CAP`` + 64 cycles (see `Default age cap and
-hit limit`_). After the window the scheduler precharges the bank,
-which can wait for the write recovery of a burst issued at the end of that
-window, and starts the refresh tRP later. At the quarter interval of the
-default set, polite refreshes spaced tRFCpb (44 cycles) apart cannot keep up
-with an interval of 20 cycles, so under traffic a layer's debt climbs to 5
-again and again. The window alone then spans more than two intervals, and with
-the precharge the refresh can start after the third. The debt therefore
-reaches 8, and 8 is the highest debt the design reaches. It cannot reach 9,
-because the window, the write recovery, tRP and the registers between the
-debt and the issued REFPB take less than four intervals at every rate.
+issues meanwhile, and only while the layer's debt is below 7. The requests of
+that snapshot rank as past the cap, but neither the direction rules nor the
+bank policy keep their direction or their bank for them. A request of the
+snapshot that has had no column command when the window ends waits for the
+precharge, the refresh and a new activate, and can then wait longer than
+``AGE_CAP`` + 64 cycles (see `Default age cap and hit limit`_). After the
+window the scheduler precharges the bank, which can wait for the write
+recovery of a burst issued at the end of that window, and starts the refresh
+tRP later. Training holds every refresh request while the timers run (see
+`Initialization and training`_), so a refresh that is forced again when
+training ends, at a debt of 5 or more, serves nothing first.
+
+In per-bank mode the layer stays forced after the refresh when its debt is 6
+or more. While the scheduler closes the bank of such a refresh, it also opens
+no new row in the next bank of the pointer and issues no column command to
+it, so that a write recovery there does not delay the next refresh. The
+precharge of that bank waits until the pointer reaches it.
+
+At the quarter interval of the default set, polite refreshes spaced tRFCpb
+(44 cycles) apart cannot keep up with an interval of 20 cycles, so under
+traffic a layer's debt climbs to 5 again and again, and it reaches 8. A
+refresh that serves requests first becomes forced in the first cycle of an
+interval, so four whole intervals (80 cycles) pass before the debt could reach
+9, and its window ends after two of them at the latest. Its last column
+command, the write recovery WL + D + tWR and tRP then put the REFPB in cycle
+72 of the 80 at the latest with eight layers at set 1 (D = 12), and in cycle
+60 with four layers at set 0. The cycles left are for the wait of the REFPB
+for tRRD and tFAW after activates to other banks of the layer (up to 5 cycles
+at set 1) and for the row port that the layer shares with the other layers of
+its parity. Each later refresh that the debt forces goes to a bank that has
+been held since the pointer reached the bank before it, so its write recovery
+runs during the refresh before it and two such refreshes fit in two
+intervals before those waits.
 
 While a timing-set switch holds the channel quiesced, a refresh is forced
 from a debt of -3 in per-bank mode and from a debt of 1 in all-bank mode, so
@@ -1190,8 +1209,10 @@ While the channel is in self-refresh the stack refreshes itself, so every
 timer stops from the SRE cycle to the SRX cycle and every debt is held
 unchanged. A layer whose refresh was forced at SRE gets that refresh before
 any other command to it after tXS. While ``REFRESH.ENABLE`` is clear the
-timers also stop and the debts are held. The current debts are readable in
-``REF_DEBT0`` and ``REF_DEBT1``.
+timers also stop and no refresh is requested, except that a layer with a debt
+of 5 or more keeps its forced refresh until its debt is 4. The debts are
+otherwise held, so no layer waits at a forced debt for the timers to run
+again. The current debts are readable in ``REF_DEBT0`` and ``REF_DEBT1``.
 
 The stack model computes the same timers from the same start. It checks that
 every layer's debt stays within -8 and 8, and that REFPB follows the bank
@@ -1387,8 +1408,9 @@ cycles from the switch, so requests piled on one bank cannot keep the other
 direction waiting until the whole pile has issued.
 
 A request that cannot issue because of a refresh neither turns nor holds the
-direction. That is a request to a bank that a forced refresh is closing, or to
-a bank that was refreshed less than tRFCpb (all-bank mode tRFCab) cycles ago.
+direction. That is a request to a bank that a forced refresh is closing or
+holds (see `Refresh`_), or to a bank that was refreshed less than tRFCpb
+(all-bank mode tRFCab) cycles ago.
 It does not count as ready or as past the cap for the rules above, and the
 scheduler does not wait for it before it changes direction again.
 
@@ -3128,8 +3150,8 @@ for the last tRFCpb, and by 5 during tXS (90 cycles), because the timers run
 again from SRX. A layer that is at -4 when SRE is presented therefore leaves
 tXS at a debt of 4 at most, below the forced threshold. The second pull-in
 covers the wait of the first MRW for the last tRFCpb, so the switch ends with
-each debt well below the forced threshold and a later forced refresh has its
-full three intervals to serve requests first. In all-bank mode the interval (325
+each debt well below the forced threshold, and the next forced refresh comes
+with the tick to 5 and may serve requests first. In all-bank mode the interval (325
 cycles at the quarter rate) is longer than tRFCab and tXS together, so
 paying the owed debt is enough.
 

@@ -470,7 +470,13 @@ channel-wide command port into the scheduler, in that order of rising
 priority, and a quiesce input. While any quiesce input is high the scheduler
 opens no row, lets issued bursts finish, closes every bank and then raises
 ``sched_all_quiesced``. Refresh requests come one per layer, or one for the
-merged rank, and a forced request blocks new activates to its bank.
+merged rank, and a forced request blocks new activates to its bank. The
+refresh unit, which owns the debt, sends two registered flags with each forced
+request: ``serve`` while the snapshot may still be served first, and
+``hold_next`` while the refresh after this one will be forced too. The
+scheduler opens the serve window only with ``serve`` set. With ``hold_next``
+set it removes the bank after the pointer from activate and column candidacy
+and from the idle fast path for as long as it closes the pointer bank.
 
 A request counts as queued for its bank from the cycle it sits in the
 address-map output register, so a polite refresh never starts on a bank with

@@ -295,7 +295,7 @@ module lmc_sched_progress_formal
   endfunction
 
   // Requests of the current direction per bank, and whether the bank is free
-  // for all of them with no forced refresh on it
+  // for all of them with no forced refresh on it or held after one
   logic [BANKS-1:0] request;
   logic [BANKS-1:0] free;
   logic [BANKS-1:0] hit_seen;
@@ -309,7 +309,9 @@ module lmc_sched_progress_formal
       refresh          = ref_req[b/2];
       request[b]       = 1'b0;
       free[b]          = !(refresh.valid && refresh.forced &&
-                           (cfg.power.all_bank || (refresh.bank == bank_idx[LMC_BANK_W-1:0])));
+                           (cfg.power.all_bank || (refresh.bank == bank_idx[LMC_BANK_W-1:0]) ||
+                            (refresh.hold_next &&
+                             (lmc_ref_next_bank(refresh.bank) == bank_idx[LMC_BANK_W-1:0]))));
       hit_seen[b]      = 1'b0;
       conflict_seen[b] = 1'b0;
       for (int unsigned entry = 0; entry < RD_ENTRIES; entry++) begin

@@ -400,10 +400,14 @@ package lmc_pkg;
     logic [LMC_COL_W-1:0]   next_col;
   } lmc_copy_window_t;
 
-  // Refresh request of one layer (the whole rank when merged)
+  // Refresh request of one layer (the whole rank when merged). A forced request
+  // serves its snapshot first only with serve set, and hold_next also holds the
+  // bank after the pointer.
   typedef struct packed {
     logic                  valid;
     logic                  forced;
+    logic                  serve;
+    logic                  hold_next;
     logic [LMC_BANK_W-1:0] bank;
   } lmc_ref_req_t;
 
@@ -456,6 +460,11 @@ package lmc_pkg;
       input logic [LMC_BANK_W-1:0]  bank
   );
     return {layer, bank};
+  endfunction
+
+  // Bank after a refresh pointer, in the order of the pointer
+  function automatic logic [LMC_BANK_W-1:0] lmc_ref_next_bank(input logic [LMC_BANK_W-1:0] bank);
+    return (bank == LMC_BANK_W'(LMC_BANKS_PER_LAYER - 1)) ? '0 : bank + LMC_BANK_W'(1);
   endfunction
 
   // Request kinds that take a read-queue entry or a read command

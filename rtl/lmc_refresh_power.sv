@@ -45,10 +45,15 @@ module lmc_refresh_power
 
   // Debt limits in refreshes.
   // A refresh is forced from a debt of 5, three refreshes short of the limit
-  // of 8, so the scheduler has three intervals to serve the requests that
-  // would pass the age cap during the refresh before the debt could pass 8.
+  // of 8. Only a refresh forced by the tick to 5, or below it, serves the
+  // requests that would pass the age cap during the refresh first, and only
+  // until the debt reaches 7, so two intervals are left for the precharge and
+  // the refresh. From a debt of 6 the bank after the pointer is held as well,
+  // because its refresh is forced next.
   localparam logic signed [SUM_W-1:0] DEBT_OWED  = 1;
   localparam logic signed [SUM_W-1:0] DEBT_FORCE = 5;
+  localparam logic signed [SUM_W-1:0] DEBT_HOLD  = 6;
+  localparam logic signed [SUM_W-1:0] DEBT_SERVE = 6;
   localparam logic signed [SUM_W-1:0] DEBT_FLOOR = -8;
   localparam logic signed [SUM_W-1:0] TRAIN_AHEAD = -2;
   localparam logic signed [SUM_W-1:0] DEBT_TOP   = 15;
@@ -166,6 +171,10 @@ module lmc_refresh_power
     logic                    ahead_fill;
     logic                    train_ahead_d;
     logic                    train_ahead_q;
+    logic                    valid_d;
+    logic                    forced_d;
+    logic                    serve_d;
+    logic                    hold_d;
 
     // Add the tick, subtract refreshes, clamp to the register range
     assign debt_wide = {{(SUM_W - DEBT_W){debt_q[l][DEBT_W-1]}}, debt_q[l]};
@@ -182,8 +191,9 @@ module lmc_refresh_power
     end
 
     // The REFAB that ends initialization comes before init_all_done, so the
-    // debt starts from zero rather than from a pull-in.
-    assign debt_en = layer_used[l] && refresh_on && (tick || (layer_paid[l] != '0));
+    // debt starts from zero rather than from a pull-in. Refreshes count while
+    // REFRESH.ENABLE is clear too, because forced ones still issue then.
+    assign debt_en = layer_used[l] && init_all_done && (tick || (layer_paid[l] != '0));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -206,10 +216,12 @@ module lmc_refresh_power
       end
     end
 
-    // Request owed refreshes always and pulled-in ones only while idle
+    // Request owed refreshes always and pulled-in ones only while idle. A
+    // forced refresh stays requested while REFRESH.ENABLE is clear, so that no
+    // debt above 4 waits for the timers to run again.
     assign debt_now       = debt_en ? debt_next : debt_wide;
     assign owed_next[l]   = refresh_on && layer_used[l] && (debt_now >= DEBT_OWED);
-    assign forced_next[l] = refresh_on && layer_used[l] && (debt_now >= DEBT_FORCE);
+    assign forced_next[l] = init_all_done && layer_used[l] && (debt_now >= DEBT_FORCE);
     assign pull_in        = refresh_on && layer_used[l] && idle_now && !init_sched_quiesce
                             && (debt_now > DEBT_FLOOR);
 
@@ -238,21 +250,35 @@ module lmc_refresh_power
     // Force refreshes under the training and switch quiesces, because the scheduler issues
     // only forced ones then. Hold every request while the PHY trains, because no command may
     // reach the stack then.
+    assign valid_d  = (owed_next[l] || forced_next[l] || pull_in || train_fill || ahead_fill)
+                      && !init_pwr_training;
+    assign forced_d = (forced_next[l] || (init_sched_quiesce && owed_next[l])
+                       || (init_sched_quiesce && train_fill) || ahead_fill)
+                      && !init_pwr_training;
+
+    // Serve the snapshot only for a request that becomes forced from a debt below 5, which
+    // leaves four whole intervals before 9. A request raised again at a higher debt, after
+    // training, may start late in an interval and serves nothing first.
+    assign serve_d = forced_d && (debt_now <= DEBT_SERVE)
+                     && (ref_sched_req[l].serve || (!ref_sched_req[l].forced && (debt_wide < DEBT_FORCE)));
+    assign hold_d  = forced_d && (debt_now >= DEBT_HOLD);
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         ref_sched_req[l] <= '0;
       end else begin
-        ref_sched_req[l].valid  <= (owed_next[l] || pull_in || train_fill || ahead_fill) && !init_pwr_training;
-        ref_sched_req[l].forced <= (forced_next[l] || (init_sched_quiesce && owed_next[l])
-                                    || (init_sched_quiesce && train_fill) || ahead_fill)
-                                   && !init_pwr_training;
-        ref_sched_req[l].bank   <= pointer_next;
+        ref_sched_req[l].valid     <= valid_d;
+        ref_sched_req[l].forced    <= forced_d;
+        ref_sched_req[l].serve     <= serve_d;
+        ref_sched_req[l].hold_next <= hold_d;
+        ref_sched_req[l].bank      <= pointer_next;
       end
     end
 
     // Debt paid off and nothing requested, as training requires
-    assign layer_clear[l] = !refresh_on || !layer_used[l]
-                            || ((debt_wide[SUM_W-1] || (debt_wide == '0)) && !ref_sched_req[l].valid);
+    assign layer_clear[l] = !layer_used[l]
+                            || ((!refresh_on || debt_wide[SUM_W-1] || (debt_wide == '0))
+                                && !ref_sched_req[l].valid);
 
     assign pwr_regs_debt[l] = debt_q[l];
   end

@@ -10,6 +10,8 @@ module lmc_refresh_power_checker
   // verilator lint_off UNUSEDSIGNAL
   // The checker reads only the fields its properties need
   input lmc_cfg_t                          cfg,
+  input logic                              init_all_done,
+  input logic                              init_pwr_training,
   input logic                              host_pwr_wake,
   input logic                              host_pwr_idle,
   input logic                              map_pwr_idle,
@@ -40,6 +42,8 @@ module lmc_refresh_power_checker
   logic                               sre_q;
   logic                               all_bank_q;
   logic                               refresh_q;
+  logic                               done_q;
+  logic                               training_q;
   logic                               sre_now;
   logic                               sre_first;
 
@@ -54,6 +58,8 @@ module lmc_refresh_power_checker
       sre_q         <= 1'b0;
       all_bank_q    <= 1'b0;
       refresh_q     <= 1'b0;
+      done_q        <= 1'b0;
+      training_q    <= 1'b0;
     end else begin
       selfrefresh_q <= bank_pwr_selfrefresh;
       block_q       <= seq_pwr_block;
@@ -61,6 +67,8 @@ module lmc_refresh_power_checker
       sre_q         <= sre_now;
       all_bank_q    <= cfg.power.all_bank;
       refresh_q     <= cfg.power.refresh_enable;
+      done_q        <= init_all_done;
+      training_q    <= init_pwr_training;
     end
   end
 
@@ -77,6 +85,27 @@ module lmc_refresh_power_checker
 
     a_forced_at_limit : assert property (ref_sched_req[l].forced |-> ref_sched_req[l].valid)
       else $error("layer %0d forced request without valid", l);
+
+    // A debt of 5 or more keeps its refresh forced, with REFRESH.ENABLE clear too, except while the PHY trains
+    a_forced_kept : assert property (
+      used && done_q && !training_q && (debt >= 5'sd5) |-> ref_sched_req[l].forced
+    ) else $error("layer %0d at debt %0d without a forced refresh", l, debt);
+
+    // The snapshot may be served only by a refresh forced from below a debt of 5, and never at a debt of 7
+    a_serve_forced : assert property (ref_sched_req[l].serve |-> ref_sched_req[l].forced)
+      else $error("layer %0d serve flag without a forced refresh", l);
+
+    a_serve_below_limit : assert property (ref_sched_req[l].serve |-> (debt <= 5'sd6))
+      else $error("layer %0d serve flag at debt %0d", l, debt);
+
+    a_serve_from_five : assert property (
+      ref_sched_req[l].serve && !$past(ref_sched_req[l].forced) |-> (signed'(debt_q[l]) <= 5'sd4)
+    ) else $error("layer %0d serve flag raised from debt %0d", l, signed'(debt_q[l]));
+
+    // The bank after the pointer is held from a debt of 6
+    a_hold_next : assert property (
+      ref_sched_req[l].hold_next == (ref_sched_req[l].forced && (debt >= 5'sd6))
+    ) else $error("layer %0d hold flag %0b at debt %0d", l, ref_sched_req[l].hold_next, debt);
 
     a_unused_layer_quiet : assert property (!used |-> !ref_sched_req[l].valid && (debt == '0))
       else $error("unused layer %0d requests refresh", l);
@@ -155,6 +184,8 @@ bind lmc_refresh_power lmc_refresh_power_checker #(
   .clk                  (clk),
   .rst_n                (rst_n),
   .cfg                  (cfg),
+  .init_all_done        (init_all_done),
+  .init_pwr_training    (init_pwr_training),
   .host_pwr_wake        (host_pwr_wake),
   .host_pwr_idle        (host_pwr_idle),
   .map_pwr_idle         (map_pwr_idle),

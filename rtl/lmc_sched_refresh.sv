@@ -38,6 +38,7 @@ module lmc_sched_refresh
 
   logic         [LMC_LAYERS_MAX-1:0][    9:0] serve_count_q;
   logic         [LMC_LAYERS_MAX-1:0][BPL-1:0] target;
+  logic         [LMC_LAYERS_MAX-1:0][BPL-1:0] held;
   logic         [LMC_LAYERS_MAX-1:0][BPL-1:0] open_target;
   logic         [LMC_LAYERS_MAX-1:0][BPL-1:0] pre_can;
   logic         [LMC_LAYERS_MAX-1:0][BPL-1:0] layer_busy;
@@ -83,10 +84,11 @@ module lmc_sched_refresh
     end
   end
 
-  // Serve due requests first, for at most serve_limit cycles of a forced request
+  // Serve due requests first, for at most serve_limit cycles of a forced request that may serve
   always_comb begin
     for (int l = 0; l < LMC_LAYERS_MAX; l++) begin
-      ref_serve_s0[l] = forced[l] && ref_due_s0[l] && (serve_count_q[l] < serve_limit) && !quiesce_s0;
+      ref_serve_s0[l] = forced[l] && ref_sched_req[l].serve && ref_due_s0[l] && (serve_count_q[l] < serve_limit) &&
+                        !quiesce_s0;
       close[l] = forced[l] && !ref_serve_s0[l];
       polite[l]       = ref_live_s0[l].valid && !ref_sched_req[l].forced && !ref_queued_s0[l] &&
                         !quiesce_s0 && (polite_gap_q[l] == '0);
@@ -111,7 +113,8 @@ module lmc_sched_refresh
 
   always_comb begin
     for (int l = 0; l < LMC_LAYERS_MAX; l++) begin
-      close_now[l] = close_q[l] && (ref_live_s0[l] == ref_req_q[l]);
+      close_now[l] = close_q[l] && (ref_live_s0[l].valid == ref_req_q[l].valid) &&
+                     (ref_live_s0[l].forced == ref_req_q[l].forced) && (ref_live_s0[l].bank == ref_req_q[l].bank);
     end
   end
 
@@ -131,16 +134,20 @@ module lmc_sched_refresh
     end
   end
 
-  // Find the banks each refresh must close
+  // Find the banks each refresh must close. While the bank closes at a debt that keeps the layer forced after its
+  // refresh, the bank after it gets no new row or column command either, so that no write recovery is left there
+  // when the pointer reaches it.
   always_comb begin
     for (int l = 0; l < LMC_LAYERS_MAX; l++) begin
       target[l] = all_bank ? '1 : (BPL'(1) << ref_live_s0[l].bank);
+      held[l] = (close[l] && ref_sched_req[l].hold_next && !all_bank) ?
+          (BPL'(1) << lmc_ref_next_bank(ref_live_s0[l].bank)) : '0;
       for (int b = 0; b < BPL; b++) begin
         open_target[l][b] = bank_all_open[l*BPL+b] && target[l][b];
         pre_can[l][b] = open_target[l][b] && bank_sched_pre_ok[l*BPL+b] && !pre_block_s0[l*BPL+b];
         layer_busy[l][b] = act_block_s0[l*BPL+b] || pre_block_s0[l*BPL+b];
-        ref_close_next_s0[l*BPL+b] = close[l] && target[l][b];
-        ref_block_s0[l*BPL+b] = (close[l] && target[l][b]) ||
+        ref_close_next_s0[l*BPL+b] = (close[l] && target[l][b]) || held[l][b];
+        ref_block_s0[l*BPL+b] = (close[l] && target[l][b]) || held[l][b] ||
                                 ((polite_gap_q[l] != '0) && (all_bank || (busy_bank_q[l] == LMC_BANK_W'(b))));
       end
     end

@@ -578,8 +578,10 @@ module lmc_scheduler
   logic [LMC_LAYER_W-1:0] fast_new_slot;
   logic                   fast_new_ready;
   logic                   fast_new_target;
+  logic                   fast_new_held;
   logic                   fast_retry_ready_q;
   logic                   fast_retry_target_q;
+  logic                   fast_retry_held_q;
   logic                   fast_retry_ok;
 
   assign fast_is_read = lmc_req_is_read(map_queue_req.kind);
@@ -613,20 +615,33 @@ module lmc_scheduler
     end
   end
 
-  // Check a new request on readiness registered from the previous cycle
+  // Check a new request on readiness registered from the previous cycle, and keep it off the bank of a closing
+  // refresh and off the bank held after it
+  logic [LMC_LAYERS_MAX-1:0][LMC_BANK_W-1:0] ref_held_bank;
+
+  always_comb begin
+    for (int l = 0; l < LMC_LAYERS_MAX; l++) begin
+      ref_held_bank[l] = lmc_ref_next_bank(ref_live_s0[l].bank);
+    end
+  end
+
   always_comb begin
     fast_new_layer  = fast_new_s0.bank[IDX_W-1:LMC_BANK_W];
     fast_new_slot   = merged ? LMC_LAYER_W'(eight_layers && fast_new_s0.col[0]) : fast_new_layer;
     fast_new_target = ref_live_s0[fast_new_layer].bank == fast_new_s0.bank[LMC_BANK_W-1:0];
+    fast_new_held   = ref_held_bank[fast_new_layer] == fast_new_s0.bank[LMC_BANK_W-1:0];
     fast_new_ready  = rd_ok_q[fast_new_s0.bank] && slot_rd_ok_q[fast_new_slot] &&
-                      !(ref_close_now_s0[fast_new_layer] && (cfg.power.all_bank || fast_new_target));
+                      !(ref_close_now_s0[fast_new_layer] &&
+                        (cfg.power.all_bank || fast_new_target ||
+                         (ref_live_s0[fast_new_layer].hold_next && fast_new_held)));
   end
 
   // Check a retry on what was looked up for it in the cycle before. A closing refresh keeps its bank, so the
-  // registered bank match holds whenever the close is still on.
+  // registered bank matches hold whenever the close is still on.
   assign fast_retry_ok = queue_sched_rd_ent[fast_q.entry].valid && fast_retry_ready_q &&
                          !(ref_close_now_s0[fast_q.bank[IDX_W-1:LMC_BANK_W]] &&
-                           (cfg.power.all_bank || fast_retry_target_q));
+                           (cfg.power.all_bank || fast_retry_target_q ||
+                            (ref_live_s0[fast_q.bank[IDX_W-1:LMC_BANK_W]].hold_next && fast_retry_held_q)));
 
   assign fast_hit = (fast_q.valid ? fast_retry_ok : (fast_new_s0.valid && fast_new_ready)) && !entry_hold_s0 &&
                     !fast_block && !(cmd_s1.col.valid && cmd_s1.col.write);
@@ -637,11 +652,13 @@ module lmc_scheduler
       fast_q              <= '0;
       fast_retry_ready_q  <= 1'b0;
       fast_retry_target_q <= 1'b0;
+      fast_retry_held_q   <= 1'b0;
     end else begin
       fast_q              <= fast_new_s0;
       fast_q.valid        <= fast_new_s0.valid && !fast_take_s0;
       fast_retry_ready_q  <= bank_sched_rd_ok[fast_new_s0.bank] && slot_sched_rd_ok[fast_new_slot];
       fast_retry_target_q <= fast_new_target;
+      fast_retry_held_q   <= fast_new_held;
     end
   end
 

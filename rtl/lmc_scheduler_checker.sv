@@ -47,6 +47,8 @@ module lmc_scheduler_checker
     input logic           [LMC_BANKS_MAX-1:0]                     bank_sched_rd_ok,
     input logic           [LMC_BANKS_MAX-1:0]                     bank_sched_wr_ok,
     input lmc_ref_req_t   [LMC_LAYERS_MAX-1:0]                    ref_sched_req,
+    input logic           [LMC_LAYERS_MAX-1:0]                    ref_serve_s0,
+    input logic           [LMC_BANKS_MAX-1:0]                     ref_close_next_s0,
     input logic                                                   mode_write_s0
 );
 
@@ -382,13 +384,16 @@ module lmc_scheduler_checker
     end
   end
 
-  // Mark the banks of forced refreshes
+  // Mark the banks of forced refreshes and the banks held after them
   always_comb begin
     for (int b = 0; b < LMC_BANKS_MAX; b++) begin
-      lmc_ref_req_t refresh;
+      lmc_ref_req_t          refresh;
+      logic [LMC_BANK_W-1:0] bank;
       refresh = ref_sched_req[b/LMC_BANKS_PER_LAYER];
+      bank = LMC_BANK_W'(b % LMC_BANKS_PER_LAYER);
       bank_forced[b] = refresh.valid && refresh.forced &&
-                       (cfg.power.all_bank || (refresh.bank == LMC_BANK_W'(b % LMC_BANKS_PER_LAYER)));
+                       (cfg.power.all_bank || (refresh.bank == bank) ||
+                        (refresh.hold_next && (lmc_ref_next_bank(refresh.bank) == bank)));
     end
   end
 
@@ -423,6 +428,40 @@ module lmc_scheduler_checker
   a_bank_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
     (bank_free != '0) |=> ((bank_candidate & bank_free_q) == bank_free_q));
+
+  // A forced refresh serves its snapshot only while the refresh unit allows it, which it does only for a refresh
+  // forced from below a debt of 5 and never at a debt of 7 or more
+  for (genvar l = 0; l < LMC_LAYERS_MAX; l++) begin : g_serve
+    a_serve_allowed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ref_serve_s0[l] |-> ref_sched_req[l].valid && ref_sched_req[l].forced && ref_sched_req[l].serve);
+  end
+
+  // Stage 1 registers no activate or column candidate for a bank that it saw closing for a refresh or held after
+  // one
+  logic [LMC_BANKS_MAX-1:0] stage_open_bank;
+  logic [LMC_BANKS_MAX-1:0] closing_q;
+
+  always_comb begin
+    stage_open_bank = stage_col_bank;
+    for (int i = 0; i < RD_ENTRIES; i++) begin
+      stage_open_bank[rd_stage_q[i].bank] |= rd_stage_q[i].row_cand && rd_stage_q[i].act;
+    end
+    for (int i = 0; i < WR_ENTRIES; i++) begin
+      stage_open_bank[wr_stage_q[i].bank] |= wr_stage_q[i].row_cand && wr_stage_q[i].act;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closing_q <= '0;
+    end else begin
+      closing_q <= ref_close_next_s0;
+    end
+  end
+
+  a_refresh_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) (stage_open_bank & closing_q) == '0);
 
 endmodule
 
@@ -471,5 +510,7 @@ bind lmc_scheduler lmc_scheduler_checker #(
     .bank_sched_rd_ok  (bank_sched_rd_ok),
     .bank_sched_wr_ok  (bank_sched_wr_ok),
     .ref_sched_req     (ref_sched_req),
+    .ref_serve_s0      (ref_serve_s0),
+    .ref_close_next_s0 (ref_close_next_s0),
     .mode_write_s0     (mode_write_s0)
 );

@@ -10,6 +10,8 @@ module tb_refresh_power;
 
   localparam int DEBT_LIMIT = 8;
   localparam int DEBT_FORCE = 5;
+  localparam int DEBT_HOLD  = 6;
+  localparam int DEBT_SERVE = 6;
   localparam int DEBT_FLOOR = -8;
 
   // Debt a switch quiesce pulls each layer down to, per-bank and all-bank
@@ -114,6 +116,7 @@ module tb_refresh_power;
   serve_e serve;
   int     forced_wait_max;
   int     long_wait_max;
+  int     serve_wait_max;
   int     polite_percent;
   int     accept_percent;
   int     refab_percent;
@@ -125,11 +128,13 @@ module tb_refresh_power;
   longint         now;
   longint         forced_seen[LAYERS_MAX];
   longint         forced_due[LAYERS_MAX];
+  bit             forced_prev[LAYERS_MAX];
   int             residency;
 
   // Reference model state
   longint       model_elapsed;
   int           model_debt[LAYERS_MAX];
+  int           model_before[LAYERS_MAX];
   int           model_pointer[LAYERS_MAX];
   int           model_rate;
   int           model_interval;
@@ -138,6 +143,8 @@ module tb_refresh_power;
   bit           model_valid[LAYERS_MAX];
   bit           model_ahead[LAYERS_MAX];
   bit           model_forced[LAYERS_MAX];
+  bit           model_serve[LAYERS_MAX];
+  bit           model_hold[LAYERS_MAX];
   int           model_bank[LAYERS_MAX];
   int           model_ticks;
   int           dut_ticks;
@@ -235,17 +242,19 @@ module tb_refresh_power;
         end
         continue;
       end
-      if (init_all_done && cfg.power.refresh_enable && ((model_debt[l] > 0) || model_valid[l])) begin
+      if ((init_all_done && cfg.power.refresh_enable && (model_debt[l] > 0)) || model_valid[l]) begin
         expect_clear = 1'b0;
       end
       if (signed_debt(l) != model_debt[l]) begin
         fail($sformatf("layer %0d debt %0d, expected %0d", l, signed_debt(l), model_debt[l]));
       end
       if ((ref_sched_req[l].valid !== model_valid[l]) || (ref_sched_req[l].forced !== model_forced[l])
+          || (ref_sched_req[l].serve !== model_serve[l]) || (ref_sched_req[l].hold_next !== model_hold[l])
           || (int'(ref_sched_req[l].bank) != model_bank[l])) begin
-        fail($sformatf("layer %0d request %0b/%0b/%0d, expected %0b/%0b/%0d", l,
-                       ref_sched_req[l].valid, ref_sched_req[l].forced, ref_sched_req[l].bank,
-                       model_valid[l], model_forced[l], model_bank[l]));
+        fail($sformatf("layer %0d valid/forced/serve/hold/bank %0b/%0b/%0b/%0b/%0d, expected %0b/%0b/%0b/%0b/%0d",
+                       l, ref_sched_req[l].valid, ref_sched_req[l].forced, ref_sched_req[l].serve,
+                       ref_sched_req[l].hold_next, ref_sched_req[l].bank, model_valid[l], model_forced[l],
+                       model_serve[l], model_hold[l], model_bank[l]));
       end
       if (l == 0) begin
         dut_ticks += signed_debt(0) - last_debt0 + last_paid0;
@@ -332,12 +341,14 @@ module tb_refresh_power;
     model_rate = int'(phy_temp_rate);
     if (tick) model_ticks++;
 
-    // Debt, pointer and requests per layer
+    // Debt, pointer and requests per layer. Refreshes count from the end of initialization,
+    // with REFRESH.ENABLE clear too.
     idle_now   = sched_pwr_idle && host_pwr_idle && map_pwr_idle && !host_pwr_wake;
     forced_any = 1'b0;
     for (int l = 0; l < layer_count(); l++) begin
       int paid;
       paid = 0;
+      model_before[l] = model_debt[l];
       for (int p = 0; p < 2; p++) begin
         lmc_row_cmd_t cmd;
         bit           hit;
@@ -351,12 +362,12 @@ module tb_refresh_power;
           paid += cfg.power.all_bank ? 1 : BANKS_PER_LAYER;
         end
       end
-      if (!refresh_on) paid = 0;
+      if (!init_all_done) paid = 0;
       if (l == 0) last_paid0 = paid;
       model_debt[l] = model_debt[l] + (tick ? 1 : 0) - paid;
       if (model_debt[l] < DEBT_FLOOR) model_debt[l] = DEBT_FLOOR;
       if (model_debt[l] > 15) model_debt[l] = 15;
-      if (refresh_on && (model_debt[l] >= DEBT_FORCE)) forced_any = 1'b1;
+      if (init_all_done && (model_debt[l] >= DEBT_FORCE)) forced_any = 1'b1;
     end
 
     // Idle time and power-state decisions
@@ -372,22 +383,30 @@ module tb_refresh_power;
     awake    = !bank_pwr_powerdown && !bank_pwr_selfrefresh;
     wake     = pdx_issued();
 
-    // Refresh requests, with the pull-in of the unit's own SRE
+    // Refresh requests, with the pull-in of the unit's own SRE. A debt of 5 or more stays
+    // forced with REFRESH.ENABLE clear. Only a refresh forced from below 5 may serve its
+    // snapshot, up to a debt of 6, and from 6 the bank after the pointer is held.
     sr_fill  = (model_state == M_ACTIVE) && awake && sr_go;
     sr_ahead = 1'b1;
     for (int l = 0; l < layer_count(); l++) begin
       bit train_fill;
       bit ahead_fill;
+      bit was_forced;
+      bit high;
       train_fill      = refresh_on && init_sched_quiesce && !model_ahead[l] && (model_debt[l] > -2);
       model_ahead[l]  = init_sched_quiesce && (model_ahead[l] || (model_debt[l] <= -2));
       ahead_fill      = refresh_on && (seq_sched_quiesce || sr_fill) && (model_debt[l] > switch_ahead());
-      model_valid[l]  = refresh_on && !init_pwr_training
-                        && ((model_debt[l] >= 1) || train_fill || ahead_fill
-                            || (idle_now && !init_sched_quiesce && (model_debt[l] > DEBT_FLOOR)));
-      model_forced[l] = refresh_on && !init_pwr_training
-                        && ((model_debt[l] >= DEBT_FORCE)
-                            || (init_sched_quiesce && (model_debt[l] >= 1))
-                            || (init_sched_quiesce && train_fill) || ahead_fill);
+      high            = init_all_done && (model_debt[l] >= DEBT_FORCE);
+      was_forced      = model_forced[l];
+      model_valid[l]  = !init_pwr_training
+                        && (high || (refresh_on && ((model_debt[l] >= 1) || train_fill || ahead_fill
+                            || (idle_now && !init_sched_quiesce && (model_debt[l] > DEBT_FLOOR)))));
+      model_forced[l] = !init_pwr_training
+                        && (high || (refresh_on && ((init_sched_quiesce && (model_debt[l] >= 1))
+                                                    || (init_sched_quiesce && train_fill) || ahead_fill)));
+      model_serve[l]  = model_forced[l] && (model_debt[l] <= DEBT_SERVE)
+                        && (model_serve[l] || (!was_forced && (model_before[l] < DEBT_FORCE)));
+      model_hold[l]   = model_forced[l] && (model_debt[l] >= DEBT_HOLD);
       model_bank[l]   = model_pointer[l];
       if (refresh_on && (model_debt[l] > switch_ahead())) sr_ahead = 1'b0;
     end
@@ -491,11 +510,14 @@ module tb_refresh_power;
       end
       if (just_done) continue;
 
-      // Forced requests wait a chosen delay, polite ones a chance
+      // Forced requests wait a chosen delay, polite ones a chance. A request that may serve its
+      // snapshot can wait as long as a serve window and a close when it is first forced.
       if (ref_sched_req[l].forced) begin
         if (forced_seen[l] < 0) begin
           forced_seen[l] = now;
-          if ((signed_debt(l) <= DEBT_FORCE) && ($urandom_range(9) == 0)) begin
+          if ((serve_wait_max >= 0) && ref_sched_req[l].serve && !forced_prev[l]) begin
+            forced_due[l] = now + longint'($urandom_range(serve_wait_max));
+          end else if ((signed_debt(l) <= DEBT_FORCE) && ($urandom_range(9) == 0)) begin
             forced_due[l] = now + longint'($urandom_range(long_wait_max));
           end else begin
             forced_due[l] = now + longint'($urandom_range(forced_wait_max));
@@ -519,11 +541,19 @@ module tb_refresh_power;
     end
   endfunction
 
+  // Remember which requests were forced, so that the scheduler model sees a refresh become forced
+  function automatic void note_forced();
+    for (int l = 0; l < LAYERS_MAX; l++) begin
+      forced_prev[l] = ref_sched_req[l].valid && ref_sched_req[l].forced;
+    end
+  endfunction
+
   // Cycle process: check, accept, model, plan
   always @(negedge clk) begin
     if (running) begin
       check_outputs();
       schedule();
+      note_forced();
       model_step();
       yield_sr_hold_q = cfg.power.sr_request && init_all_done;
       now++;
@@ -566,6 +596,7 @@ module tb_refresh_power;
     serve                     = SERVE_ALL;
     forced_wait_max           = 4;
     long_wait_max             = 4;
+    serve_wait_max            = -1;
     polite_percent            = 30;
     accept_percent            = 60;
     refab_percent             = 0;
@@ -588,9 +619,12 @@ module tb_refresh_power;
       model_valid[l]   = 1'b0;
       model_ahead[l]   = 1'b0;
       model_forced[l]  = 1'b0;
+      model_serve[l]   = 1'b0;
+      model_hold[l]    = 1'b0;
       model_bank[l]    = 0;
       forced_seen[l]   = -1;
       forced_due[l]    = 0;
+      forced_prev[l]   = 1'b0;
     end
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -619,7 +653,8 @@ module tb_refresh_power;
     P_POWERDOWN,
     P_SELFREFRESH,
     P_FORCED,
-    P_DEBT_HIGH
+    P_DEBT_HIGH,
+    P_DEBT_SEVEN
   } probe_e;
 
   function automatic logic probe(probe_e which);
@@ -628,6 +663,7 @@ module tb_refresh_power;
       P_POWERDOWN:   return bank_pwr_powerdown;
       P_SELFREFRESH: return bank_pwr_selfrefresh;
       P_DEBT_HIGH:   return signed_debt(0) == DEBT_FORCE - 1;
+      P_DEBT_SEVEN:  return signed_debt(0) == 7;
       default:       return ref_sched_req[0].forced;
     endcase
   endfunction
@@ -879,6 +915,89 @@ module tb_refresh_power;
     stim_idle            = 1'b0;
     wait_for("self-refresh exit", 50, P_SELFREFRESH, 1'b0, waited);
     cycles(100);
+  endtask
+
+  // REFRESH.ENABLE cleared at a debt of 7: the timers stop, the forced refreshes still issue until
+  // every debt is 4, and nothing else is requested. Set again, the debt stays within its limit
+  // while forced refreshes take the serve window and the close of the scheduler.
+  task automatic phase_refresh_off_forced();
+    int waited;
+    bit dropped;
+    bit extra;
+    start_phase("refresh off at a forced debt", 2'd2, 1'b0, 1'b0);
+    finish_init();
+    stim_rate = 2'd2;
+    serve     = SERVE_NONE;
+    wait_for("debt of 7", 20 * interval_now(2), P_DEBT_SEVEN, 1'b1, waited);
+    cfg.power.refresh_enable = 1'b0;
+    serve                    = SERVE_FORCED;
+    forced_wait_max          = 6;
+    dropped                  = 1'b0;
+    extra                    = 1'b0;
+    for (int step = 0; step < 20 * interval_now(2); step++) begin
+      cycles(1);
+      for (int l = 0; l < layer_count(); l++) begin
+        if ((signed_debt(l) >= DEBT_FORCE) && !ref_sched_req[l].forced) dropped = 1'b1;
+        if ((signed_debt(l) < DEBT_FORCE) && ref_sched_req[l].valid) extra = 1'b1;
+      end
+    end
+    if (dropped) fail("a forced refresh was dropped while REFRESH.ENABLE was clear");
+    if (extra) fail("a refresh below the forced debt was requested while REFRESH.ENABLE was clear");
+    for (int l = 0; l < layer_count(); l++) begin
+      if (signed_debt(l) != DEBT_FORCE - 1) begin
+        fail($sformatf("layer %0d at debt %0d with REFRESH.ENABLE clear, expected %0d", l, signed_debt(l),
+                       DEBT_FORCE - 1));
+      end
+    end
+    $display("  REFRESH.ENABLE cleared at debt 7: forced refreshes paid every layer down to %0d", signed_debt(0));
+
+    // Serve a refresh that may serve its snapshot as late as a serve window of tRFCpb and a close
+    // allow, and any other forced one within half an interval
+    cfg.power.refresh_enable = 1'b1;
+    serve_wait_max           = 44 + 30;
+    forced_wait_max          = interval_now(2) / 2;
+    max_debt                 = 0;
+    cycles(40 * interval_now(2));
+    $display("  REFRESH.ENABLE set again: highest debt %0d over %0d intervals", max_debt, 40);
+    if (max_debt > DEBT_LIMIT) fail("debt passed its limit after REFRESH.ENABLE was set again");
+  endtask
+
+  // A refresh forced again after training, above the forced debt, serves nothing first and holds
+  // the bank after the pointer. One forced by the tick to 5 may serve.
+  task automatic phase_training_high();
+    int waited;
+    bit rise_checked;
+    start_phase("training at a high debt", 2'd2, 1'b0, 1'b0);
+    finish_init();
+    stim_rate = 2'd2;
+    serve     = SERVE_NONE;
+    wait_for("forced refresh", 20 * interval_now(2), P_FORCED, 1'b1, waited);
+    if (!ref_sched_req[0].serve || ref_sched_req[0].hold_next) begin
+      fail($sformatf("refresh forced by the tick to 5 with serve %0b and hold %0b, expected 1 and 0",
+                     ref_sched_req[0].serve, ref_sched_req[0].hold_next));
+    end
+    stim_init_quiesce = 1'b1;
+    stim_training     = 1'b1;
+    cycles(2 * interval_now(2));
+    stim_training     = 1'b0;
+    rise_checked      = 1'b0;
+    for (int step = 0; step < 10 && !rise_checked; step++) begin
+      cycles(1);
+      if (ref_sched_req[0].forced) begin
+        rise_checked = 1'b1;
+        if (signed_debt(0) < DEBT_HOLD) fail($sformatf("debt %0d after training, expected 6 or more", signed_debt(0)));
+        if (ref_sched_req[0].serve || !ref_sched_req[0].hold_next) begin
+          fail($sformatf("refresh forced again at debt %0d with serve %0b and hold %0b, expected 0 and 1",
+                         signed_debt(0), ref_sched_req[0].serve, ref_sched_req[0].hold_next));
+        end
+      end
+    end
+    if (!rise_checked) fail("no forced refresh after training");
+    $display("  forced again after training at debt %0d: serve %0b, hold %0b", signed_debt(0), ref_sched_req[0].serve,
+             ref_sched_req[0].hold_next);
+    stim_init_quiesce = 1'b0;
+    serve             = SERVE_FORCED;
+    cycles(20 * interval_now(2));
   endtask
 
   // Software holds self-refresh through traffic
@@ -1146,6 +1265,8 @@ module tb_refresh_power;
     phase_sr_pull_in(1'b0, 1'b1);
     phase_sr_pull_in(1'b1, 1'b0);
     phase_software_sr();
+    phase_refresh_off_forced();
+    phase_training_high();
     phase_powerdown();
     phase_pipeline();
     for (int r = 0; r < 4; r++) begin

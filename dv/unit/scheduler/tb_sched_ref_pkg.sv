@@ -417,18 +417,23 @@ package tb_sched_ref_pkg;
       return layer_of(b) == in.cmd.col.layer;
     endfunction
 
+    // The bank after the refresh pointer, which a forced refresh at a high debt holds as well
+    function bit held_bank(int l, int b);
+      return !in.cfg.power.all_bank && in.ref_req[l].hold_next && ((in.ref_req[l].bank + 1) % 16 == (b % 16));
+    endfunction
+
     // Closing phase registered with its request, as stage 2 sees it
     function bit closing_now(int b);
       int l;
       l = layer_of(b);
-      return close_now[l] && (in.cfg.power.all_bank || in.ref_req[l].bank == (b % 16));
+      return close_now[l] && (in.cfg.power.all_bank || in.ref_req[l].bank == (b % 16) || held_bank(l, b));
     endfunction
 
     // Closing phase decided now, as stage 1 sees it for the next pick
     function bit closing_next(int b);
       int l;
       l = layer_of(b);
-      return close_phase[l] && (in.cfg.power.all_bank || in.ref_req[l].bank == (b % 16));
+      return close_phase[l] && (in.cfg.power.all_bank || in.ref_req[l].bank == (b % 16) || held_bank(l, b));
     endfunction
 
     // The entry waits for a refresh: its bank is being closed for one or is being refreshed
@@ -746,8 +751,9 @@ package tb_sched_ref_pkg;
           end
         end
         join_next[l] = forced[l] && ((rise[l] && map_hit[l]) || (join_q[l] && !joined));
-        // The quiesce holds the requests, so a forced refresh serves none of them first
-        serve[l]       = forced[l] && due_here && !in.quiesce &&
+        // The quiesce holds the requests, so a forced refresh serves none of them first. Nor does a
+        // refresh that the refresh unit does not let serve.
+        serve[l]       = forced[l] && in.ref_req[l].serve && due_here && !in.quiesce &&
                          (serve_count[l] < (in.cfg.power.all_bank ? t.t_rfcab : t.t_rfcpb));
         close_phase[l] = forced[l] && !serve[l];
         // A polite refresh issues no earlier than one refresh time after the layer's previous refresh

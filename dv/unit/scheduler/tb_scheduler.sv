@@ -36,6 +36,9 @@ module tb_scheduler #(
     int          wr_low;
     int          refresh_permille;
     int          forced_after;
+    int          serve_pct;
+    int          hold_pct;
+    int          min_hold;
     int          throttle_pct;
     int          cycles;
     int          rd_pct;
@@ -211,8 +214,13 @@ module tb_scheduler #(
   // Refresh requests as the refresh unit would keep them
   bit             rq_valid          [8];
   bit             rq_forced         [8];
+  bit             rq_serve          [8];
+  bit             rq_hold           [8];
   int             rq_bank           [8];
   longint         rq_start          [8];
+  lmc_ref_req_t   [LMC_LAYERS_MAX-1:0] ref_req_prev;
+  longint         stat_hold_cycles;
+  longint         stat_hold_waits;
 
   // Directed idle-path probe
   int             probe_state;
@@ -431,10 +439,12 @@ module tb_scheduler #(
     int layers;
     layers = ph.merged ? 1 : (1 << ph.layers_log2);
     for (int l = 0; l < 8; l++) begin
-      ref_req[l]        = '0;
-      ref_req[l].valid  = rq_valid[l];
-      ref_req[l].forced = rq_forced[l];
-      ref_req[l].bank   = rq_bank[l][3:0];
+      ref_req[l]           = '0;
+      ref_req[l].valid     = rq_valid[l];
+      ref_req[l].forced    = rq_forced[l];
+      ref_req[l].serve     = rq_forced[l] && rq_serve[l];
+      ref_req[l].hold_next = rq_forced[l] && rq_hold[l];
+      ref_req[l].bank      = rq_bank[l][3:0];
     end
     for (int l = 0; l < layers; l++) begin
       if (rq_valid[l]) begin
@@ -448,8 +458,15 @@ module tb_scheduler #(
           end
         end
       end
+
+      // A request may serve its snapshot only when it is forced from a low debt, and the debt
+      // that holds the next bank can come and go while it stays forced
       if (rq_valid[l] && !rq_forced[l] && now - rq_start[l] > ph.forced_after) begin
         rq_forced[l] = 1;
+        rq_serve[l]  = $urandom_range(99) < ph.serve_pct;
+        rq_hold[l]   = $urandom_range(99) < ph.hold_pct;
+      end else if (rq_forced[l] && $urandom_range(199) == 0) begin
+        rq_hold[l] = $urandom_range(99) < ph.hold_pct;
       end
       if (rq_valid[l] && rq_forced[l] && now - rq_start[l] > ph.forced_after + 3000) begin
         int b;
@@ -474,6 +491,43 @@ module tb_scheduler #(
         rq_start[l]  = now;
       end
     end
+  endfunction
+
+  // A bank held after the bank of a closing refresh gets no activate and no column command. Stage 1
+  // decided this cycle's commands on the request of two cycles ago, and the fast path on the close
+  // of the cycle before, so the request must have stayed forced, without serve and with the hold,
+  // on one bank through both.
+  function automatic void hold_check(lmc_cmd_issue_t c);
+    int layers;
+    layers = ph.merged ? 1 : (1 << ph.layers_log2);
+    for (int l = 0; l < layers; l++) begin
+      int held;
+      if (ph.all_bank) break;
+      if (!(ref_req_prev[l].valid && ref_req_prev[l].forced && !ref_req_prev[l].serve &&
+            ref_req_prev[l].hold_next)) continue;
+      if (!(ref_req[l].valid && ref_req[l].forced && !ref_req[l].serve && ref_req[l].hold_next &&
+            (ref_req[l].bank == ref_req_prev[l].bank))) continue;
+      held = (int'(ref_req[l].bank) + 1) % 16;
+      stat_hold_cycles++;
+      foreach (queue.rd[i]) begin
+        if (queue.rd[i].valid && (queue.rd[i].bank == l * 16 + held)) stat_hold_waits++;
+      end
+      foreach (queue.wr[i]) begin
+        if (queue.wr[i].valid && (queue.wr[i].bank == l * 16 + held)) stat_hold_waits++;
+      end
+      for (int p = 0; p < 2; p++) begin
+        if (c.row[p].valid && (c.row[p].op == LMC_ROW_ACT) && (ph.merged || (int'(c.row[p].layer) == l)) &&
+            (int'(c.row[p].bank) == held)) begin
+          fail($sformatf("ACT to bank %0d of layer %0d, held after the refresh of bank %0d", held, l,
+                         ref_req[l].bank));
+        end
+      end
+      if (c.col.valid && (ph.merged || (int'(c.col.layer) == l)) && (int'(c.col.bank) == held)) begin
+        fail($sformatf("column command to bank %0d of layer %0d, held after the refresh of bank %0d", held, l,
+                       ref_req[l].bank));
+      end
+    end
+    ref_req_prev = ref_req;
   endfunction
 
   // Queue view for this cycle
@@ -986,6 +1040,7 @@ module tb_scheduler #(
     pwr_powerdown = bank.power == 1;
     check_issue(c);
     compute_ready();
+    hold_check(c);
     update_refresh(c);
     probe_enqueue();
     queue.advance(now, last_pick, 1'b1);
@@ -1196,9 +1251,14 @@ module tb_scheduler #(
     foreach (rq_valid[l]) begin
       rq_valid[l]  = 0;
       rq_forced[l] = 0;
+      rq_serve[l]  = 0;
+      rq_hold[l]   = 0;
       rq_bank[l]   = 0;
       rq_start[l]  = 0;
     end
+    ref_req_prev     = '0;
+    stat_hold_cycles = 0;
+    stat_hold_waits  = 0;
     begin
       string org;
       string policy;
@@ -1290,6 +1350,11 @@ module tb_scheduler #(
     if (stat_back_to_back < p.min_back_to_back)
       fail("merged organization issued no back-to-back column commands");
     if (p.refresh_permille > 0 && stat_refresh == 0) fail("no refresh issued");
+    if (p.min_hold > 0) begin
+      $display("  cycles with a bank held after a closing refresh: %0d, request-cycles waiting on a held bank: %0d",
+               stat_hold_cycles, stat_hold_waits);
+      if (stat_hold_waits < p.min_hold) fail("too few requests waited on a bank held after a closing refresh");
+    end
     if (p.wr_high > WR_ENTRIES) begin
       $display("  turns to write mode at a full write queue with reads ready: %0d", ref_model.full_turns);
       if (use_reference && ref_model.full_turns == 0) fail("a full write queue never turned the direction");
@@ -1312,6 +1377,9 @@ module tb_scheduler #(
     p.wr_low           = WR_ENTRIES / 4;
     p.refresh_permille = 8;
     p.forced_after     = 300;
+    p.serve_pct        = 75;
+    p.hold_pct         = 30;
+    p.min_hold         = 0;
     p.throttle_pct     = 10;
     p.cycles           = 8000;
     p.rd_pct           = 25;
@@ -1599,6 +1667,17 @@ module tb_scheduler #(
     p.hit_limit        = 2;
     p.min_stale        = 50;
     p.min_back_to_back = 50;
+    phases.push_back(p);
+
+    // Forced refreshes that serve nothing first and hold the bank after the pointer
+    p                  = base_phase("refresh-hold", 2, 0);
+    p.layers_used      = 2;
+    p.banks_used       = 16;
+    p.refresh_permille = 30;
+    p.forced_after     = 10;
+    p.serve_pct        = 0;
+    p.hold_pct         = 100;
+    p.min_hold         = 100;
     phases.push_back(p);
 
     // Quiesce and maintenance ports under traffic

@@ -1174,11 +1174,14 @@ Each failing test below is listed in `dv/tests/known_failures.txt`.
 - At the quarter refresh interval every layer reaches a debt of exactly 8,
   the limit, in normal traffic and around switches. Polite refreshes spaced
   tRFCpb apart cannot keep up with the 20-cycle interval, so layers keep
-  reaching the forced threshold, and the serve-first window of a forced
-  refresh spans more than two intervals. The specification states 8 as the
-  highest debt the design can reach and why it cannot reach 9. That
-  argument comes from a reading of the RTL that matches the stack model's
-  figures and has not been traced cycle by cycle.
+  reaching the forced threshold. The specification's argument for the limit
+  leaves the least room with eight layers at set 1 (D = 12): the first
+  forced refresh of a layer issues its REFPB 7 cycles before the debt would
+  reach 9, less any wait for tRRD, tFAW and the row port that four layers
+  share, and two later forced refreshes take up to 39 of the 40 cycles of
+  two intervals before those waits. No run has shown a debt of 9 there since
+  the bank after the pointer is held, but the margin does not cover the
+  longest of those waits together.
 - `lmc_scheduler.sv` and `lmc_cmd_queue.sv` are still above the house limit
   of about 600 lines of logic (807 and 712 lines that are neither blank nor
   a comment). A split
