@@ -78,6 +78,9 @@
     virtual function int unsigned refresh_interval(input int unsigned layer); \
       return STACK.refresh_interval(layer); \
     endfunction \
+    virtual function int unsigned refresh_pointer(input int unsigned layer); \
+      return STACK.refresh_pointer(layer); \
+    endfunction \
     virtual function void change_refresh(input bit enable, input bit all_bank); \
       STACK.change_refresh(enable, all_bank); \
     endfunction \

@@ -460,6 +460,11 @@ module lmc_stack_model
     return debt_interval[layer];
   endfunction
 
+  // Bank that the next REFPB to a layer must go to
+  function automatic int unsigned refresh_pointer(input int unsigned layer);
+    return layer_pointer[layer];
+  endfunction
+
   function automatic longint retrain_count_granted();
     return retrain_grants;
   endfunction

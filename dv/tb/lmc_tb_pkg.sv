@@ -220,6 +220,7 @@ package lmc_tb_pkg;
     pure virtual function int refresh_debt(input int unsigned layer);
     pure virtual function int unsigned refresh_timer(input int unsigned layer);
     pure virtual function int unsigned refresh_interval(input int unsigned layer);
+    pure virtual function int unsigned refresh_pointer(input int unsigned layer);
     pure virtual function void change_refresh(input bit enable, input bit all_bank);
     pure virtual function void request_retrain();
     pure virtual function longint retrain_count_granted();

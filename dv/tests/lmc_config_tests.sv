@@ -995,16 +995,17 @@ package lmc_config_tests_pkg;
   //
   // At the quarter refresh interval (20 cycles) and under single-line traffic, each round waits until one
   // layer's debt in the stack model reaches 5, 6 or 7, commits REFRESH.ENABLE 0, keeps the traffic running
-  // and commits ENABLE 1 again. The timers stand still in between, so a round that stops them late in an
-  // interval also starts them late in it, and the debt rises a few cycles after the second commit. Reads
-  // to many rows of the bank at the layer's refresh pointer and the two banks after it are kept queued, so
-  // that a forced refresh finds requests near the age cap to serve first. Some rounds also keep writes to
-  // the pointer bank coming up to the second commit, so that the refresh waits for their write recovery.
-  // The debt must never pass 8.
+  // and commits ENABLE 1 again. While ENABLE is clear the timers stand still and no layer at a debt of 4 or
+  // less gets a refresh, and a layer at 5 or more gets REFPBs in pointer order until it is at 4. Reads to
+  // many rows of the bank at the layer's refresh pointer and the two banks after it are kept queued, so that
+  // a forced refresh finds requests near the age cap, and some rounds keep writes to the pointer bank coming
+  // up to the second commit. After the timers have run again for a while, every round stops them once more
+  // to compare REF_DEBT with the stack model while the debts stand still. The debt must never pass 8.
   class test_refresh_reenable extends lmc_config_test;
     localparam int unsigned ROUNDS       = 16;
     localparam int unsigned ATTEMPTS     = 24;
     localparam int unsigned OFF_CYCLES   = 2000;
+    localparam int unsigned SETTLE       = 400;
     localparam int unsigned REACH_LIMIT  = 4000;
     localparam int unsigned WATCH_CYCLES = 300;
     localparam int unsigned LATE_LEFT    = 3;
@@ -1014,20 +1015,46 @@ package lmc_config_tests_pkg;
     localparam int unsigned OUTSTANDING  = 128;
     localparam int unsigned AGED_BANKS   = 3;
     localparam int unsigned AGED_READS   = 14;
+    localparam int          FORCED_DEBT  = 5;
 
-    bit          refresh_change;
-    bit          refresh_enable;
-    bit          aging_on;
-    int unsigned focus;
-    int          seen_debt;
-    int unsigned seen_left;
-    string       seen_debts;
-    int          peak [4];
-    longint      peak_cycle [4];
-    int unsigned commit_latency;
-    lmc_axi_txn  aged [16][$];
+    // Refresh seen at the PHY while ENABLE is clear, judged once ENABLE 1 can no longer explain it
+    typedef struct {
+      longint      cycle;
+      int unsigned op;
+      int unsigned layer;
+      int unsigned bank;
+      int          debt;
+      int unsigned pointer;
+    } off_refresh_t;
+
+    bit           refresh_change;
+    bit           refresh_enable;
+    bit           aging_on;
+    int unsigned  focus;
+    int           seen_debt;
+    int unsigned  seen_left;
+    string        seen_debts;
+    int           peak [4];
+    longint       peak_cycle [4];
+    int unsigned  commit_latency;
+    lmc_axi_txn   aged [16][$];
+    longint       off_seen;
+    longint       scanned;
+    int           stop_debt [4];
+    bit           doubtful [4];
+    int unsigned  off_refreshes [4];
+    off_refresh_t pending [$];
+    int unsigned  refreshes_off;
+    int unsigned  refresh_errors;
+    int unsigned  compares;
+    int unsigned  compares_doubtful;
+    int unsigned  compare_errors;
 
     // Note where the timers stood when the stack model took the commit, and restart the peaks after it
+    //
+    // The model takes the commit a few cycles after the controller. When it stops the timers and a layer's
+    // interval ended in those cycles, the controller may not have counted that rise, so the register of
+    // that layer may read one below the model until the timers run again.
     virtual function void commit_seen();
       if (!refresh_change) return;
       env.stack.change_refresh(refresh_enable, 1'b0);
@@ -1040,6 +1067,17 @@ package lmc_config_tests_pkg;
         peak[layer]       = env.stack.refresh_debt(layer);
         peak_cycle[layer] = core_cycle;
       end
+      if (refresh_enable) begin
+        off_seen = -1;
+        pending.delete();
+        return;
+      end
+      off_seen = core_cycle;
+      foreach (stop_debt[layer]) begin
+        stop_debt[layer]     = env.stack.refresh_debt(layer);
+        doubtful[layer]      = env.stack.refresh_timer(layer) < COMMIT_SLACK;
+        off_refreshes[layer] = 0;
+      end
     endfunction
 
     // Keep the highest debt of every layer in the stack model
@@ -1051,6 +1089,61 @@ package lmc_config_tests_pkg;
             peak[layer]       = env.stack.refresh_debt(layer);
             peak_cycle[layer] = core_cycle;
           end
+        end
+      end
+    endtask
+
+    // Judge one refresh issued while ENABLE was clear
+    function void judge_refresh(input off_refresh_t record);
+      string problem;
+      problem = "";
+      if (record.op == int'(LMC_ROW_REFAB)) begin
+        problem = "REFAB";
+      end else if (record.debt < FORCED_DEBT) begin
+        problem = $sformatf("REFPB at a debt of %0d", record.debt);
+      end else if (record.bank != record.pointer) begin
+        problem = $sformatf("REFPB to bank %0d with the pointer at bank %0d", record.bank, record.pointer);
+      end
+      if (problem == "") begin
+        off_refreshes[record.layer]++;
+        refreshes_off++;
+        return;
+      end
+      refresh_errors++;
+      report_error($sformatf("%s to layer %0d in cycle %0d while REFRESH.ENABLE is clear (ENABLE 0 seen in cycle %0d)",
+                             problem, record.layer, record.cycle, off_seen));
+    endfunction
+
+    // Take every refresh from the PHY log with the model's debt and pointer before it
+    //
+    // A command picked before the ENABLE 0 commit can still reach the PHY after it, and the ENABLE 1
+    // commit reaches the test after the controller, so refreshes in the first cycles after the first and
+    // the last cycles before the second are not judged.
+    task watch_refreshes();
+      scanned = core_cycle;
+      forever begin
+        env.board.core_negedge();
+        for (int index = env.monitor.row_log.size() - 1; index >= 0; index--) begin
+          lmc_row_record_t row;
+          off_refresh_t    record;
+          row = env.monitor.row_log[index];
+          if (row.cycle <= scanned) break;
+          if (row.op != int'(LMC_ROW_REFPB) && row.op != int'(LMC_ROW_REFAB)) continue;
+          if (off_seen < 0 || row.cycle <= off_seen + longint'(COMMIT_SLACK)) continue;
+          for (int layer = 0; layer < 4; layer++) begin
+            if (!row.all_layers && int'(row.layer) != layer) continue;
+            record.cycle   = row.cycle;
+            record.op      = row.op;
+            record.layer   = layer;
+            record.bank    = row.bank;
+            record.debt    = env.stack.refresh_debt(layer) + int'(row.op == int'(LMC_ROW_REFPB));
+            record.pointer = (env.stack.refresh_pointer(layer) + 15) % 16;
+            pending.push_back(record);
+          end
+        end
+        scanned = core_cycle - 1;
+        while (pending.size() != 0 && pending[0].cycle + longint'(COMMIT_SLACK) < core_cycle) begin
+          judge_refresh(pending.pop_front());
         end
       end
     endtask
@@ -1099,6 +1192,60 @@ package lmc_config_tests_pkg;
       if (commit_cycle >= 0) commit_latency = int'(commit_cycle - call);
     endtask
 
+    // Check that no layer still owes a forced refresh, since a debt of 5 or more is paid down to 4
+    function void check_paid_down(input string when);
+      string text;
+      text = "";
+      foreach (stop_debt[layer]) begin
+        int debt;
+        debt = env.stack.refresh_debt(layer);
+        text = {text, $sformatf(" %0d->%0d (%0d REFPB)", stop_debt[layer], debt, off_refreshes[layer])};
+        if (debt - int'(doubtful[layer]) >= FORCED_DEBT) begin
+          refresh_errors++;
+          report_error($sformatf("%s: layer %0d is still at a debt of %0d with ENABLE clear (%0d when the timers stopped), its forced refreshes are missing",
+                                 when, layer, debt, stop_debt[layer]));
+        end
+      end
+      note($sformatf("%s: debt per layer from the stop to now%s", when, text));
+    endfunction
+
+    // Read REF_DEBT0 and REF_DEBT1 while the debts stand still and compare them with the stack model
+    task compare_held_debts(input string when);
+      logic [31:0] words [2];
+      int          start_debts [4];
+      string       text;
+      foreach (start_debts[layer]) start_debts[layer] = env.stack.refresh_debt(layer);
+      env.apb.read(REG_REF_DEBT0, words[0]);
+      env.apb.read(REG_REF_DEBT1, words[1]);
+      text = "";
+      for (int layer = 0; layer < 4; layer++) begin
+        int register_debt;
+        int model_debt;
+        register_debt = int'($signed(words[0][layer * 8 +: 5]));
+        model_debt    = env.stack.refresh_debt(layer);
+        text          = {text, $sformatf(" %0d/%0d%s", register_debt, model_debt, choose(doubtful[layer], "?", ""))};
+        compares++;
+        compares_doubtful += doubtful[layer];
+        if (model_debt != start_debts[layer]) begin
+          compare_errors++;
+          report_error($sformatf("%s: the stack model's debt of layer %0d moved from %0d to %0d during the REF_DEBT read with ENABLE clear",
+                                 when, layer, start_debts[layer], model_debt));
+        end else if (register_debt != model_debt && !(doubtful[layer] && register_debt == model_debt - 1)) begin
+          compare_errors++;
+          report_error($sformatf("%s: REF_DEBT of layer %0d is %0d, stack model has %0d%s", when, layer,
+                                 register_debt, model_debt,
+                                 choose(doubtful[layer], " (or one less, as an interval ended as ENABLE 0 landed)", "")));
+        end
+      end
+      if (words[1] != 32'h0) begin
+        compare_errors++;
+        report_error($sformatf("%s: REF_DEBT1 is 0x%08h with four layers", when, words[1]));
+      end
+      note($sformatf("%s: REF_DEBT and the stack model's debt per layer%s%s", when, text,
+                     choose(doubtful[0] || doubtful[1] || doubtful[2] || doubtful[3],
+                            " (? where the model may be one ahead)", "")));
+    endtask
+
     // Wait for a debt of at least the target on the focus layer
     task reach_target(input int target, output bit reached);
       reached = 1'b0;
@@ -1129,23 +1276,6 @@ package lmc_config_tests_pkg;
       return -1;
     endfunction
 
-    // REFPB count of each layer in a span of cycles
-    function string refreshes_between(input longint first, input longint last);
-      int unsigned counts [4];
-      string       text;
-      foreach (counts[layer]) counts[layer] = 0;
-      foreach (env.monitor.refreshes[index]) begin
-        lmc_refresh_record_t record;
-        record = env.monitor.refreshes[index];
-        if (record.cycle > first && record.cycle <= last && record.op == int'(LMC_ROW_REFPB) && record.layer < 4) begin
-          counts[record.layer]++;
-        end
-      end
-      text = "";
-      foreach (counts[layer]) text = {text, $sformatf(" %0d", counts[layer])};
-      return text;
-    endfunction
-
     // First REFPB to a layer after a cycle, or -1
     function longint refresh_after(input int unsigned layer, input longint first);
       foreach (env.monitor.refreshes[index]) begin
@@ -1174,6 +1304,7 @@ package lmc_config_tests_pkg;
       env.apb.expect_read(REG_SCHED, SCHED_RESET);
       env.apb.expect_read(REG_REFRESH, 32'h1);
       if (!$value$plusargs("rounds=%d", rounds)) rounds = ROUNDS;
+      off_seen = -1;
 
       // Quarter the refresh interval and keep the queues busy with full single lines over the capacity
       env.stack.set_temp_rate(2'd2);
@@ -1191,6 +1322,7 @@ package lmc_config_tests_pkg;
       fork
         sample_debt();
         age_pointer_banks();
+        watch_refreshes();
       join_none
       env.board.core_cycles(1000);
 
@@ -1222,13 +1354,14 @@ package lmc_config_tests_pkg;
         int unsigned on_left;
         int          after;
         int          reached_debt;
-        string       off_refreshes;
         int          top;
+        string       label;
         attempts++;
         target = 5 + round % 3;
         late   = (round % 2) == 1;
         writes = ((round / 2) % 2) == 1;
         focus  = round % 4;
+        label  = $sformatf("refresh enable round %0d", round);
 
         // Age the pointer banks of the focus layer, then stop the timers once it owes the target
         write_shadow(REG_REFRESH, 32'h0);
@@ -1236,8 +1369,8 @@ package lmc_config_tests_pkg;
         env.board.core_cycles(AGED_READS * 24);
         reach_target(target, hit);
         if (!hit) begin
-          note($sformatf("refresh enable round %0d: layer %0d did not reach a debt of %0d in %0d cycles", round, focus,
-                         target, REACH_LIMIT));
+          note($sformatf("%s: layer %0d did not reach a debt of %0d in %0d cycles", label, focus, target,
+                         REACH_LIMIT));
           aging_on = 1'b0;
           continue;
         end
@@ -1245,14 +1378,14 @@ package lmc_config_tests_pkg;
         reached_debt = env.stack.refresh_debt(focus);
         commit_refresh(1'b0, late, off_cycle);
         if (off_cycle < 0) return;
-        note($sformatf("refresh enable round %0d: layer %0d owed %0d (target %0d), ENABLE 0 seen in cycle %0d with %0d cycles left in the interval, debts%s",
-                       round, focus, reached_debt, target, off_cycle, seen_left, seen_debts));
+        note($sformatf("%s: layer %0d owed %0d (target %0d), ENABLE 0 seen in cycle %0d with %0d cycles left in the interval, debts%s",
+                       label, focus, reached_debt, target, off_cycle, seen_left, seen_debts));
 
-        // Keep the traffic running with the timers stopped and the debts held
-        env.check_debt();
+        // Keep the traffic running with the timers stopped, and compare once the forced refreshes are done
         write_shadow(REG_REFRESH, 32'h1);
         env.board.core_cycles(OFF_CYCLES / 2);
-        env.check_debt();
+        check_paid_down({label, ", timers stopped"});
+        compare_held_debts({label, ", timers stopped"});
         while (core_cycle < off_cycle + longint'(OFF_CYCLES) - longint'(writes ? WRITE_LEAD : 0)) begin
           env.board.core_cycles(1);
         end
@@ -1262,6 +1395,7 @@ package lmc_config_tests_pkg;
             env.board.core_cycles(WRITE_GAP);
           end
         end
+        check_paid_down({label, ", before ENABLE 1"});
 
         // Start the timers again, with writes to the pointer bank still coming in the rounds that have them
         bank = int'(env.monitor.refpb[focus] % 16);
@@ -1277,12 +1411,11 @@ package lmc_config_tests_pkg;
           commit_refresh(1'b1, 1'b0, on_cycle);
         end
         if (on_cycle < 0) return;
-        off_refreshes = refreshes_between(off_cycle, on_cycle);
         on_debt = seen_debt;
         on_left = seen_left;
         written = last_write(focus, bank, on_cycle);
         late_landed  += on_left <= LATE_LEFT + 2;
-        high_landed  += on_debt >= 6;
+        high_landed  += stop_debt[focus] >= 6;
         write_landed += writes && written >= 0 && on_cycle - written <= longint'(WRITE_NEAR);
 
         // Watch every layer's debt after the timers start again
@@ -1297,30 +1430,47 @@ package lmc_config_tests_pkg;
             top   = index;
           end
         end
-        note($sformatf("refresh enable round %0d: ENABLE 1 seen in cycle %0d with %0d cycles left, debts%s, REFPB per layer while off%s; pointer bank %0d of layer %0d with %0d aged reads queued, last written %s",
-                       round, on_cycle, on_left, seen_debts, off_refreshes, bank, focus, aged[bank].size(),
+        note($sformatf("%s: ENABLE 1 seen in cycle %0d with %0d cycles left, debts%s; pointer bank %0d of layer %0d with %0d aged reads queued, last written %s",
+                       label, on_cycle, on_left, seen_debts, bank, focus, aged[bank].size(),
                        written < 0 ? "never" : $sformatf("in cycle %0d, %0d cycles before", written, on_cycle - written)));
-        note($sformatf("refresh enable round %0d: first REFPB to layer %0d in cycle %0d, %0d cycles after ENABLE 1; highest debt %0d, on layer %0d in cycle %0d",
-                       round, focus, refreshed, refreshed - on_cycle, after, top, peak_cycle[top]));
+        note($sformatf("%s: first REFPB to layer %0d in cycle %0d, %0d cycles after ENABLE 1; highest debt %0d, on layer %0d in cycle %0d",
+                       label, focus, refreshed, refreshed - on_cycle, after, top, peak_cycle[top]));
         report_figure($sformatf("refresh_reenable_debt_round%0d", round), real'(after),
-                      $sformatf("highest debt of any layer after ENABLE 1, on layer %0d; layer %0d held at %0d, %0d cycles left in the interval%s",
-                                top, focus, on_debt, on_left,
+                      $sformatf("highest debt of any layer after ENABLE 1, on layer %0d; layer %0d stopped at %0d and restarted at %0d, %0d cycles left in the interval%s",
+                                top, focus, stop_debt[focus], on_debt, on_left,
                                 (writes && written >= 0) ?
                                 $sformatf(", pointer bank written %0d cycles before", on_cycle - written) : ""));
         if (after > highest) begin
           highest       = after;
           highest_round = round;
         end
-        env.check_debt();
+
+        // Stop the timers once more to compare REF_DEBT with the model after the round
+        write_shadow(REG_REFRESH, 32'h0);
+        commit_refresh(1'b0, 1'b0, off_cycle);
+        if (off_cycle < 0) return;
+        env.board.core_cycles(SETTLE);
+        check_paid_down({label, ", after the round"});
+        compare_held_debts({label, ", after the round"});
+        write_shadow(REG_REFRESH, 32'h1);
+        commit_refresh(1'b1, 1'b0, on_cycle);
+        if (on_cycle < 0) return;
       end
       stop_traffic();
 
-      // Judge the stimulus and the highest debt
-      note($sformatf("refresh enable: %0d of %0d rounds reached their target, %0d started the timers again at a debt of 6 or more, %0d within %0d cycles of an interval end, %0d had a WR to the pointer bank within %0d cycles before ENABLE 1",
+      // Judge the stimulus, the refreshes with ENABLE clear, the register and the highest debt
+      note($sformatf("refresh enable: %0d of %0d rounds reached their target, %0d stopped the timers at a debt of 6 or more, %0d started them within %0d cycles of an interval end, %0d had a WR to the pointer bank within %0d cycles before ENABLE 1",
                      reached, attempts, high_landed, late_landed, LATE_LEFT + 2, write_landed, WRITE_NEAR));
+      note($sformatf("refresh enable: %0d REFPB with ENABLE clear as expected, %0d refresh errors (a wrong refresh or a layer left at 5 or more); %0d REF_DEBT compares, %0d of them with the model possibly one ahead, %0d wrong",
+                     refreshes_off, refresh_errors, compares, compares_doubtful, compare_errors));
       if (reached < 12) report_error($sformatf("stimulus: only %0d rounds reached their target debt", reached));
       if (late_landed < 2) report_error($sformatf("stimulus: only %0d rounds started the timers late in an interval",
                                                   late_landed));
+      if (refreshes_off == 0) report_error("stimulus: no forced refresh was issued with ENABLE clear");
+      report_figure("refresh_reenable_debt_refreshes_off", real'(refreshes_off),
+                    $sformatf("REFPB with ENABLE clear as expected, %0d refresh errors", refresh_errors));
+      report_figure("refresh_reenable_debt_register_mismatches", real'(compare_errors),
+                    $sformatf("of %0d REF_DEBT compares with the timers stopped", compares));
       measure("refresh_reenable_debt_highest", real'(highest), 8.0, 1'b1,
               $sformatf("highest debt of any layer within %0d cycles of ENABLE 1, in round %0d", WATCH_CYCLES,
                         highest_round));
