@@ -1479,4 +1479,206 @@ package lmc_config_tests_pkg;
     endtask
   endclass
 
+  // Forced refreshes in a chain under write-heavy traffic
+  //
+  // Eight independent layers at timing set 1 and the quarter refresh interval (20 cycles) take random
+  // full-line traffic with about 70 % writes and both queues kept full. Polite refreshes cannot keep up, so
+  // every layer climbs to a forced debt again and again, and a forced refresh that follows another goes to
+  // a bank that took writes shortly before. The stack model's debt must never pass 8. From a debt of 6 in
+  // per-bank mode, while the pointer bank is closed for its refresh, the bank after the pointer must get no
+  // ACT and no column command.
+  class test_refresh_forced_chain extends lmc_config_test;
+    localparam int unsigned CYCLES        = 40000;
+    localparam int unsigned OUTSTANDING   = 128;
+    localparam int unsigned WRITE_PERCENT = 70;
+    localparam int unsigned WRITE_NEAR    = 40;
+    localparam int          HOLD_DEBT     = 6;
+    localparam int          SERVE_LIMIT   = 7;
+
+    // The held bank is judged this many cycles after the hold starts, because the scheduler picks a
+    // command two cycles before it issues and takes the hold from registered refresh flags
+    localparam int unsigned HOLD_SLACK = 4;
+
+    int          layers;
+    int          peak [8];
+    longint      peak_cycle [8];
+    int unsigned rises [8][9];
+    int          last_debt [8];
+    longint      serve_end [8];
+    bit          held [8];
+    longint      held_since [8];
+    int unsigned held_pointer [8];
+    int unsigned held_spans;
+    longint      held_cycles;
+    int unsigned held_commands;
+    int unsigned chained;
+    int unsigned chained_written;
+    longint      scanned;
+
+    // Last WR to a bank before a cycle, or -1
+    function longint written_before(input int unsigned layer, input int unsigned bank, input longint last);
+      for (int index = env.monitor.col_log.size() - 1; index >= 0; index--) begin
+        lmc_col_record_t record;
+        record = env.monitor.col_log[index];
+        if (record.cycle >= last) continue;
+        if (record.write && record.layer == layer && record.bank == bank) return record.cycle;
+        if (record.cycle < last - 1000) break;
+      end
+      return -1;
+    endfunction
+
+    // Follow the debt, the serve window and the held bank of one layer after a cycle
+    //
+    // A refresh forced by the rise from 4 to 5 may serve requests for tRFCpb cycles while the debt is
+    // below 7, and the hold of the next bank applies only once the pointer bank is being closed.
+    function void follow_layer(input int unsigned layer, input longint cycle);
+      int          debt;
+      int unsigned pointer;
+      bit          holding;
+      debt    = env.stack.refresh_debt(layer);
+      pointer = env.stack.refresh_pointer(layer);
+      if (debt > last_debt[layer] && debt >= 5 && debt <= 8) rises[layer][debt]++;
+      if (last_debt[layer] < 5 && debt >= 5) serve_end[layer] = cycle + longint'(env.cfg.active_timing().t_rfcpb);
+      if (debt >= SERVE_LIMIT && serve_end[layer] > cycle) serve_end[layer] = cycle;
+      if (debt > peak[layer]) begin
+        peak[layer]       = debt;
+        peak_cycle[layer] = cycle;
+      end
+      holding = debt >= HOLD_DEBT && cycle >= serve_end[layer];
+      if (holding && (!held[layer] || pointer != held_pointer[layer])) begin
+        held_since[layer]   = cycle;
+        held_pointer[layer] = pointer;
+        held_spans++;
+      end
+      held_cycles      += holding;
+      held[layer]      = holding;
+      last_debt[layer] = debt;
+    endfunction
+
+    // Judge one ACT or column command against the held bank of its layer
+    function void judge_command(input string kind, input int unsigned layer, input int unsigned bank,
+                                input longint cycle);
+      if (!held[layer] || bank != (held_pointer[layer] + 1) % 16) return;
+      if (cycle < held_since[layer] + longint'(HOLD_SLACK)) return;
+      held_commands++;
+      report_error($sformatf("%s to bank %0d of layer %0d in cycle %0d, the bank after the pointer, while bank %0d is closed for a forced refresh at a debt of %0d (held from cycle %0d)",
+                             kind, bank, layer, cycle, held_pointer[layer], last_debt[layer], held_since[layer]));
+    endfunction
+
+    // Count a forced REFPB that follows another and went to a bank written shortly before
+    function void note_refresh(input int unsigned layer, input int unsigned bank, input longint cycle);
+      longint written;
+      if (env.stack.refresh_debt(layer) + 1 < HOLD_DEBT) return;
+      chained++;
+      written = written_before(layer, bank, cycle);
+      if (written >= 0 && cycle - written <= longint'(WRITE_NEAR)) chained_written++;
+    endfunction
+
+    // Take the model's state and the PHY log every cycle
+    task watch_layers();
+      scanned = core_cycle;
+      forever begin
+        longint cycle;
+        env.board.core_negedge();
+        cycle = core_cycle - 1;
+        for (int layer = 0; layer < layers; layer++) follow_layer(layer, cycle);
+        for (int index = env.monitor.row_log.size() - 1; index >= 0; index--) begin
+          lmc_row_record_t row;
+          row = env.monitor.row_log[index];
+          if (row.cycle <= scanned) break;
+          if (row.op == int'(LMC_ROW_ACT)) judge_command("ACT", row.layer, row.bank, row.cycle);
+          if (row.op == int'(LMC_ROW_REFPB)) note_refresh(row.layer, row.bank, row.cycle);
+        end
+        for (int index = env.monitor.col_log.size() - 1; index >= 0; index--) begin
+          lmc_col_record_t column;
+          column = env.monitor.col_log[index];
+          if (column.cycle <= scanned) break;
+          judge_command(choose(column.write, "WR", "RD"), column.layer, column.bank, column.cycle);
+        end
+        scanned = cycle;
+      end
+    endtask
+
+    virtual task run();
+      int unsigned cycles;
+      longint      start;
+      int          highest;
+      int unsigned top;
+      configure(8, 1'b0, 1'b1);
+      default_wait_limits();
+      env.cfg.int_enable = INT_COMMIT_DONE;
+      env.boot();
+      if (!$value$plusargs("cycles=%d", cycles)) cycles = CYCLES;
+      layers = int'(env.cfg.layers());
+      for (int layer = 0; layer < 8; layer++) begin
+        peak[layer]       = env.stack.refresh_debt(layer);
+        peak_cycle[layer] = core_cycle;
+        last_debt[layer]  = peak[layer];
+        serve_end[layer]  = -1;
+        held[layer]       = 1'b0;
+        for (int debt = 0; debt < 9; debt++) rises[layer][debt] = 0;
+      end
+      note($sformatf("forced chain: %s, set %0d, phy_temp_rate 2, %0d %% writes, %0d open, %0d cycles of traffic",
+                     env.cfg.describe(), env.cfg.active_set(), WRITE_PERCENT, OUTSTANDING, cycles));
+
+      // Quarter the refresh interval and keep both queues full with full lines over the capacity
+      env.stack.set_temp_rate(2'd2);
+      env.axi.no_backpressure();
+      env.traffic.window_lines    = env.traffic.capacity_lines;
+      env.traffic.id_count        = 256;
+      env.traffic.narrow_percent  = 0;
+      env.traffic.long_percent    = 0;
+      env.traffic.wrap_percent    = 0;
+      env.traffic.fixed_percent   = 0;
+      env.traffic.partial_percent = 0;
+      env.traffic.empty_percent   = 0;
+      env.traffic.lock_percent    = 0;
+      fork
+        watch_layers();
+      join_none
+      start = core_cycle;
+      start_traffic(OUTSTANDING, WRITE_PERCENT);
+
+      // Report the debts as the traffic runs
+      while (core_cycle < start + longint'(cycles)) begin
+        string text;
+        env.board.core_cycles(5000);
+        text = "";
+        for (int layer = 0; layer < layers; layer++) text = {text, $sformatf(" %0d", peak[layer])};
+        note($sformatf("forced chain: cycle %0d, interval %0d cycles, highest debt per layer so far%s, %0d held spans, %0d forced REFPB in a chain",
+                       core_cycle, env.stack.refresh_interval(0), text, held_spans, chained));
+      end
+      stop_traffic();
+
+      // Report each layer and judge the stimulus, the held bank and the highest debt
+      highest = -100;
+      top     = 0;
+      for (int layer = 0; layer < layers; layer++) begin
+        report_figure($sformatf("refresh_debt_forced_chain_layer%0d", layer), real'(peak[layer]),
+                      $sformatf("highest debt, first in cycle %0d; rises to 5, 6, 7 and 8: %0d %0d %0d %0d",
+                                peak_cycle[layer], rises[layer][5], rises[layer][6], rises[layer][7],
+                                rises[layer][8]));
+        if (peak[layer] > highest) begin
+          highest = peak[layer];
+          top     = layer;
+        end
+      end
+      note($sformatf("forced chain: %0d forced REFPB at a debt of 6 or more before it, %0d of them to a bank written within %0d cycles before",
+                     chained, chained_written, WRITE_NEAR));
+      note($sformatf("forced chain: %0d spans with the bank after the pointer held, %0d cycles in all, %0d ACT or column commands to a held bank",
+                     held_spans, held_cycles, held_commands));
+      if (chained == 0) report_error("stimulus: no forced REFPB followed another at a debt of 6 or more");
+      report_figure("refresh_debt_forced_chain_chained", real'(chained),
+                    $sformatf("forced REFPB at a debt of 6 or more, %0d to a bank written within %0d cycles",
+                              chained_written, WRITE_NEAR));
+      report_figure("refresh_debt_forced_chain_held_commands", real'(held_commands),
+                    $sformatf("ACT or column commands to the bank after the pointer in %0d held spans",
+                              held_spans));
+      measure("refresh_debt_forced_chain_highest", real'(highest), 8.0, 1'b1,
+              $sformatf("on layer %0d in cycle %0d", top, peak_cycle[top]));
+      env.stack.set_temp_rate(2'd0);
+      env.finish();
+    endtask
+  endclass
+
 endpackage

@@ -194,6 +194,10 @@ package lmc_tests_pkg;
         test_refresh_reenable test = new();
         return test;
       end
+      "refresh_debt_forced_chain": begin
+        test_refresh_forced_chain test = new();
+        return test;
+      end
       "scrub_under_traffic": begin
         test_scrub_under_traffic test = new();
         return test;
