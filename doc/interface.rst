@@ -2198,10 +2198,20 @@ one every 22 to 28 cycles, each for a single write. With four merged layers
 the test ``sparing_random_merged4`` measures a wait of 585 cycles under
 uniformly random traffic with 64 requests open, ``WR_HIGH_MARK`` 64 and
 ``WR_LOW_MARK`` 32, and the write queue full while a row is copied live. With four independent layers and 64 reads and 64
-writes open the test ``wait_bound_random_indep4`` measures 459 to 487 cycles,
-most of it behind a forced refresh whose serve window ended first (see
-`Refresh`_). In the mixed traffic of the table with four independent layers,
-11 of the 12 worst waits include a forced refresh of the request's bank.
+writes open the test ``wait_bound_random_indep4`` measures 459 to 487 cycles.
+In the mixed traffic of the table with four independent layers, 11 of the 12
+worst waits include a forced refresh of the request's bank.
+
+The mixed traffic with 1 % of it on a row that is copied live, the condition
+of the row-sparing target in `Performance targets`_, gives worst waits of 488
+to 514 cycles during the copy with four independent layers
+(``sparing_mixed_indep4``) and 638 to 642 cycles with four merged layers
+(``sparing_mixed_merged4``), so the design misses that target under this
+traffic. Writes that wait at the host port refill the write queue as fast as
+it drains, so the occupancy stays above ``WR_HIGH_MARK``, write mode ends at
+the low mark almost never, and reads are served mostly after age switches.
+Both directions then have requests past the cap, and the direction turns
+every few tens of cycles.
 
 Capacity of one bank for one row
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

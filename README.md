@@ -213,9 +213,12 @@ Figures come from `make test`, printed by the top-level tests named below as
 | Timing-set and rate switch under random traffic with 64 outstanding, set 0 to 1 and back, overhead beyond tCKESR + tXS | `switch_full_traffic` | 89 and 147 cycles | at most 300, met |
 | Same after core resets that cut a switch short | `reset_core_mid_switch` | 136 and 94 cycles | at most 300, met |
 | Timing-set switch to set 1 at full rate with longer core timings, and back | `switch_same_rate` | 137 and 89 cycles | at most 300, met |
-| Timing-set switches committed with refresh owed, quarter refresh interval | `switch_refresh_owed` | 162 to 174 cycles, highest debt 8 | at most 300 and a debt of at most 8, met |
-| Same with the write queue above `WR_HIGH_MARK` at each commit | `switch_refresh_owed_drain` | 151 to 170 cycles, highest debt 8 | at most 300 and a debt of at most 8, met |
+| Timing-set switches committed with refresh owed, quarter refresh interval | `switch_refresh_owed` | 160 to 168 cycles, highest debt 8 | at most 300 and a debt of at most 8, met |
+| Same with the write queue above `WR_HIGH_MARK` at each commit | `switch_refresh_owed_drain` | 151 to 171 cycles, highest debt 8 |
+| Highest refresh debt with `REFRESH.ENABLE` cleared at a forced debt of 5 to 7 and set again 2,000 cycles later, quarter interval, four independent layers, three seeds | `refresh_reenable_debt` | 8, forced refreshes go on to a debt of 4 while the enable is clear, `REF_DEBT` equal to the stack model in 128 of 128 reads per seed | at most 8, met |
+| Highest refresh debt with forced refreshes in a chain, eight independent layers, set 1, quarter interval, 70 % writes, three seeds | `refresh_debt_forced_chain` | 8 on every layer, no ACT or column command to the held bank | at most 8, met | at most 300 and a debt of at most 8, met |
 | Row sparing: longest wait of any request while a row is copied live under uniform random traffic over the capacity, 64 open, 1 % of requests on the row under copy, write queue full during the copy, `WR_HIGH_MARK` 64 and `WR_LOW_MARK` 32, other registers at reset values, four independent and four merged layers | `sparing_random_indep4`, `sparing_random_merged4` | 370 and 585 cycles, no stale read | `AGE_CAP` + 64 = 392, missed with merged layers |
+| Same with mixed traffic: a direction drawn with equal chance in every cycle and a line sent in it while fewer than 64 of that direction are open, 1 % of the requests on a row copied live after 3,000 cycles, every register at its reset value, four independent layers (six seeds) and four merged layers (two seeds) | `sparing_mixed_indep4`, `sparing_mixed_merged4` | 488 to 514 and 638 to 642 cycles during the copy, no stale read | 392, missed |
 | Longest wait while a row is copied live with 10 % of requests on it (a hot row), write queue full during the copy, `WR_HIGH_MARK` 64 and `WR_LOW_MARK` 32, other registers at reset values | `sparing_live` | 425 cycles | 392, missed |
 | Same at the organization's `AGE_CAP` and `HIT_LIMIT`, four independent and four merged layers | `sparing_live_org_indep4`, `sparing_live_org_merged4` | 443 and 562 cycles | 257 and 391, missed |
 | Worst wait under uniformly random full lines with 64 reads and 64 writes open, 20 % high QoS, four independent layers, reset values, 30,000 cycles, four seeds | `wait_bound_random_indep4` | 459 to 487 cycles | 392, missed |
@@ -990,25 +993,57 @@ Each failing test below is listed in `dv/tests/known_failures.txt`.
   no request to the row (515 cycles), so the phase with the full write queue
   causes it. No stale read and no stack-model violation was seen. With four
   independent layers `sparing_random_indep4` measures 370 cycles.
-- The wait bound is missed with four independent layers under uniformly
-  random traffic that keeps 64 reads and 64 writes open, at the reset
-  values: `wait_bound_random_indep4` measures 459 to 487 cycles over its four
-  listed seeds, and with 1 % of the traffic on a row copied live
-  `wait_bound_copy_indep4` measures 490 to 656 cycles. With half reads and
-  half writes (`wait_bound_random_indep4_balanced`) the bound holds without a
-  copy (355 and 357 cycles) and is missed on three of four seeds with the
-  copy (up to 493 cycles). In nearly
-  every worst case a forced refresh of the request's bank falls inside its
-  wait. The serve window of a forced refresh counts tRFCpb from the forcing
-  whatever the scheduler issues, and neither the direction rules nor the
-  bank policy keep the snapshot's direction or bank, so the window can end
-  before the request's column command and the refresh then adds tRFCpb and
-  tRCD. Two repairs were tried and are not in the design: holding the
-  direction for the snapshot's requests while the window runs, against mark
-  and age switches, and against mark switches only. Both met the bound
-  without a copy in `sparing_random_indep4` (worst 380 instead of 436 on six
-  seeds) but raised `sparing_live` from 484 to 602 cycles and made
-  `refresh_all_bank_mode` miss with merged writes (414 and 396 against 392).
+- The row-sparing target is missed with four independent layers under
+  mixed random traffic at the reset values. In `sparing_mixed_indep4` (a
+  direction drawn with equal chance in every cycle, a line sent in it while
+  fewer than 64 of that direction are open, and 1 % of the traffic on a row
+  copied live after 3,000 cycles) the worst wait during the copy is 488 to
+  514 cycles on the six listed seeds, against 392, and 366 to 444 cycles
+  before the copy. No read is stale and the stack model sees no violation.
+  Under this traffic writes held at the host port refill the write queue as
+  fast as it drains, so the queue stays above `WR_HIGH_MARK`, write mode
+  almost never ends at the low mark, and reads are served mostly after age
+  switches. On seed 275 the direction turns about every 26 cycles and slot
+  use falls to about 62 %. The mean wait is 140 to 164 cycles, and about a
+  third of the activates are closed again before any column command. The bound is
+  also missed without a copy: `wait_bound_random_indep4` (64 reads and 64
+  writes open) measures 459 to 487 cycles and `wait_bound_copy_indep4` 490
+  to 656 cycles. With half reads and half writes
+  (`wait_bound_random_indep4_balanced`) it holds without a copy (355 and 357
+  cycles) and is missed on three of four seeds with one (up to 493 cycles).
+- These repairs of that miss were measured on the seeds of
+  `sparing_mixed_indep4` and on the full test list, and none is in the
+  design, because none brought a seed of the target test under 392 without
+  making a figure of this README worse:
+  - A refresh of the pointer bank that goes ahead as soon as no request
+    queued for that bank is near the age cap, instead of when the bank is
+    empty. `wait_bound_random_indep4` fell to 411 to 472 cycles, but
+    `sparing_live` rose to 532 and `sparing_random_merged4` to 603.
+  - Keeping a row that has served no column command against conflicts of
+    the other direction, for every hit or only for hits past the cap.
+    Unused activates fell from about 10,700 to 1,600 in
+    `wait_bound_copy_indep4`, and the worst waits rose (552 to 710 cycles in
+    `wait_bound_random_indep4`).
+  - During the serve window of a forced refresh, no row opened or closed in
+    the forced bank for requests outside the snapshot. Most misses fell, but
+    `sched_held_write_wait` rose to 444 and `switch_pde_merged_4` no longer
+    produced its stimulus. Turning the direction to the snapshot as well
+    raised the target test to 631 cycles on one seed.
+  - Copy groups of four columns, started once all four copy slots are free.
+    The copy tests fell by 20 to 30 cycles on average over about 30 runs,
+    but `wait_bound_copy_indep4_balanced` missed on seed 252 (510 cycles).
+  - `SWITCH_AFTER` of 8 or 15, an owed hold of 48 or 160 cycles, write and
+    read batches of 16, 24 or 32 column commands, marks of 64 and 32, the
+    priority of the cap from an age of 200, at most 2 to 6 rows opened and
+    not yet used per layer, and `QOS_THRESHOLD` 15.
+
+  With refresh left out altogether the target test still measured 438 to
+  535 cycles, so no refresh rule alone meets the bound. Two earlier repairs,
+  holding the direction for the requests of a forced refresh's snapshot
+  while its window runs, met the bound without a copy in
+  `sparing_random_indep4` but raised `sparing_live` from 484 to 602 cycles
+  and made `refresh_all_bank_mode` miss with merged writes (414 and 396
+  against 392).
 - Random traffic outside `make test` also misses the bound at the reset
   values: with merged layers in every kind of random traffic measured, and
   with four independent layers when reads and writes are drawn with equal
@@ -1179,9 +1214,21 @@ Each failing test below is listed in `dv/tests/known_failures.txt`.
   forced refresh of a layer issues its REFPB 7 cycles before the debt would
   reach 9, less any wait for tRRD, tFAW and the row port that four layers
   share, and two later forced refreshes take up to 39 of the 40 cycles of
-  two intervals before those waits. No run has shown a debt of 9 there since
-  the bank after the pointer is held, but the margin does not cover the
+  two intervals before those waits. `refresh_debt_forced_chain` runs that
+  case on three seeds with about 5,000 forced refreshes at a debt of 6 or
+  more each and reaches 8 at most, but the margin does not cover the
   longest of those waits together.
+- A commit of `REFRESH.ALL_BANK` while a per-bank forced refresh closes its
+  bank widens the refresh target to every bank of the layer in that cycle,
+  and the closing PRE can then go to another open bank of the layer in the
+  cycle in which a column command that stage 1 chose under the old target
+  goes to it. `lmc_sched_refresh` compares only the refresh request, not the
+  mode, before it issues the close. No listed test reaches it on the present
+  design. A trial build that changed the serve window hit it in
+  `dram_refab_bank_indep4` (the checker's `a_row_col_apart1` fired).
+  Registering the mode and treating a change of it like a changed request
+  removed it in that build and left every figure of the full list
+  unchanged on the present design.
 - `lmc_scheduler.sv` and `lmc_cmd_queue.sv` are still above the house limit
   of about 600 lines of logic (807 and 712 lines that are neither blank nor
   a comment). A split
