@@ -626,12 +626,12 @@ from its launching to its capturing register and the port budgets apply only
 at the pins of `lmc_top`.
 
 `make synth` gave these figures at WC, with slack in ps. `lmc_top` at full
-size (64+64 entries, eight layers) meets 3.0 ns on commit 22d9290 with
-+354 ps, from register to register, with no failing endpoint (1,193,173
-cells, 70 minutes of synthesis beside up to three layouts). Its worst path runs
+size (64+64 entries, eight layers) meets 3.0 ns on commit ca4875c with
++309 ps, from register to register, with no failing endpoint (1,190,047
+cells, 70 minutes of synthesis beside up to two layouts). Its worst path runs
 from the scheduler's issue register through stage 2 to the switch count of
 the direction mode (51 levels). At 16+16 entries the same RTL (commit
-40dc758) meets 3.0 ns with +565 ps. Both ran after the two splits of the
+ca4875c) meets 3.0 ns with +611 ps. Both ran after the two splits of the
 slot engine for layout. Each split is also proved equivalent at the ports of
 the module it splits, from reset, with flops without reset starting at zero
 on both sides, by a script that reads both commits from git and runs outside
@@ -665,24 +665,24 @@ input through stage 2 to `sched_queue_pick` (51 levels, -679 ps). Within
 <!-- synth table begin -->
 | Unit | Entries | Commit | Cells | Worst slack | Failing endpoints | Register to register | Minutes | Worst path |
 |---|---|---|---|---|---|---|---|---|
-| `lmc_refresh_power` |  | a334881 | 2,403 | +79 | 0 | +1,605 | 0 | pwr_regs_debt[20]$_DFFE_PN0P_/QN -> pwr_regs_debt[20] (reg2out, 2 levels) |
+| `lmc_refresh_power` |  | ca4875c | 2,551 | +83 | 0 | +1,619 | 0 | pwr_regs_debt[15]$_DFFE_PN0P_/QN -> pwr_regs_debt[15] (reg2out, 2 levels) |
 | `lmc_phy_if` |  | a334881 | 2,001 | +37 | 0 | +2,311 | 0 | init_state_q[3]$_DFF_PN0_/QN -> init_regs_state[0] (reg2out, 4 levels) |
 | `lmc_apb_cdc` |  | a334881 | 346 | +155 | 0 | +2,760 | 0 | cdc_regs_req$_DFFE_PN0P_/QN -> cdc_regs_req (reg2out, 1 levels) |
 | `lmc_scrub` |  | a334881 | 3,430 | +102 | 0 | +2,197 | 0 | scrub_regs_err[40]$_DFFE_PN0P_/QN -> scrub_regs_err[40] (reg2out, 2 levels) |
 | `lmc_regs` |  | a334881 | 16,047 | +92 | 0 | +2,031 | 1 | u_config.config_regs_pending$_DFFE_PN0P_/QN -> regs_seq_commit[3] (reg2out, 3 levels) |
-| `lmc_reconfig_seq` |  | a334881 | 17,355 | +105 | 0 | +2,337 | 1 | seq_pwr_block$_DFFE_PN0P_/QN -> seq_sched_quiesce (reg2out, 2 levels) |
+| `lmc_reconfig_seq` |  | ca4875c | 17,355 | +105 | 0 | +2,337 | 0 | seq_pwr_block$_DFFE_PN0P_/QN -> seq_sched_quiesce (reg2out, 2 levels) |
 | `lmc_addr_map` |  | a334881 | 41,386 | +142 | 0 | +1,233 | 5 | map_queue_valid$_DFF_PN0_/QN -> map_queue_valid (reg2out, 1 levels) |
 | `lmc_axi_host` |  | a334881 | 49,873 | +94 | 0 | +1,747 | 2 | axi_arvalid -> host_pwr_wake (in2out, 1 levels) |
 | `lmc_bank_timing` |  | a334881 | 79,812 | +87 | 0 | +2,089 | 5 | g_layer[2].u_layer.open_q[2]$_DFFE_PN0P_/QN -> bank_all_open[34] (reg2out, 3 levels) |
 | `lmc_slot_engine` |  | 5118c38 | 118,749 | +47 | 0 | +1,651 | 5 | queue_slot_wline[123] -> u_write.u_line_ram.g_tile[2].u_macro/wdata_in[12] (in2reg, 6 levels) |
 | `lmc_scheduler` | 64+64 | 4b4283c | 555,740 | -679 | 11 | +478 | 112 | cfg[682] -> sched_queue_pick[9] (in2out, 51 levels) |
 | `lmc_cmd_queue` | 64+64 | 6dded72 | 193,794 | +69 | 0 | +1,163 | 68 | queue_regs_rd_count[3]$_DFF_PN0_/QN -> queue_sched_rd_count[3] (reg2out, 2 levels) |
-| `lmc_top` | 64+64 | 22d9290 | 1,193,173 | +354 | 0 | +354 | 70 | u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN -> u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D (reg2reg, 51 levels) |
-| `lmc_top` | 16+16 | 40dc758 | 548,376 | +565 | 0 | +565 | 20 | u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN -> u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D (reg2reg, 45 levels) |
+| `lmc_top` | 64+64 | ca4875c | 1,190,047 | +309 | 0 | +309 | 70 | u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN -> u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D (reg2reg, 51 levels) |
+| `lmc_top` | 16+16 | ca4875c | 549,541 | +611 | 0 | +611 | 19 | u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN -> u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D (reg2reg, 47 levels) |
 <!-- synth table end -->
 
-The units synthesized on commit a334881, and the slot engine on commit
-5118c38 after both of its splits, meet their port budgets in their
+The units synthesized on commits a334881 and ca4875c, and the slot engine on
+commit 5118c38 after both of its splits, meet their port budgets in their
 own synthesis, each under the budgets of its commit. Since commit a334881
 the copy request has moved from 25 % to 22 % of the period, which the later
 layouts of the sequencer and the address map meet. The slot engine's
@@ -694,21 +694,21 @@ about 1,150 ps from the configuration to the tag of the next early
 completion).
 
 The first table below gives the worst path of each combinational crossing
-between units in the synthesis of `lmc_top` at full size (commit 22d9290).
+between units in the synthesis of `lmc_top` at full size (commit ca4875c).
 
 <!-- crossing table begin -->
 | Path | Slack | Levels | Startpoint | Endpoint |
 |---|---|---|---|---|
-| stage-2 issue to the queue | +466 | 48 | `u_scheduler/sched_all_cmd[2]$_DFF_PN0_/QN` | `u_cmd_queue/u_wr_entries/queue_sched_wr_due[19]$_DFF_PN0_/D` |
-| stage-2 issue to the bank engine | +1,548 | 25 | `u_scheduler/sched_all_cmd[69]$_DFF_PN0_/QN` | `u_bank_timing/bank_all_closed$_DFF_PN0_/D` |
-| stage-2 issue to the slot engine | +1,423 | 23 | `u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN` | `u_slot_engine/layer_last_q[8]$_DFF_PN1_/D` |
-| idle fast path | +1,500 | 30 | `u_addr_map/map_queue_req[644]$_DFFE_PP_/Q` | `u_scheduler/sched_all_cmd[69]$_DFF_PN0_/D` |
-| queue view to stage 1 | +1,010 | 43 | `u_cmd_queue/u_rd_entries/queue_sched_rd_ent[1990]$_DFFE_PP_/Q` | `u_scheduler/u_mode/rd_owed_q[30]$_DFF_PN0_/D` |
-| bank readiness to the scheduler | +1,338 | 36 | `u_bank_timing/limits_q[389]$_DFF_PN0_/QN` | `u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D` |
+| stage-2 issue to the queue | +508 | 48 | `u_scheduler/sched_all_cmd[3]$_DFF_PN0_/QN` | `u_cmd_queue/u_wr_entries/wr_pin_count[293]$_DFFE_PN0P_/D` |
+| stage-2 issue to the bank engine | +1,535 | 24 | `u_scheduler/sched_all_cmd[69]$_DFF_PN0_/QN` | `u_bank_timing/bank_all_closed$_DFF_PN0_/D` |
+| stage-2 issue to the slot engine | +1,356 | 23 | `u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN` | `u_slot_engine/layer_last_q[8]$_DFF_PN1_/D` |
+| idle fast path | +1,537 | 29 | `u_addr_map/map_queue_req[644]$_DFFE_PP_/Q` | `u_scheduler/sched_all_cmd[69]$_DFF_PN0_/D` |
+| queue view to stage 1 | +909 | 45 | `u_cmd_queue/u_rd_entries/queue_sched_rd_ent[487]$_DFFE_PP_/Q` | `u_scheduler/u_mode/rd_owed_q[30]$_DFF_PN0_/D` |
+| bank readiness to the scheduler | +1,352 | 40 | `u_bank_timing/limits_q[309]$_DFF_PN0_/QN` | `u_scheduler/u_mode/switch_count_q[2]$_DFFE_PN0P_/D` |
 | PHY read pins to the R register | +767 | 23 | `phy_rd_data[108]` | `u_axi_host.u_read_data/axi_rresp[1]$_DFFE_PP_/D` |
 | PHY read pins to the read capture | +1,118 | 15 | `phy_rd_data[137]` | `u_slot_engine/u_read.g_slice[3].u_slice/capture_q[62]$_DFFE_PP_/D` |
-| read completion to the R register | +853 | 36 | `u_slot_engine/cycle_count_q[0]$_DFF_PN0_/QN` | `u_axi_host.u_read_tags/early_now[10]$_DFFE_PP_/D` |
-| read completion to the queue | +1,829 | 21 | `u_slot_engine/u_read.u_control/read_expect_beat[6]$_DFF_PN0_/QN` | `u_cmd_queue/u_fill/hold_bad[0]$_DFFE_PP_/D` |
+| read completion to the R register | +910 | 35 | `u_slot_engine/cycle_count_q[0]$_DFF_PN0_/QN` | `u_axi_host.u_read_tags/early_now[0]$_DFFE_PP_/D` |
+| read completion to the queue | +1,828 | 21 | `u_slot_engine/u_read.u_control/read_expect_beat[6]$_DFF_PN0_/QN` | `u_cmd_queue/u_fill/hold_bad[16]$_DFFE_PP_/D` |
 <!-- crossing table end -->
 
 The second table gives the worst path that ends in each unit instance,
@@ -717,18 +717,18 @@ wherever it starts.
 <!-- top unit table begin -->
 | Unit instance | Slack | Levels | Startpoint | Endpoint |
 |---|---|---|---|---|
-| u_addr_map | +946 | 42 | `u_addr_map/copy_turn_q$_DFF_PN0_/QN` | `u_addr_map/map_queue_req[347]$_DFFE_PP_/D` |
+| u_addr_map | +952 | 42 | `u_addr_map/copy_turn_q$_DFF_PN0_/QN` | `u_addr_map/map_queue_req[347]$_DFFE_PP_/D` |
 | u_apb_cdc | +2,661 | 6 | `u_regs/regs_cdc_error$_DFFE_PN0P_/QN` | `u_apb_cdc.apb_prdata[0]$_DFFE_PN0P_/D` |
 | u_apb_rst_sync | +4,871 | 1 | `u_apb_rst_sync.meta$_DFF_PN0_/QN` | `u_apb_rst_sync.q$_DFF_PN0_/D` |
-| u_axi_host | +762 | 23 | `axi_araddr[0]` | `u_axi_host.u_read_split.burst_left_q[6]$_DFFE_PP_/D` |
-| u_bank_timing | +1,449 | 26 | `u_regs/u_config/regs_all_cfg[964]$_DFFE_PN0P_/QN` | `u_bank_timing/bank_all_closed$_DFF_PN0_/D` |
-| u_cmd_queue | +466 | 48 | `u_scheduler/sched_all_cmd[2]$_DFF_PN0_/QN` | `u_cmd_queue/u_wr_entries/queue_sched_wr_due[19]$_DFF_PN0_/D` |
+| u_axi_host | +763 | 23 | `axi_araddr[0]` | `u_axi_host.u_read_split.burst_left_q[6]$_DFFE_PP_/D` |
+| u_bank_timing | +1,462 | 29 | `u_regs/u_config/regs_all_cfg[964]$_DFFE_PN0P_/QN` | `u_bank_timing/bank_all_closed$_DFF_PN0_/D` |
+| u_cmd_queue | +508 | 48 | `u_scheduler/sched_all_cmd[3]$_DFF_PN0_/QN` | `u_cmd_queue/u_wr_entries/wr_pin_count[293]$_DFFE_PN0P_/D` |
 | u_core_rst_sync | +2,871 | 1 | `u_core_rst_sync.meta$_DFF_PN0_/QN` | `u_core_rst_sync.q$_DFF_PN0_/D` |
-| u_phy_if | +1,069 | 17 | `axi_arvalid` | `u_phy_if.init_sched_cmd[10]$_DFF_PN0_/D` |
-| u_reconfig_seq | +1,090 | 15 | `axi_arvalid` | `u_reconfig_seq/seq_sched_cmd[10]$_DFF_PN0_/D` |
-| u_refresh_power | +966 | 20 | `axi_arvalid` | `u_refresh_power/pwr_sched_yield$_DFF_PN0_/D` |
+| u_phy_if | +1,180 | 16 | `axi_arvalid` | `u_phy_if.init_sched_cmd[10]$_DFF_PN0_/D` |
+| u_reconfig_seq | +1,139 | 15 | `axi_arvalid` | `u_reconfig_seq/seq_sched_cmd[10]$_DFF_PN0_/D` |
+| u_refresh_power | +890 | 24 | `axi_arvalid` | `u_refresh_power/pwr_sched_yield$_DFF_PN0_/D` |
 | u_regs | +1,851 | 20 | `u_regs/sel_q[6]$_DFFE_PN0P_/QN` | `u_regs/u_counters/err_count_q[144]$_DFFE_PN0P_/D` |
-| u_scheduler | +354 | 51 | `u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN` | `u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D` |
+| u_scheduler | +309 | 51 | `u_scheduler/sched_all_cmd[23]$_DFF_PN0_/QN` | `u_scheduler/u_mode/switch_count_q[3]$_DFFE_PN0P_/D` |
 | u_scrub | +1,474 | 29 | `u_slot_engine/u_read.u_control/read_expect_beat[6]$_DFF_PN0_/QN` | `u_scrub/block_q[26]$_DFFE_PN0P_/D` |
 | u_slot_engine | +1,118 | 15 | `phy_rd_data[137]` | `u_slot_engine/u_read.g_slice[3].u_slice/capture_q[62]$_DFFE_PP_/D` |
 <!-- top unit table end -->
@@ -783,12 +783,12 @@ arrays and fill unit, and the bank policy.
 <!-- pnr table begin -->
 | Unit | Parameters | Commit | Cells | Cell area (um^2) | Setup WC | Setup BC | Hold WC | Hold BC | Unrouted nets | DRC | Check |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `lmc_refresh_power` |  | 05d547f | 2,752 | 312 | +59 | +198 | +13 | +17 | 0 | 0 | passed |
+| `lmc_refresh_power` |  | ca4875c | 2,893 | 322 | +66 | +197 | +34 | +24 | 0 | 0 | passed |
 | `lmc_phy_if` |  | c7f0c84 | 1,134 | 112 | +20 | +104 | +8 | +6 | 0 | 0 | passed |
 | `lmc_apb_cdc` |  | 05d547f | 532 | 69 | +129 | +223 | +20 | +17 | 0 | 0 | passed |
 | `lmc_scrub` |  | ac8727d | 4,598 | 575 | +103 | +213 | +48 | +27 | 0 | 0 | passed |
 | `lmc_regs` |  | 18fd8cd | 20,595 | 2,861 | +76 | +200 | +10 | +12 | 0 | 0 | passed |
-| `lmc_reconfig_seq` |  | 4ea3b57 | 18,169 | 2,265 | +51 | +184 | +42 | +27 | 0 | 0 | passed |
+| `lmc_reconfig_seq` |  | ca4875c | 18,199 | 2,267 | +34 | +185 | +22 | +17 | 0 | 0 | passed |
 | `lmc_host_read_split` |  | d71ac78 | 1,368 | 174 | +55 | +212 | +19 | +17 | 0 | 0 | passed |
 | `lmc_host_read_tags` |  | 98a86fc | 14,809 | 2,021 | +70 | +300 | +25 | +18 | 0 | 0 | passed |
 | `lmc_host_read_data` |  | 90ca44e | 15,988 | 2,241 | +97 | +200 | +48 | +8 | 0 | 0 | passed |
@@ -799,7 +799,7 @@ arrays and fill unit, and the bank policy.
 | `lmc_slot_read_slice` |  | 4ea3b57 | 9,961 | 1,342 | +91 | +309 | +76 | +45 | 0 | 0 | passed |
 | `lmc_addr_map` |  | 4ea3b57 | 46,283 | 5,504 | +12 | +200 | +33 | +24 | 0 | 0 | passed |
 | `lmc_sched_mode` | RD_ENTRIES 16, WR_ENTRIES 16 | 90ca44e | 844 | 92 | +114 | +224 | +24 | +21 | 0 | 0 | passed |
-| `lmc_sched_refresh` |  | a6e027c | 5,025 | 506 | +28 | +93 | +21 | +20 | 0 | 0 | passed |
+| `lmc_sched_refresh` |  | ca4875c | 5,257 | 536 | +29 | +94 | +17 | +18 | 0 | 0 | passed |
 | `lmc_sched_mask` | RD_ENTRIES 16, WR_ENTRIES 16 | a6e027c | 3,360 | 355 | +20 | +268 | +85 | +39 | 0 | 0 | passed |
 | `lmc_sched_rows` | RD_ENTRIES 16, WR_ENTRIES 16 | 4ed2f37 | 8,123 | 788 | +49 | +436 | +96 | +46 | 0 | 0 | passed |
 | `lmc_sched_page` |  | 4ed2f37 | 8,712 | 1,103 | +102 | +353 | +19 | +16 | 0 | 0 | passed |
@@ -970,7 +970,7 @@ of that commit, beside up to three layouts.
 Each failing test below is listed in `dv/tests/known_failures.txt`.
 
 - The bank policy of stage 1 (`lmc_sched_policy`) is the largest block of
-  the design, 237,255 of the 1,193,173 cells of `lmc_top` at full size. It
+  the design, 238,013 of the 1,190,047 cells of `lmc_top` at full size. It
   reads same-bank matrices that the queue keeps, in place of a bank decoder
   per entry and a compare of bank indices for every pair of entries. Alone at
   64+64 entries it has 474,659 generic Yosys cells (`synth -flatten -noabc`),
