@@ -994,56 +994,20 @@ Each failing test below is listed in `dv/tests/known_failures.txt`.
   causes it. No stale read and no stack-model violation was seen. With four
   independent layers `sparing_random_indep4` measures 370 cycles.
 - The row-sparing target is missed with four independent layers under
-  mixed random traffic at the reset values. In `sparing_mixed_indep4` (a
+  mixed random traffic at the reset values. `sparing_mixed_indep4` (a
   direction drawn with equal chance in every cycle, a line sent in it while
   fewer than 64 of that direction are open, and 1 % of the traffic on a row
-  copied live after 3,000 cycles) the worst wait during the copy is 488 to
-  514 cycles on the six listed seeds, against 392, and 366 to 444 cycles
-  before the copy. No read is stale and the stack model sees no violation.
-  Under this traffic writes held at the host port refill the write queue as
-  fast as it drains, so the queue stays above `WR_HIGH_MARK`, write mode
-  almost never ends at the low mark, and reads are served mostly after age
-  switches. On seed 275 the direction turns about every 26 cycles and slot
-  use falls to about 62 %. The mean wait is 140 to 164 cycles, and about a
-  third of the activates are closed again before any column command. The bound is
-  also missed without a copy: `wait_bound_random_indep4` (64 reads and 64
-  writes open) measures 459 to 487 cycles and `wait_bound_copy_indep4` 490
-  to 656 cycles. With half reads and half writes
-  (`wait_bound_random_indep4_balanced`) it holds without a copy (355 and 357
-  cycles) and is missed on three of four seeds with one (up to 493 cycles).
-- These repairs of that miss were measured on the seeds of
-  `sparing_mixed_indep4` and on the full test list, and none is in the
-  design, because none brought a seed of the target test under 392 without
-  making a figure of this README worse:
-  - A refresh of the pointer bank that goes ahead as soon as no request
-    queued for that bank is near the age cap, instead of when the bank is
-    empty. `wait_bound_random_indep4` fell to 411 to 472 cycles, but
-    `sparing_live` rose to 532 and `sparing_random_merged4` to 603.
-  - Keeping a row that has served no column command against conflicts of
-    the other direction, for every hit or only for hits past the cap.
-    Unused activates fell from about 10,700 to 1,600 in
-    `wait_bound_copy_indep4`, and the worst waits rose (552 to 710 cycles in
-    `wait_bound_random_indep4`).
-  - During the serve window of a forced refresh, no row opened or closed in
-    the forced bank for requests outside the snapshot. Most misses fell, but
-    `sched_held_write_wait` rose to 444 and `switch_pde_merged_4` no longer
-    produced its stimulus. Turning the direction to the snapshot as well
-    raised the target test to 631 cycles on one seed.
-  - Copy groups of four columns, started once all four copy slots are free.
-    The copy tests fell by 20 to 30 cycles on average over about 30 runs,
-    but `wait_bound_copy_indep4_balanced` missed on seed 252 (510 cycles).
-  - `SWITCH_AFTER` of 8 or 15, an owed hold of 48 or 160 cycles, write and
-    read batches of 16, 24 or 32 column commands, marks of 64 and 32, the
-    priority of the cap from an age of 200, at most 2 to 6 rows opened and
-    not yet used per layer, and `QOS_THRESHOLD` 15.
-
-  With refresh left out altogether the target test still measured 438 to
-  535 cycles, so no refresh rule alone meets the bound. Two earlier repairs,
-  holding the direction for the requests of a forced refresh's snapshot
-  while its window runs, met the bound without a copy in
-  `sparing_random_indep4` but raised `sparing_live` from 484 to 602 cycles
-  and made `refresh_all_bank_mode` miss with merged writes (414 and 396
-  against 392).
+  copied live after 3,000 cycles) measures 488 to 514 cycles during the copy
+  on its six seeds, against 392. No read is stale and the stack model sees
+  no violation. Writes held at the host port refill the write queue as fast
+  as it drains, so the queue stays above `WR_HIGH_MARK`, reads are served
+  mostly after age switches, and the direction turns every few tens of
+  cycles, with both directions past the cap. The same traffic misses without
+  a copy too: `wait_bound_random_indep4` (64 reads and 64 writes open)
+  measures 459 to 487 cycles and `wait_bound_copy_indep4` 490 to 656 cycles.
+  With half reads and half writes (`wait_bound_random_indep4_balanced`) the
+  bound holds without a copy (355 and 357 cycles) and is missed on three of
+  four seeds with one (up to 493 cycles).
 - Random traffic outside `make test` also misses the bound at the reset
   values: with merged layers in every kind of random traffic measured, and
   with four independent layers when reads and writes are drawn with equal
@@ -1220,15 +1184,12 @@ Each failing test below is listed in `dv/tests/known_failures.txt`.
   longest of those waits together.
 - A commit of `REFRESH.ALL_BANK` while a per-bank forced refresh closes its
   bank widens the refresh target to every bank of the layer in that cycle,
-  and the closing PRE can then go to another open bank of the layer in the
-  cycle in which a column command that stage 1 chose under the old target
-  goes to it. `lmc_sched_refresh` compares only the refresh request, not the
-  mode, before it issues the close. No listed test reaches it on the present
-  design. A trial build that changed the serve window hit it in
-  `dram_refab_bank_indep4` (the checker's `a_row_col_apart1` fired).
-  Registering the mode and treating a change of it like a changed request
-  removed it in that build and left every figure of the full list
-  unchanged on the present design.
+  so the closing PRE can go to another open bank of the layer in the cycle
+  in which a column command chosen under the old target goes to it,
+  because `lmc_sched_refresh` compares only the refresh request, not the
+  mode, before it issues the close. No listed test reaches it. It was seen
+  in a build with a changed serve window, where the checker's
+  `a_row_col_apart1` fired in `dram_refab_bank_indep4`.
 - `lmc_scheduler.sv` and `lmc_cmd_queue.sv` are still above the house limit
   of about 600 lines of logic (807 and 712 lines that are neither blank nor
   a comment). A split
