@@ -130,26 +130,26 @@ ROWS="M47"`), and `python3 dv/mutants/draw.py --repoint` moves rows whose
 line has moved after an RTL change. Both are described in
 [doc/coverage.rst](doc/coverage.rst).
 
-The last `.ci/run` on this machine, on a clean clone of commit b1d7a37 with
-an empty `HOME` and nothing else running on its 8 cores, took 1,367 s for its
-checks and ended with 297 passed and 0 failed. The mutants end last, because
+The last `.ci/run` on this machine, on a clean clone of commit 8946435 with
+an empty `HOME` on its 8 cores, with one layout finishing during its first
+minutes, took 1,433 s for its checks and ended with 303 passed and 0 failed. The mutants end last, because
 each row waits for its own test, and the rows of the top-level tests start
 only once the top-level testbench is built and their test has passed. The
 compiler cache of the test builds served 89 % of the compiles of the mutant
 copies.
 
-| Stage (commit b1d7a37) | Jobs on 8 cores | Start | Time |
+| Stage (commit 8946435) | Jobs on 8 cores | Start | Time |
 |---|---|---|---|
-| lint | 1 | +0 s | 255 s |
-| elab | 1 | +0 s | 93 s |
-| test | 7 | +0 s | 749 s |
-| coverage | 1 | +749 s | 4 s |
-| formal | 2 | +346 s | 285 s |
-| mutants | 8 | +0 s | 1,367 s |
+| lint | 1 | +0 s | 350 s |
+| elab | 1 | +0 s | 143 s |
+| test | 7 | +0 s | 785 s |
+| coverage | 1 | +785 s | 4 s |
+| formal | 2 | +406 s | 264 s |
+| mutants | 8 | +0 s | 1,433 s |
 
 The scheduler unit test runs its phases in four processes side by side
 (`dv/unit/run_parts.sh`, with the count in `dv/unit/scheduler/parts`) and
-merges their coverage, and took 312 s with its build in the run above. Its
+merges their coverage, and took 348 s with its build in the run above. Its
 mutant rows run it the same way. The last row to end was M47, whose test
 `train_pd_long_txp_indep` passes late in the test stage. A copy compiles
 with half of `JOBS`, or with `JOBS` divided by the rows running once fewer
@@ -293,8 +293,8 @@ from the copy.
 
 ## Coverage and mutants
 
-`make coverage` measured, in the `.ci/run` on commit b1d7a37, 99.3 % of
-the design's lines (of 4,061) and 98.5 % of its branches (of 10,719) over the
+`make coverage` measured, in the `.ci/run` on commit 8946435, 99.3 % of
+the design's lines (of 4,071) and 98.4 % of its branches (of 10,745) over the
 unit tests and the top-level suite, against a target of 90 % for each.
 Checkers and cover modules are excluded, each with its reason in
 `dv/coverage/exclusions.vlt`. All 59 cover points of the test plan are hit.
@@ -331,7 +331,7 @@ urgent bit is clear take the urgent candidates). M22's line reads the bank
 engine's self-refresh flag since the sequencer lost its own copy, and the
 row applies the same operator to the new operand.
 
-The last `.ci/run` (commit b1d7a37) ran all 46 rows, each against the one
+The last `.ci/run` (commit 8946435) ran all 46 rows, each against the one
 test it names, and printed this count:
 
 | Result | Rows | Count |
@@ -357,7 +357,7 @@ holds only up to its depth. Each harness also has a cover run that must reach
 every cover point. A run that fails, ends undecided or passes the time limit
 (`FORMAL_TIMEOUT`, 600 s) counts as failed. The times below come from the
 formal stage of the `.ci/run` on commit 092057a, with two jobs beside the
-other stages. In the last run (commit b1d7a37) all 22 runs passed, in 285 s
+other stages. In the last run (commit 8946435) all 22 runs passed, in 264 s
 for the stage. The time of `sched_progress` comes from a run of its own
 `sby` file on a shared machine, not from that stage.
 
@@ -803,7 +803,7 @@ arrays and fill unit, and the bank policy.
 | `lmc_sched_mask` | RD_ENTRIES 16, WR_ENTRIES 16 | a6e027c | 3,360 | 355 | +20 | +268 | +85 | +39 | 0 | 0 | passed |
 | `lmc_sched_rows` | RD_ENTRIES 16, WR_ENTRIES 16 | 4ed2f37 | 8,123 | 788 | +49 | +436 | +96 | +46 | 0 | 0 | passed |
 | `lmc_sched_page` |  | 4ed2f37 | 8,712 | 1,103 | +102 | +353 | +19 | +16 | 0 | 0 | passed |
-| `lmc_sched_cand` | ENTRIES 16, WRITE_QUEUE 1 | 90ca44e | 11,042 | 1,046 | +1 | +82 | +37 | +18 | 0 | 0 | passed |
+| `lmc_sched_cand` | ENTRIES 16, WRITE_QUEUE 1 | ca4875c | 11,098 | 1,052 | +11 | +87 | +37 | +18 | 0 | 0 | passed |
 | `lmc_sched_policy` | RD_ENTRIES 16, WR_ENTRIES 16 | bfa5137, LVT swap cf37726 | 46,549 | 5,085 | +35 | +546 | +45 | +26 | 0 | 0 | passed |
 | `lmc_queue_rd_entries` |  | 81066dd | 60,319 | 8,189 | +33 | +163 | +50 | +32 | 0 | 0 | passed |
 | `lmc_queue_wr_entries` | RD_ENTRIES 16, WR_ENTRIES 16 | fccb417 | 23,009 | 2,950 | +62 | +175 | +32 | +20 | 0 | 0 | passed |
@@ -956,14 +956,14 @@ limit, `LMC_GLS_ICARUS_GB` (10 by default) for Icarus and
 `LMC_GLS_VERILATOR_GB` (8 by default) for Verilator and the compiler.
 
 `syn/gls`, the script behind `make gls`, gave these results on the 16+16
-netlist of commit 40dc758 (548,376 cell instances, 20 minutes of
-synthesis, +565 ps at WC). Both checks ran in one `make gls` in a checkout
-of that commit, beside up to three layouts.
+netlist of commit ca4875c (549,541 cell instances, 19 minutes of
+synthesis, +611 ps at WC). Both checks ran in one `syn/gls` on a copy of
+that commit, beside one layout and the end of the full-size synthesis.
 
 | Check | Result | Time | Peak memory |
 |---|---|---|---|
-| Reset from an unknown state (Icarus) | passed: 3,095 cycles checked, 353 row commands, no unknown control output | 54 s compile, 308 s run | 5.8 GB compile, 2.1 GB run |
-| `ordering_read_after_b` (Verilator) | passed: 240 line reads and 272 write bursts checked, no stack-model violation | 320 s Verilator, 412 s compile, 29 s run | 4.5 GB Verilator, 1.7 GB compile, 42 MB run |
+| Reset from an unknown state (Icarus) | passed: 3,095 cycles checked, 353 row commands, no unknown control output | 42 s compile, 311 s run | 5.8 GB compile, 2.1 GB run |
+| `ordering_read_after_b` (Verilator) | passed: 240 line reads and 272 write bursts checked, no stack-model violation | 309 s Verilator, 395 s compile, 22 s run | 4.5 GB Verilator, 1.7 GB compile, 42 MB run |
 
 ## Known issues
 
@@ -1080,8 +1080,8 @@ Each failing test below is listed in `dv/tests/known_failures.txt`.
   machine the four placement runs can pass the 600 s limit.
 - `make gls` checks the 16+16 netlist only, because the full-size netlist is
   too large to simulate in reasonable time.
-- `.ci/run` of commit b1d7a37 took 1,367 s on this machine, against a limit
-  of 2,100 s. Its longest mutant rows (M03, M05, M06 and M29, 487 to 570 s
+- `.ci/run` of commit 8946435 took 1,433 s on this machine, against a limit
+  of 2,100 s. Its longest mutant rows (M03, M05, M06 and M29, 462 to 570 s
   each) are those with an equivalence proof or a copy of the top-level
   testbench that the compiler cache serves least, and a run before the
   copies compiled with at least half the cores took 2,245 s. On a machine with fewer cores the run takes longer in
@@ -1101,8 +1101,9 @@ Each failing test below is listed in `dv/tests/known_failures.txt`.
   swap. A trial that also swapped the 11 drivers to LVT left 12 such pins,
   and one more swap of the remaining driver, an input buffer of high
   fanout, to SLVT left 2, so those nets need buffering and a new route. The
-  reports of `lmc_queue_fill` and `lmc_queue_rd_entries` list none, and the
-  other rows were not checked for them.
+  reports of `lmc_queue_fill`, `lmc_queue_rd_entries`, `lmc_refresh_power`,
+  `lmc_sched_refresh`, `lmc_reconfig_seq` and `lmc_sched_cand` list none,
+  and the other rows were not checked for them.
 - In `sched_hit_conflict_classes` the merged-rank cases run with tWR and
   tWTR_L raised to 40 cycles, because the boot of the merged rank keeps the
   timing set 0 that the independent cases of a capped request beside an
