@@ -155,6 +155,18 @@ package lmc_config_tests_pkg;
       env.apb.expect_read(offset, value);
     endtask
 
+    // Last WR to a bank at or before a cycle, or -1
+    function longint last_write(input int unsigned layer, input int unsigned bank, input longint last);
+      for (int index = env.monitor.col_log.size() - 1; index >= 0; index--) begin
+        lmc_col_record_t record;
+        record = env.monitor.col_log[index];
+        if (record.cycle > last) continue;
+        if (record.write && record.layer == layer && record.bank == bank) return record.cycle;
+        if (record.cycle < last - 2000) break;
+      end
+      return -1;
+    endfunction
+
     function logic [31:0] sched_word(input lmc_config cfg);
       return {4'(cfg.qos_threshold), 4'(cfg.switch_after), 1'b0, 7'(cfg.wr_low_mark), 1'b0, 7'(cfg.wr_high_mark),
               7'd0, cfg.in_order};
@@ -1264,18 +1276,6 @@ package lmc_config_tests_pkg;
       void'(env.line_write(line_at(focus, bank, row, $urandom % 64), random_line(), '1, $urandom % 256));
     endfunction
 
-    // Last WR to a bank at or before a cycle, or -1
-    function longint last_write(input int unsigned layer, input int unsigned bank, input longint last);
-      for (int index = env.monitor.col_log.size() - 1; index >= 0; index--) begin
-        lmc_col_record_t record;
-        record = env.monitor.col_log[index];
-        if (record.cycle > last) continue;
-        if (record.write && record.layer == layer && record.bank == bank) return record.cycle;
-        if (record.cycle < last - 2000) break;
-      end
-      return -1;
-    endfunction
-
     // First REFPB to a layer after a cycle, or -1
     function longint refresh_after(input int unsigned layer, input longint first);
       foreach (env.monitor.refreshes[index]) begin
@@ -1515,18 +1515,6 @@ package lmc_config_tests_pkg;
     int unsigned chained_written;
     longint      scanned;
 
-    // Last WR to a bank before a cycle, or -1
-    function longint written_before(input int unsigned layer, input int unsigned bank, input longint last);
-      for (int index = env.monitor.col_log.size() - 1; index >= 0; index--) begin
-        lmc_col_record_t record;
-        record = env.monitor.col_log[index];
-        if (record.cycle >= last) continue;
-        if (record.write && record.layer == layer && record.bank == bank) return record.cycle;
-        if (record.cycle < last - 1000) break;
-      end
-      return -1;
-    endfunction
-
     // Follow the debt, the serve window and the held bank of one layer after a cycle
     //
     // A refresh forced by the rise from 4 to 5 may serve requests for tRFCpb cycles while the debt is
@@ -1570,7 +1558,7 @@ package lmc_config_tests_pkg;
       longint written;
       if (env.stack.refresh_debt(layer) + 1 < HOLD_DEBT) return;
       chained++;
-      written = written_before(layer, bank, cycle);
+      written = last_write(layer, bank, cycle - 1);
       if (written >= 0 && cycle - written <= longint'(WRITE_NEAR)) chained_written++;
     endfunction
 
